@@ -1,0 +1,461 @@
+Bracket-TIADC interface specification
+=====================================
+
+Bracket-TIADC takes 16 sub-ADC codes and 16 oscillator phase words every
+480 MHz clock, corrects gain, offset and sampling skew, and sends one
+256-bit AXI4-Stream beat of 16 corrected samples. This note gives what is
+seen at the ports and registers, with every number and rounding point that a
+bit-accurate model needs. The unit structure is in ``doc/units.rst``.
+
+Ports
+-----
+
+There is one clock. APB runs on ``clk_i``, so the only asynchronous input
+besides the resets is ``ext_interf_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk_i``
+     - in
+     - 1
+     - 480 MHz core clock, also the APB clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - core reset, active low
+   * - ``presetn_i``
+     - in
+     - 1
+     - register file reset, active low
+   * - ``test_mode_i``
+     - in
+     - 1
+     - forces clock gates open
+   * - ``adc_valid_i``
+     - in
+     - 1
+     - converter data valid
+   * - ``adc_code_i``
+     - in
+     - 16 x 12
+     - sub-ADC codes, offset binary, channel m in bits 12m+11:12m
+   * - ``adc_ovr_i``
+     - in
+     - 16
+     - overrange flag per channel
+   * - ``osc_phase_i``
+     - in
+     - 16 x 16
+     - oscillator phase at each sub-ADC start edge, channel m in bits 16m+15:16m
+   * - ``ext_interf_i``
+     - in
+     - 1
+     - external interference flag, asynchronous
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - beat valid
+   * - ``m_axis_tdata_o``
+     - out
+     - 256
+     - 16 corrected samples, sample 0 oldest, in bits 15:0
+   * - ``m_axis_tuser_o``
+     - out
+     - 24
+     - qualified flag per sample (15:0), coefficient epoch (23:16)
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - byte write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - accepted and ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 response
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, active high, level
+
+The stream has no TREADY. ``m_axis_tdata_o`` and ``m_axis_tuser_o`` carry
+no meaning while ``m_axis_tvalid_o`` is low.
+
+Sample stream
+-------------
+
+Channel m of the converter samples at 16-way sample index ``16 t + m`` in
+input clock t. In 16-way mode every input clock forms one beat, and lane j of
+the beat holds channel j. In 8-way mode only the even channels run, at sample
+index ``8 t + j`` for channel ``2 j``. Two input clocks form one beat: the
+first clock of the pair fills lanes 0 to 7 and the second fills lanes 8 to 15,
+so lane j and lane j + 8 come from channel ``2 (j mod 8)``. The odd channels'
+codes, flags and phases are ignored in 8-way mode. The pairing restarts with
+the first clock after a reset or a mode change.
+
+Conversion
+~~~~~~~~~~
+
+Every code is converted to a 16-bit two's complement sample
+``x = (code - 2048) * 16``. When ``adc_valid_i`` is low the clock still
+forms its samples, with value zero and the invalid flag set. A sample is
+marked clipped when its overrange flag is set or its code is 0 or 4095, and
+only when ``adc_valid_i`` is high. ``ext_interf_i`` passes a two-flop
+synchronizer. A level high at clock edge t marks every sample captured at edge
+t + 2 as interfered. Beats that carry no data (reset, drain) are called
+bubbles. A bubble's samples are zero.
+
+Gain and offset
+~~~~~~~~~~~~~~~
+
+Each lane uses the gain ``G`` (18-bit signed, 16 fraction bits) and offset
+``O`` (20-bit signed, 4 fraction bits of an output LSB) of the bank stamped
+on its beat:
+
+``g = sat16((x * G + O * 2^12 + 2^15) >>> 16)``
+
+where ``>>>`` is an arithmetic shift and ``sat16`` saturates to the signed
+16-bit range. ``G = 65536`` and ``O = 0`` pass ``x`` through exactly.
+
+Skew correction
+~~~~~~~~~~~~~~~
+
+Samples are numbered in stream order, ``n = 16 b + j`` for lane j of beat b,
+where beats (including bubbles) are counted in beat slots. Sample n uses
+``r``, ``q`` and ``c`` (18-bit signed, 17 fraction bits of Ts) from lane j of
+the bank stamped on beat b. With ``u`` the input of a filter, the filters are
+
+* ``D1(u)[n] = sum_{k=1..H1} d1[k] (u[n+k] - u[n-k])``
+* ``D(u)[n] = sum_{k=1..30} d[k] (u[n+k] - u[n-k])``
+* ``E2(u)[n] = e2[0] u[n] + sum_{k=1..H2} e2[k] (u[n+k] + u[n-k])``
+* ``E3(u)[n] = sum_{k=1..H3} e3[k] (u[n+k] - u[n-k])``
+
+with the integer coefficients and half lengths of ``rtl/tic_filter_pkg.sv``
+(``COEF_FRAC = 16`` fraction bits, E2 scaled by 1/4 and E3 by 1/32, every
+half length at most 16 except D's 30). A filter's sum is kept exact, then rounded
+to the filter output format of 20 bits with 2 fraction bits:
+
+``F = sat20((sum + 2^(s-1)) >>> s)`` with ``s = 14`` on ``x`` and ``s = 16``
+on ``s1`` or ``s2``.
+
+The three steps are formed with 19 product fraction bits, exact sums and one
+rounding each:
+
+* ``a1 = x * 2^19 - r * D1(x)``, ``s1 = sat19((a1 + 2^16) >>> 17)``
+* ``a2 = x * 2^19 - r * D(s1) - q * E2(x)``, ``s2 = sat19((a2 + 2^16) >>> 17)``
+* ``a3 = x * 2^19 - r * D(s2) - q * E2(s1) - c * E3(x)``,
+  ``y = sat16((a3 + 2^18) >>> 19)``
+
+``x`` here is the gain and offset output ``g``, ``s1`` and ``s2`` have 2
+fraction bits, and ``D``, ``E2`` and ``E3`` stand for their rounded outputs
+``F``. In a bubble ``x``, ``s1`` and ``s2`` are zero. Every saturation of
+``y`` in a valid beat is counted by ``CNT_SAT``. With ``r = q = c = 0`` the
+output equals ``g`` exactly.
+
+Qualification flag
+~~~~~~~~~~~~~~~~~~
+
+Bit j of ``m_axis_tuser_o[15:0]`` is set when the beat's coefficients are fit
+for use and no beat within six beat slots before or after it, itself
+included, is a bubble or carries a clip, invalid or interference flag on any
+sample. Coefficients are fit when the calibration state is track, or when
+calibration is disabled and all three stages are in override. The flag is the
+same for the 16 samples of a beat.
+
+Latency
+~~~~~~~
+
+The latency is 52 clocks in both modes and after either reset. It is counted
+from the clock edge that captures the input clock completing a beat (the
+second clock of the pair in 8-way mode) to the clock edge after which the beat
+is on the output. In 16-way mode a beat captured at edge t is presented after
+edge t + 52. In 8-way mode ``m_axis_tvalid_o`` is high every other clock.
+
+Coefficients
+------------
+
+The core keeps a store of gain, offset and skew for each of the 16 physical
+channels, and two lane banks, A and B. One bank is active. Skew in the store
+is a fraction of the 16-way sample period.
+
+Building a bank
+~~~~~~~~~~~~~~~
+
+A bank is built from the store for the applied mode and bounds. For lane l
+with channel ``m = l`` (16-way) or ``m = 2 (l mod 8)`` (8-way):
+
+* ``G = clamp(gain[m], GAIN_MIN, GAIN_MAX)``, or 65536 when the gain stage is
+  bypassed
+* ``O = clamp(offset[m], OFFSET_MIN, OFFSET_MAX)``, or 0 when bypassed
+* ``rs = clamp(skew[m], SKEW_MIN, SKEW_MAX)``, or 0 when bypassed
+* ``r = rs`` in 16-way mode and ``r = (rs + 1) >>> 1`` in 8-way mode
+* ``q = sat18((r * r + 2^15) >>> 16)``, which is ``2 r^2``
+* ``c = sat18((r * q * 87381 + 2^31) >>> 32)``, which is ``16 r^3 / 3``
+
+``q`` and ``c`` carry the factors 4 and 32 by which the stored E2 and E3
+coefficients are scaled down, so the cascade applies ``r^2 / 2`` and
+``r^3 / 6`` to the true derivatives while the filter outputs stay within
+their 20-bit format for full-scale signals up to Nyquist.
+
+A swap makes the built bank active from the next beat and adds one to the
+8-bit epoch, which wraps. The epoch of the bank that corrected a beat is in
+``m_axis_tuser_o[23:16]``. Every sample of a beat is corrected by one bank.
+After a core reset both banks are neutral and the epoch is 0.
+
+Store updates
+~~~~~~~~~~~~~
+
+Every value enters the store through the bound clamp. Automatic updates (from
+the calibration loop) also pass the slew limit, which keeps the change of each
+value within ``SLEW_*`` of the present value. On every commit the store values
+of stages in override are loaded from ``OVR_*``, and every store value is
+clamped to the new bounds, so the store always equals what the banks use. The
+store can be read at ``LIVE_*``.
+
+Commits
+~~~~~~~
+
+The register file holds the requested settings. The core applies mode,
+calibration enable, stage controls, bounds, slew limits and the rollback enable
+only at a commit, which a write of 1 to ``COMMIT.APPLY`` requests.
+``STATUS.COMMIT_PENDING`` is set from the clock after the write until the swap
+of that commit. At the commit point the core takes the requested settings and
+the ``OVR_*`` values as they are in that clock, loads the store, builds the
+shadow bank and swaps. When calibration is enabled the commit point is the
+first beat of the next batch's guard, so the swap lands before its first
+accumulated beat. When calibration is disabled the swap follows within 128
+clocks of the write. Every commit ends in exactly one swap, raises
+``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
+
+A mode change in a commit drains the pipeline. From the commit point the input
+produces only bubbles for 128 clocks, the new mode is applied after the last
+valid beat has left the output, the bank for the new mode is built and swapped
+while only bubbles are in flight, and then input beats resume in the new mode.
+``m_axis_tvalid_o`` is low during the drain. ``IRQ_STATUS.MODE_DONE`` is set
+when beats resume.
+
+Batches
+-------
+
+While calibration is enabled, the core frames batches on the beat stream. A
+batch starts with a guard of 256 clocks (256 beats in 16-way mode, 128 in
+8-way mode) and then accumulates ``N = 2^DEPTH`` samples per channel (N beats
+in 16-way mode, N / 2 in 8-way mode). The next batch starts right after. The
+batch settings (``BATCH``, ``MU``, ``CONV`` and the ``QUAL_*`` thresholds)
+are latched at the first beat of the guard and hold for that batch and its
+update. The first batch starts with the first beat after calibration is
+enabled, after a core reset, or after a mode change. A batch period is
+``256 + N`` clocks in both modes.
+
+Resets
+------
+
+Each reset pin is synchronized in both directions by three flops. Its domain
+enters reset three clocks after the pin falls and leaves it three clocks after
+the pin rises, so a reset pulse must last at least four clocks with the clock
+running. One clock before a domain's internal reset asserts, the other domain
+starts to ignore it, and keeps ignoring it until the reset ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - ``rst_ni`` low
+     - The core (pipeline, store, banks, epoch, state machine, framer) resets.
+       ``m_axis_tvalid_o`` is low. APB reads of ``LIVE_*`` get PSLVERR. Core
+       events are not counted. The register file keeps its values.
+   * - ``rst_ni`` released
+     - The core takes the requested settings as applied and has a commit
+       pending, which follows the commit rules above. Valid beats resume at
+       once in the requested mode, with neutral banks and epoch 0 until that
+       commit swaps.
+   * - ``presetn_i`` low
+     - The register file, counters and interrupt state reset. ``pready_o``
+       is low, so no transfer completes. The core keeps running with its
+       applied settings.
+   * - ``presetn_i`` released
+     - The register file requests a commit of its reset values, exactly as a
+       host write of ``COMMIT.APPLY``. The first APB transfer may start in the
+       first clock after release.
+
+Registers
+---------
+
+All registers are 32 bits wide and answer with zero wait states. Unmapped
+addresses, writes to read-only registers, out-of-range values and accesses
+to core resources while the core is in reset get PSLVERR, and such a write
+changes nothing. Writes honour PSTRB byte by byte. A coefficient field of W
+bits sits in bits W-1:0, reads back sign-extended, and ignores written bits
+above W-1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x54494301
+     - block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x1
+     - 0 ``CAL_EN``, 1 ``MODE`` (1 = 8-way), 2 ``ROLLBACK_AUTO``
+   * - 0x008
+     - ``STAGE``
+     - RW
+     - 0x0
+     - 1:0 gain, 3:2 offset, 5:4 skew, each 0 auto, 1 freeze, 2 override,
+       3 bypass
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - 0x0
+     - 0 ``APPLY``, 1 ``ROLLBACK``, 2 ``CAPTURE``, read as 0
+   * - 0x010
+     - ``BATCH``
+     - RW
+     - 0x0000000E
+     - 4:0 ``DEPTH`` (12 to 18), 11:8 ``DUTY``
+   * - 0x014
+     - ``MU``
+     - RW
+     - 0x00000111
+     - 3:0 gain, 7:4 offset, 11:8 skew step shifts, 19:16, 23:20, 27:24
+       leakage shifts of gain, offset, skew
+   * - 0x018
+     - ``CONV``
+     - RW
+     - 0x00000100
+     - 15:0 convergence threshold
+   * - 0x01C
+     - ``NOMINAL``
+     - RW
+     - 0x0000_0000
+     - 15:0 minimum, 31:16 maximum phase interval per 16-way sample
+   * - 0x020 to 0x030
+     - ``QUAL_*``
+     - RW
+     - 0x0
+     - qualification thresholds (clip, impulse, tone, floor, spread)
+   * - 0x040, 0x044
+     - ``GAIN_MIN``, ``GAIN_MAX``
+     - RW
+     - 57344, 73728
+     - gain bounds, 18 bits, must include 65536
+   * - 0x048, 0x04C
+     - ``OFFSET_MIN``, ``OFFSET_MAX``
+     - RW
+     - -16384, 16384
+     - offset bounds, 20 bits, must include 0
+   * - 0x050, 0x054
+     - ``SKEW_MIN``, ``SKEW_MAX``
+     - RW
+     - -32768, 32768
+     - skew bounds, 18 bits, must include 0
+   * - 0x058 to 0x060
+     - ``SLEW_GAIN``, ``SLEW_OFFSET``, ``SLEW_SKEW``
+     - RW
+     - 4096, 16384, 32768
+     - largest automatic step, must not be negative
+   * - 0x080
+     - ``STATUS``
+     - RO
+     - 0x0
+     - 1:0 calibration state (0 off, 1 acquire, 2 track, 3 hold), 2 applied
+       mode, 3 ``COMMIT_PENDING``, 4 active bank, 15:8 epoch, 16
+       ``CORE_RESET``
+   * - 0x084
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0
+     - sticky events, one bit each (below)
+   * - 0x088
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0
+     - enables, same bits
+   * - 0x0C0 to 0x0FC
+     - ``CNT_*``
+     - RO, write clears
+     - 0
+     - 32-bit saturating event counters (below)
+   * - 0x100 + 4m
+     - ``OVR_GAIN[m]``
+     - RW
+     - 65536
+     - host gain of channel m
+   * - 0x140 + 4m
+     - ``OVR_OFFSET[m]``
+     - RW
+     - 0
+     - host offset of channel m
+   * - 0x180 + 4m
+     - ``OVR_SKEW[m]``
+     - RW
+     - 0
+     - host skew of channel m
+   * - 0x200, 0x240, 0x280 + 4m
+     - ``LIVE_GAIN[m]``, ``LIVE_OFFSET[m]``, ``LIVE_SKEW[m]``
+     - RO, core
+     - 65536, 0, 0
+     - store values of channel m
+   * - 0x300 to 0x32C
+     - ``CAP_*``
+     - RW
+     - 0
+     - capture control, status, address and data
+
+A ``BATCH.DEPTH`` outside 12 to 18, a bound that would exclude the neutral
+value (gain 65536, offset 0, skew 0) or a negative slew gets PSLVERR. The
+check applies to the value after the PSTRB merge.
+
+The interrupt bits are 0 ``CONVERGED``, 1 ``HOLD``, 2 ``ABORT``, 3 ``SLIP``,
+4 ``ROLLBACK``, 5 ``CLAMP``, 6 ``DIV_OVF``, 7 ``CAPTURE_DONE``, 8
+``MODE_DONE`` and 9 ``COMMIT_DONE``. ``irq_o`` is the registered OR of
+``IRQ_STATUS & IRQ_ENABLE`` and follows a change one clock later.
+
+The counters at ``0x0C0 + 4i`` are, by i: 0 batches, 1 to 7 aborts by clip,
+impulse, interference, invalid input, slip, tone and power, 8 rejections, 9
+slips, 10 clipped samples, 11 impulses, 12 rollbacks, 13 saturated output
+samples, 14 swaps and 15 clamped values.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+* A counter write and an event in the same clock leave the counter at that
+  clock's increment.
+* A W1C write and a new event on the same interrupt bit leave the bit set.
+* ``COMMIT.APPLY`` written while a commit is pending merges with it, and
+  both end in one swap. A write in the clock of the commit point, or later,
+  leaves a new commit pending.
+* ``OVR_*`` and settings written while a commit is pending take effect in
+  that commit.
+* ``COMMIT.APPLY`` and ``COMMIT.ROLLBACK`` in one write roll back first, then
+  apply.
+* A clamp and a slew limit on one value count once in ``CNT_CLAMP``.

@@ -1,0 +1,340 @@
+Units and their interfaces
+==========================
+
+The core is a single-clock pipeline. ingest, gocorr and skewcorr form the
+correction path, and every stage carries the beat sideband (``beat_side_t``
+in ``rtl/tic_pkg.sv``) with its data, so batch markers, bank select, epoch
+and sample flags stay aligned with their samples. The estimators tap the
+gocorr output. Types named below are from ``tic_pkg``. Every unit resets
+asynchronously on ``rst_ni`` (active low), which in the core is the
+synchronized core reset and in the register file the synchronized APB reset.
+
+Shared formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Contents
+   * - ``beat_t``
+     - 16 signed 16-bit lanes and ``beat_side_t``
+   * - ``beat_side_t``
+     - ``valid``, ``slot`` (beat slot strobe), ``mode``, ``bank_sel``,
+       ``epoch``, ``coef_ok``, ``guard``, ``batch_first``, ``batch_last``, and
+       per-sample ``clip``, ``invalid`` and ``interf`` masks
+   * - ``bank_t``
+     - per lane ``lane_coef_t``: gain, offset, r, q, c
+   * - ``store_t``
+     - per channel ``chan_param_t``: gain, offset, skew
+   * - ``applied_t``
+     - calibration enable, mode, stage controls, bounds, slew limits,
+       rollback enable
+   * - ``batch_cfg_t``
+     - depth, duty cycle, step and leakage shifts, convergence threshold
+
+A beat with ``valid`` low is a bubble. Its data and flags are zero. ``slot``
+is high every clock in 16-way mode and every other clock in 8-way mode,
+whether the beat is valid or not, and every window of the cascade and of the
+flag stretcher moves on ``slot``. A valid beat always has ``slot`` high.
+
+Correction path
+---------------
+
+.. list-table:: tic_ingest
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``adc_valid_i``, ``adc_code_i``, ``adc_ovr_i``, ``osc_phase_i``
+     - in
+     - top-level types
+     - converter inputs, registered on entry
+   * - ``ext_interf_i``
+     - in
+     - logic
+     - asynchronous flag, synchronized inside
+   * - ``mode_i``
+     - in
+     - ``mode_e``
+     - applied mode, changes only while ``drain_i`` is high
+   * - ``drain_i``
+     - in
+     - logic
+     - level, emit bubbles, restart the gearbox pairing when it falls
+   * - ``cal_en_i``
+     - in
+     - logic
+     - framer runs while high
+   * - ``batch_cfg_i``
+     - in
+     - ``batch_cfg_t``
+     - requested batch settings, latched at each guard start
+   * - ``hold_i``
+     - in
+     - logic
+     - level, no batch starts while high
+   * - ``abort_i``
+     - in
+     - logic
+     - pulse, abandon the batch in progress
+   * - ``beat_o``
+     - out
+     - ``beat_t``
+     - converted, tagged and framed beat
+   * - ``phase_o``
+     - out
+     - ``phase_vec_t``
+     - per-clock phase vector for skew_est
+   * - ``guard_start_o``
+     - out
+     - logic
+     - pulse with the first guard beat on ``beat_o``
+   * - ``batch_cfg_o``
+     - out
+     - ``batch_cfg_t``
+     - settings of the batch on ``beat_o``
+   * - ``clip_count_o``
+     - out
+     - 5 bits
+     - clipped samples captured this clock
+
+.. list-table:: tic_gocorr
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``beat_i``
+     - in
+     - ``beat_t``
+     - from ingest
+   * - ``bank_sel_i``, ``epoch_i``, ``coef_ok_i``
+     - in
+     - logic, 8 bits, logic
+     - stamped on each beat at the input register
+   * - ``bank_a_i``, ``bank_b_i``
+     - in
+     - ``bank_t``
+     - both banks, the beat's stamp selects
+   * - ``beat_o``
+     - out
+     - ``beat_t``
+     - gain and offset corrected, after ``GOCORR_LATENCY`` clocks
+
+.. list-table:: tic_skewcorr
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``beat_i``
+     - in
+     - ``beat_t``
+     - from gocorr
+   * - ``bank_a_i``, ``bank_b_i``
+     - in
+     - ``bank_t``
+     - both banks
+   * - ``beat_o``
+     - out
+     - ``beat_t``
+     - corrected beat, ``SKEWCORR_LATENCY`` clocks later in both modes
+   * - ``sat_count_o``
+     - out
+     - 5 bits
+     - saturated samples of the valid beat on ``beat_o``
+
+.. list-table:: tic_qual
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``side_i``
+     - in
+     - ``beat_side_t``
+     - sideband at the gocorr output
+   * - ``qual_o``
+     - out
+     - ``lane_mask_t``
+     - qualified bits, aligned with ``tic_skewcorr.beat_o``
+
+Coefficients and control
+------------------------
+
+.. list-table:: tic_coef
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``applied_i``
+     - in
+     - ``applied_t``
+     - mode, stage controls, bounds and slew in force
+   * - ``ovr_i``
+     - in
+     - ``store_t``
+     - host override values
+   * - ``load_i``
+     - in
+     - logic
+     - pulse, load override stages and re-clamp the store
+   * - ``cand_valid_i``, ``cand_chan_i``, ``cand_i``, ``cand_en_i``
+     - in
+     - logic, 4 bits, ``chan_param_t``, 3 bits
+     - automatic candidate, one channel per clock, per-stage enables (gain,
+       offset, skew in bits 0 to 2), through clamp and slew
+   * - ``build_i``
+     - in
+     - logic
+     - pulse, build the shadow bank and swap
+   * - ``build_busy_o``
+     - out
+     - logic
+     - high from ``load_i`` or ``build_i`` to the swap
+   * - ``swap_o``
+     - out
+     - logic
+     - pulse in the clock the select flips
+   * - ``bank_sel_o``, ``epoch_o``
+     - out
+     - logic, 8 bits
+     - active bank and epoch, to gocorr
+   * - ``bank_a_o``, ``bank_b_o``
+     - out
+     - ``bank_t``
+     - the banks
+   * - ``store_o``
+     - out
+     - ``store_t``
+     - the store, for lms and readback
+   * - ``clamp_count_o``
+     - out
+     - 6 bits
+     - values clamped this clock
+
+The shadow bank is written only after every beat stamped with it has left
+skewcorr. A build takes at most 64 clocks from ``build_i`` to ``swap_o``.
+
+.. list-table:: tic_regs (tic_reg_file in the APB domain, tic_core_ctrl in the core)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - APB4 slave ports, ``irq_o``
+     - 
+     - 
+     - as at the top level
+   * - ``core_iso_i`` / ``regs_iso_i``
+     - in
+     - logic
+     - the other domain is entering or in reset, ignore it
+   * - ``req_o``
+     - out
+     - ``applied_t``
+     - requested settings
+   * - ``batch_cfg_o``
+     - out
+     - ``batch_cfg_t``
+     - batch settings
+   * - ``ovr_o``
+     - out
+     - ``store_t``
+     - override values
+   * - ``cmd_o``
+     - out
+     - ``host_cmd_t``
+     - commit pulses
+   * - ``events_i``
+     - in
+     - ``core_events_t``
+     - counter and interrupt events
+   * - ``status_i``
+     - in
+     - ``core_status_t``
+     - core status
+   * - ``store_i``
+     - in
+     - ``store_t``
+     - live store readback
+   * - ``applied_o``
+     - out (core)
+     - ``applied_t``
+     - applied settings
+   * - ``drain_o``, ``load_o``, ``build_o``
+     - out (core)
+     - logic
+     - mode-change drain, store load and build requests
+   * - ``cal_state_o``, ``coef_ok_o``
+     - out (core)
+     - ``cal_state_e``, logic
+     - calibration state, coefficient fitness
+
+Library
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Ports
+     - Use
+   * - ``tic_rst_sync``
+     - ``clk_i``, ``rst_ni`` (pin), ``rst_no``, ``iso_o``
+     - three-flop reset synchronizer, both edges, with an isolation output
+       one clock ahead of the reset
+   * - ``tic_sync2``
+     - ``clk_i``, ``rst_ni``, ``d_i``, ``q_o``
+     - two-flop synchronizer
+   * - ``tic_clock_gate``
+     - ``clk_i``, ``en_i``, ``test_mode_i``, ``clk_o``
+     - latch-based clock gate
+   * - ``tic_ram_sp``
+     - ``clk_i``, ``ce_i``, ``we_i``, ``addr_i``, ``wdata_i``, ``rdata_o``
+     - single-port RAM, 256 by 256, ``fakeram7_256x256`` in synthesis
+
+Calibration units
+-----------------
+
+The calibration loop runs on the gocorr output and on the phase vector.
+These units are specified here ahead of their logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - ``tic_skew_est``
+     - ``phase_vec_t``, batch markers, ``NOMINAL`` range, abort
+     - per-channel 48-bit interval sums at batch end, slip pulse, division
+       requests (numerator, denominator, channel, kind)
+   * - ``tic_div``
+     - one request per clock: 48-bit numerator and denominator, channel,
+       kind
+     - 18-bit signed fraction, overflow flag, channel and kind, after a fixed
+       number of clocks
+   * - ``tic_gain_est``
+     - gocorr beat
+     - per-channel 49-bit highpass and broadband power sums at batch end,
+       impulse mask
+   * - ``tic_off_est``
+     - gocorr beat
+     - per-channel sample sums at batch end
+   * - ``tic_lms``
+     - statistics, divider results, store, ``batch_cfg_t`` of the batch
+     - candidate stream to tic_coef, one channel per clock, update sizes for
+       the convergence test
+   * - ``tic_capture``
+     - raw beat, output beat, swap records, trigger
+     - RAM reads for the register file

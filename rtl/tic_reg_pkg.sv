@@ -1,0 +1,120 @@
+// APB register map of the Bracket-TIADC core.
+package tic_reg_pkg;
+
+  import tic_pkg::*;
+
+  localparam int ADDR_W = 12;
+  localparam int DATA_W = 32;
+  localparam int STRB_W = DATA_W / 8;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [DATA_W-1:0] data_t;
+
+  localparam data_t ID_VALUE = 32'h5449_4301;
+
+  // CONTROL
+  localparam addr_t ADDR_ID = 12'h000;
+  localparam addr_t ADDR_CTRL = 12'h004;
+  localparam addr_t ADDR_STAGE = 12'h008;
+  localparam addr_t ADDR_COMMIT = 12'h00C;
+  localparam addr_t ADDR_BATCH = 12'h010;
+  localparam addr_t ADDR_MU = 12'h014;
+  localparam addr_t ADDR_CONV = 12'h018;
+  localparam addr_t ADDR_NOMINAL = 12'h01C;
+
+  // QUALIFICATION THRESHOLDS
+  localparam addr_t ADDR_QUAL_CLIP = 12'h020;
+  localparam addr_t ADDR_QUAL_IMPULSE = 12'h024;
+  localparam addr_t ADDR_QUAL_TONE = 12'h028;
+  localparam addr_t ADDR_QUAL_FLOOR = 12'h02C;
+  localparam addr_t ADDR_QUAL_SPREAD = 12'h030;
+
+  // BOUNDS AND SLEW
+  localparam addr_t ADDR_GAIN_MIN = 12'h040;
+  localparam addr_t ADDR_GAIN_MAX = 12'h044;
+  localparam addr_t ADDR_OFFSET_MIN = 12'h048;
+  localparam addr_t ADDR_OFFSET_MAX = 12'h04C;
+  localparam addr_t ADDR_SKEW_MIN = 12'h050;
+  localparam addr_t ADDR_SKEW_MAX = 12'h054;
+  localparam addr_t ADDR_SLEW_GAIN = 12'h058;
+  localparam addr_t ADDR_SLEW_OFFSET = 12'h05C;
+  localparam addr_t ADDR_SLEW_SKEW = 12'h060;
+
+  // STATUS AND INTERRUPTS
+  localparam addr_t ADDR_STATUS = 12'h080;
+  localparam addr_t ADDR_IRQ_STATUS = 12'h084;
+  localparam addr_t ADDR_IRQ_ENABLE = 12'h088;
+
+  // COUNTERS
+  localparam addr_t ADDR_CNT_BASE = 12'h0C0;
+  localparam int NUM_COUNTERS = 16;
+
+  typedef enum logic [3:0] {
+    CNT_BATCH          = 4'd0,
+    CNT_ABORT_CLIP     = 4'd1,
+    CNT_ABORT_IMPULSE  = 4'd2,
+    CNT_ABORT_INTERF   = 4'd3,
+    CNT_ABORT_INVALID  = 4'd4,
+    CNT_ABORT_SLIP     = 4'd5,
+    CNT_ABORT_TONE     = 4'd6,
+    CNT_ABORT_POWER    = 4'd7,
+    CNT_REJECT         = 4'd8,
+    CNT_SLIP           = 4'd9,
+    CNT_CLIP           = 4'd10,
+    CNT_IMPULSE        = 4'd11,
+    CNT_ROLLBACK       = 4'd12,
+    CNT_SAT            = 4'd13,
+    CNT_SWAP           = 4'd14,
+    CNT_CLAMP          = 4'd15
+  } counter_e;
+
+  // PER-CHANNEL TABLES (base + 4 * channel)
+  localparam addr_t ADDR_OVR_GAIN = 12'h100;
+  localparam addr_t ADDR_OVR_OFFSET = 12'h140;
+  localparam addr_t ADDR_OVR_SKEW = 12'h180;
+  localparam addr_t ADDR_LIVE_GAIN = 12'h200;
+  localparam addr_t ADDR_LIVE_OFFSET = 12'h240;
+  localparam addr_t ADDR_LIVE_SKEW = 12'h280;
+
+  // CAPTURE
+  localparam addr_t ADDR_CAP_CTRL = 12'h300;
+  localparam addr_t ADDR_CAP_STATUS = 12'h304;
+  localparam addr_t ADDR_CAP_ADDR = 12'h308;
+  localparam addr_t ADDR_CAP_DATA = 12'h310;
+
+  // FIELDS
+  localparam int CTRL_CAL_EN = 0;
+  localparam int CTRL_MODE = 1;
+  localparam int CTRL_ROLLBACK_AUTO = 2;
+
+  localparam int COMMIT_APPLY = 0;
+  localparam int COMMIT_ROLLBACK = 1;
+  localparam int COMMIT_CAPTURE = 2;
+
+  typedef enum int {
+    IRQ_CONVERGED    = 0,
+    IRQ_HOLD         = 1,
+    IRQ_ABORT        = 2,
+    IRQ_SLIP         = 3,
+    IRQ_ROLLBACK     = 4,
+    IRQ_CLAMP        = 5,
+    IRQ_DIV_OVF      = 6,
+    IRQ_CAPTURE_DONE = 7,
+    IRQ_MODE_DONE    = 8,
+    IRQ_COMMIT_DONE  = 9
+  } irq_bit_e;
+
+  localparam int NUM_IRQ = 10;
+
+  // RESET VALUES
+  localparam gain_t GAIN_MIN_DEFAULT = gain_t'(57344);  // 0.875
+  localparam gain_t GAIN_MAX_DEFAULT = gain_t'(73728);  // 1.125
+  localparam offset_t OFFSET_MIN_DEFAULT = offset_t'(-16384);  // -1024 LSB
+  localparam offset_t OFFSET_MAX_DEFAULT = offset_t'(16384);
+  localparam skew_t SKEW_MIN_DEFAULT = skew_t'(-32768);  // -0.25 Ts
+  localparam skew_t SKEW_MAX_DEFAULT = skew_t'(32768);
+  localparam gain_t SLEW_GAIN_DEFAULT = gain_t'(4096);
+  localparam offset_t SLEW_OFFSET_DEFAULT = offset_t'(16384);
+  localparam skew_t SLEW_SKEW_DEFAULT = skew_t'(32768);
+
+endpackage

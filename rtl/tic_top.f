@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/tic_pkg.sv
+rtl/tic_filter_pkg.sv
+rtl/tic_reg_pkg.sv
+rtl/lib/tic_sync2.sv
+rtl/lib/tic_rst_sync.sv
+rtl/lib/tic_clock_gate.sv
+rtl/lib/tic_ram_sp.sv
+rtl/tic_framer.sv
+rtl/tic_ingest.sv
+rtl/tic_gocorr.sv
+rtl/tic_skewcorr.sv
+rtl/tic_coef.sv
+rtl/tic_qual.sv
+rtl/tic_reg_file.sv
+rtl/tic_core_ctrl.sv
+rtl/tic_top.sv
