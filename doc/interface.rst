@@ -184,11 +184,13 @@ same for the 16 samples of a beat.
 Latency
 ~~~~~~~
 
-The latency is 52 clocks in both modes and after either reset. It is counted
-from the clock edge that captures the input clock completing a beat (the
-second clock of the pair in 8-way mode) to the clock edge after which the beat
-is on the output. In 16-way mode a beat captured at edge t is presented after
-edge t + 52. In 8-way mode ``m_axis_tvalid_o`` is high every other clock.
+The latency is 52 clocks in both modes and after either reset. The inputs
+present in clock cycle c (sampled at the rising edge that ends it) leave as
+the output beat present in cycle c + 52. In 8-way mode c is the cycle of the
+second clock of the pair, and ``m_axis_tvalid_o`` is high every other clock.
+A unit's latency in ``tic_pkg`` counts the same way, so it equals its number
+of registers in series, and the top-level latency is the sum over ingest,
+gocorr and skewcorr.
 
 Coefficients
 ------------
