@@ -1,0 +1,204 @@
+// Batch framer, the last register stage of ingest.
+`include "tic_assert.svh"
+
+module tic_framer
+  import tic_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  beat_t      beat_i,
+    input  logic       drain_i,        // beat_i belongs to a drain
+    input  logic       cal_en_i,
+    input  logic       hold_i,
+    input  logic       abort_i,
+    input  batch_cfg_t batch_cfg_i,
+    output beat_t      beat_o,
+    output logic       guard_start_o,
+    output batch_cfg_t batch_cfg_o
+);
+
+  localparam int COUNT_W = DEPTH_LOG2_MAX;
+  localparam int GUARD_BEATS_16WAY = GUARD_CLOCKS;
+  localparam int GUARD_BEATS_8WAY = GUARD_CLOCKS / 2;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  typedef enum logic [1:0] {
+    FRAME_IDLE  = 2'd0,
+    FRAME_GUARD = 2'd1,
+    FRAME_ACCUM = 2'd2
+  } frame_state_e;
+
+  frame_state_e state_q;
+  frame_state_e state_d;
+  frame_state_e state_now;
+  count_t count_q;
+  count_t count_d;
+  count_t accum_last_q;
+  count_t accum_last_d;
+  count_t guard_last;
+  batch_cfg_t batch_cfg_q;
+  beat_t beat_q;
+  beat_t beat_d;
+  logic guard_start_q;
+  logic stop;
+  logic advance;
+  logic start;
+  logic mark_guard;
+  logic mark_first;
+  logic mark_last;
+  logic [DEPTH_LOG2_W-1:0] accum_log2;
+
+  // CONTROL
+  assign stop = !cal_en_i || hold_i || drain_i;
+  assign advance = beat_i.side.slot && beat_i.side.valid;
+  assign state_now = (stop || abort_i) ? FRAME_IDLE : state_q;
+  assign start = !stop && advance && (state_now == FRAME_IDLE);
+
+  assign guard_last = (beat_i.side.mode == MODE_8WAY) ?
+      count_t'(GUARD_BEATS_8WAY - 1) : count_t'(GUARD_BEATS_16WAY - 1);
+
+  always_comb begin
+    state_d = state_now;
+    count_d = count_q;
+    mark_guard = 1'b0;
+    mark_first = 1'b0;
+    mark_last = 1'b0;
+
+    unique case (state_now)
+      FRAME_IDLE: begin
+        count_d = '0;
+        if (start) begin
+          mark_guard = 1'b1;
+          state_d = FRAME_GUARD;
+          count_d = count_t'(1);
+        end
+      end
+      FRAME_GUARD: begin
+        if (advance) begin
+          mark_guard = 1'b1;
+          if (count_q == guard_last) begin
+            state_d = FRAME_ACCUM;
+            count_d = '0;
+          end else begin
+            count_d = count_q + count_t'(1);
+          end
+        end
+      end
+      FRAME_ACCUM: begin
+        if (advance) begin
+          mark_first = (count_q == '0);
+          if (count_q == accum_last_q) begin
+            mark_last = 1'b1;
+            state_d   = FRAME_IDLE;
+            count_d   = '0;
+          end else begin
+            count_d = count_q + count_t'(1);
+          end
+        end
+      end
+      default: begin
+        state_d = FRAME_IDLE;
+        count_d = '0;
+      end
+    endcase
+  end
+
+  // ACCUMULATION LENGTH
+  // The limit is taken from the latched depth a clock late, which is safe
+  // because every batch opens with at least 128 guard beats.
+  assign accum_log2 = (beat_i.side.mode == MODE_8WAY) ?
+      batch_cfg_q.depth_log2 - DEPTH_LOG2_W'(1) : batch_cfg_q.depth_log2;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < COUNT_W; bit_index++) begin
+      accum_last_d[bit_index] = (bit_index < int'(accum_log2));
+    end
+  end
+
+  // OUTPUT BEAT
+  always_comb begin
+    beat_d = beat_i;
+    if (!beat_i.side.valid) begin
+      beat_d.data = '0;
+      beat_d.side.clip = '0;
+      beat_d.side.invalid = '0;
+      beat_d.side.interf = '0;
+    end
+    beat_d.side.guard = mark_guard;
+    beat_d.side.batch_first = mark_first;
+    beat_d.side.batch_last = mark_last;
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FRAME_IDLE;
+      count_q <= '0;
+      accum_last_q <= '0;
+      batch_cfg_q <= '0;
+      beat_q <= '0;
+      guard_start_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      count_q <= count_d;
+      accum_last_q <= accum_last_d;
+      beat_q <= beat_d;
+      guard_start_q <= start;
+      if (start) begin
+        batch_cfg_q <= batch_cfg_i;
+      end
+    end
+  end
+
+  assign beat_o = beat_q;
+  assign guard_start_o = guard_start_q;
+  assign batch_cfg_o = batch_cfg_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // disable iff reads the asynchronous reset as a plain signal
+  /* verilator lint_off SYNCASYNCNET */
+  logic prev_slot_guard_q;  // last slot beat on beat_o was a guard beat
+  logic batch_open_q;  // batch_first seen, batch_last not yet
+  logic depth_in_range;
+  logic any_marker;
+
+  assign depth_in_range = (batch_cfg_i.depth_log2 >= DEPTH_LOG2_W'(DEPTH_LOG2_MIN)) &&
+      (batch_cfg_i.depth_log2 <= DEPTH_LOG2_W'(DEPTH_LOG2_MAX));
+  assign any_marker = beat_o.side.guard || beat_o.side.batch_first || beat_o.side.batch_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_slot_guard_q <= 1'b0;
+      batch_open_q <= 1'b0;
+    end else begin
+      if (beat_o.side.slot) begin
+        prev_slot_guard_q <= beat_o.side.guard;
+      end
+      if (beat_o.side.guard || beat_o.side.batch_last) begin
+        batch_open_q <= 1'b0;
+      end else if (beat_o.side.batch_first) begin
+        batch_open_q <= 1'b1;
+      end
+    end
+  end
+
+  `TIC_ASSERT(a_depth_in_range, clk_i, rst_ni, start |-> depth_in_range)
+  `TIC_ASSERT(a_marker_on_valid_slot, clk_i, rst_ni,
+              any_marker |-> (beat_o.side.valid && beat_o.side.slot))
+  `TIC_ASSERT(a_guard_start_in_guard, clk_i, rst_ni, guard_start_o |-> beat_o.side.guard)
+  `TIC_ASSERT(a_no_marker_in_guard, clk_i, rst_ni,
+              beat_o.side.guard |-> !(beat_o.side.batch_first || beat_o.side.batch_last))
+  `TIC_ASSERT(a_first_follows_guard, clk_i, rst_ni, beat_o.side.batch_first |-> prev_slot_guard_q)
+  `TIC_ASSERT(a_first_not_last, clk_i, rst_ni, beat_o.side.batch_first |-> !beat_o.side.batch_last)
+  `TIC_ASSERT(a_last_after_first, clk_i, rst_ni, beat_o.side.batch_last |-> batch_open_q)
+  `TIC_ASSERT(a_guard_opens_batch, clk_i, rst_ni,
+              (beat_o.side.guard && !prev_slot_guard_q) |-> guard_start_o)
+  `TIC_ASSERT(a_guard_count, clk_i, rst_ni,
+              (state_q == FRAME_GUARD) |-> (count_q < count_t'(GUARD_BEATS_16WAY)))
+  `TIC_ASSERT(a_state_known, clk_i, rst_ni, state_q inside {FRAME_IDLE, FRAME_GUARD, FRAME_ACCUM})
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
