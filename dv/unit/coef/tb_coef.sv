@@ -1,0 +1,562 @@
+// Unit testbench of tic_coef against a model of the store rules and the bank build.
+module tb_coef #(
+    parameter int READ_ONLY_CLOCKS = tic_pkg::GOCORR_LATENCY + tic_pkg::SKEWCORR_LATENCY
+);
+
+  import tic_pkg::*;
+
+  localparam int NUM_CLOCKS = 60000;
+  localparam int NUM_PARAMS = 3;
+  localparam int BUILD_CLOCKS_MAX = 64;
+
+  typedef longint params_t[NUM_PARAMS];
+  typedef params_t model_store_t[NUM_CHANNELS];
+
+  logic clk;
+  logic rst_n = 1'b0;
+  applied_t applied;
+  store_t ovr;
+  logic load = 1'b0;
+  logic cand_valid = 1'b0;
+  logic [LANE_IDX_W-1:0] cand_chan = '0;
+  chan_param_t cand = '0;
+  logic [2:0] cand_en = '0;
+  logic build = 1'b0;
+  logic build_busy;
+  logic swap;
+  logic bank_sel;
+  logic [EPOCH_W-1:0] epoch;
+  bank_t bank_a;
+  bank_t bank_b;
+  store_t store;
+  logic [5:0] clamp_count;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  tic_coef #(
+      .READ_ONLY_CLOCKS(READ_ONLY_CLOCKS)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .applied_i    (applied),
+      .ovr_i        (ovr),
+      .load_i       (load),
+      .cand_valid_i (cand_valid),
+      .cand_chan_i  (cand_chan),
+      .cand_i       (cand),
+      .cand_en_i    (cand_en),
+      .build_i      (build),
+      .build_busy_o (build_busy),
+      .swap_o       (swap),
+      .bank_sel_o   (bank_sel),
+      .epoch_o      (epoch),
+      .bank_a_o     (bank_a),
+      .bank_b_o     (bank_b),
+      .store_o      (store),
+      .clamp_count_o(clamp_count)
+  );
+
+  // MODEL
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic longint saturate18(longint value);
+    return clamp(value, -131072, 131071);
+  endfunction
+
+  function automatic longint low_bound(applied_t settings, int param);
+    case (param)
+      0: return longint'(settings.bounds.gain_min);
+      1: return longint'(settings.bounds.offset_min);
+      default: return longint'(settings.bounds.skew_min);
+    endcase
+  endfunction
+
+  function automatic longint high_bound(applied_t settings, int param);
+    case (param)
+      0: return longint'(settings.bounds.gain_max);
+      1: return longint'(settings.bounds.offset_max);
+      default: return longint'(settings.bounds.skew_max);
+    endcase
+  endfunction
+
+  function automatic longint slew_limit(applied_t settings, int param);
+    case (param)
+      0: return longint'(settings.slew.gain);
+      1: return longint'(settings.slew.offset);
+      default: return longint'(settings.slew.skew);
+    endcase
+  endfunction
+
+  function automatic stage_ctrl_e stage_of(applied_t settings, int param);
+    case (param)
+      0: return settings.stages.gain;
+      1: return settings.stages.offset;
+      default: return settings.stages.skew;
+    endcase
+  endfunction
+
+  function automatic params_t split(chan_param_t value);
+    params_t result;
+    result[0] = longint'(value.gain);
+    result[1] = longint'(value.offset);
+    result[2] = longint'(value.skew);
+    return result;
+  endfunction
+
+  function automatic lane_coef_t build_lane(model_store_t source, applied_t settings, int lane);
+    lane_coef_t result;
+    int chan;
+    longint gain;
+    longint offset;
+    longint skew;
+    longint r;
+    longint q;
+    longint c;
+
+    chan   = settings.mode == MODE_8WAY ? 2 * (lane % 8) : lane;
+    gain   = clamp(source[chan][0], low_bound(settings, 0), high_bound(settings, 0));
+    offset = clamp(source[chan][1], low_bound(settings, 1), high_bound(settings, 1));
+    skew   = clamp(source[chan][2], low_bound(settings, 2), high_bound(settings, 2));
+    if (settings.stages.gain == STAGE_BYPASS) gain = 65536;
+    if (settings.stages.offset == STAGE_BYPASS) offset = 0;
+    if (settings.stages.skew == STAGE_BYPASS) skew = 0;
+    r = settings.mode == MODE_8WAY ? (skew + 1) >>> 1 : skew;
+    q = saturate18((r * r + (longint'(1) << 15)) >>> 16);
+    c = saturate18((r * q * 87381 + (longint'(1) << 31)) >>> 32);
+
+    result.gain = gain_t'(gain);
+    result.offset = offset_t'(offset);
+    result.r = skew_t'(r);
+    result.q = skew_t'(q);
+    result.c = skew_t'(c);
+    return result;
+  endfunction
+
+  function automatic bank_t build_bank(model_store_t source, applied_t settings);
+    bank_t bank;
+    for (int lane = 0; lane < NUM_LANES; lane++) bank[lane] = build_lane(source, settings, lane);
+    return bank;
+  endfunction
+
+  // STIMULUS
+  function automatic applied_t draw_applied();
+    applied_t settings;
+    settings.cal_en = 1'($urandom);
+    settings.rollback_auto = 1'($urandom);
+    settings.mode = mode_e'($urandom_range(1));
+    settings.stages.gain = stage_ctrl_e'($urandom_range(3));
+    settings.stages.offset = stage_ctrl_e'($urandom_range(3));
+    settings.stages.skew = stage_ctrl_e'($urandom_range(3));
+    case ($urandom_range(
+        3
+    ))
+      0: begin  // register defaults
+        settings.bounds.gain_min   = 57344;
+        settings.bounds.gain_max   = 73728;
+        settings.bounds.offset_min = -16384;
+        settings.bounds.offset_max = 16384;
+        settings.bounds.skew_min   = -32768;
+        settings.bounds.skew_max   = 32768;
+      end
+      1: begin  // full range
+        settings.bounds.gain_min   = -131072;
+        settings.bounds.gain_max   = 131071;
+        settings.bounds.offset_min = -524288;
+        settings.bounds.offset_max = 524287;
+        settings.bounds.skew_min   = -131072;
+        settings.bounds.skew_max   = 131071;
+      end
+      2: begin  // only the neutral value
+        settings.bounds.gain_min   = GAIN_ONE;
+        settings.bounds.gain_max   = GAIN_ONE;
+        settings.bounds.offset_min = 0;
+        settings.bounds.offset_max = 0;
+        settings.bounds.skew_min   = 0;
+        settings.bounds.skew_max   = 0;
+      end
+      default: begin
+        settings.bounds.gain_min   = gain_t'(65536 - $urandom_range(196608));
+        settings.bounds.gain_max   = gain_t'(65536 + $urandom_range(65535));
+        settings.bounds.offset_min = offset_t'(-$urandom_range(524288));
+        settings.bounds.offset_max = offset_t'($urandom_range(524287));
+        settings.bounds.skew_min   = skew_t'(-$urandom_range(131072));
+        settings.bounds.skew_max   = skew_t'($urandom_range(131071));
+      end
+    endcase
+    case ($urandom_range(
+        3
+    ))
+      0: settings.slew = '0;
+      1: begin
+        settings.slew.gain   = 131071;
+        settings.slew.offset = 524287;
+        settings.slew.skew   = 131071;
+      end
+      default: begin
+        settings.slew.gain   = gain_t'($urandom_range(8192));
+        settings.slew.offset = offset_t'($urandom_range(32768));
+        settings.slew.skew   = skew_t'($urandom_range(40000));
+      end
+    endcase
+    return settings;
+  endfunction
+
+  function automatic longint draw_value(int param, longint near);
+    longint width;
+    width = param == 1 ? 20 : 18;
+    case ($urandom_range(
+        4
+    ))
+      0: return -(longint'(1) << (width - 1));
+      1: return (longint'(1) << (width - 1)) - 1;
+      2: return near + longint'($urandom_range(20000)) - 10000;
+      default: begin
+        longint value;
+        value = longint'($urandom) & ((longint'(1) << width) - 1);
+        if (value >= (longint'(1) << (width - 1))) value -= longint'(1) << width;
+        return value;
+      end
+    endcase
+  endfunction
+
+  function automatic chan_param_t draw_param(params_t near);
+    chan_param_t value;
+    value.gain   = gain_t'(draw_value(0, near[0]));
+    value.offset = offset_t'(draw_value(1, near[1]));
+    value.skew   = skew_t'(draw_value(2, near[2]));
+    return value;
+  endfunction
+
+  // CHECKER STATE
+  model_store_t model;
+  int errors = 0;
+  int swaps = 0;
+  int window_limited = 0;
+  longint free_build = longint'(BUILD_CLOCKS_MAX);  // shortest build not held by the window
+  int restarts = 0;
+  int merged_loads = 0;
+  int count_total = 0;
+  int cands_applied = 0;
+  int q_saturated = 0;
+  int c_saturated = 0;
+  int eight_way_builds = 0;
+  int bypass_builds = 0;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR at %0t: %s", $time, what);
+  endtask
+
+  task automatic check_store();
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      params_t got;
+      got = split(store[chan]);
+      for (int param = 0; param < NUM_PARAMS; param++) begin
+        if (got[param] != model[chan][param]) begin
+          fail($sformatf(
+               "store channel %0d param %0d is %0d, expected %0d",
+               chan,
+               param,
+               got[param],
+               model[chan][param]
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_bank(bank_t got, bank_t want, string name);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (got[lane] != want[lane]) begin
+        fail($sformatf(
+             "%s lane %0d is g %0d o %0d r %0d q %0d c %0d, expected g %0d o %0d r %0d q %0d c %0d",
+             name,
+             lane,
+             int'(got[lane].gain),
+             int'(got[lane].offset),
+             int'(got[lane].r),
+             int'(got[lane].q),
+             int'(got[lane].c),
+             int'(want[lane].gain),
+             int'(want[lane].offset),
+             int'(want[lane].r),
+             int'(want[lane].q),
+             int'(want[lane].c)
+             ));
+      end
+    end
+  endtask
+
+  initial begin
+    int seed;
+    bank_t neutral_bank;
+    bank_t expected_bank;
+    bank_t active_bank;
+    bank_t shadow_bank;
+    logic expected_sel;
+    logic [EPOCH_W-1:0] expected_epoch;
+    logic build_pending;
+    logic busy_model;
+    longint request_clock;
+    longint last_swap_clock;
+    int counts[$];
+    logic prev_cand_valid;
+    logic [LANE_IDX_W-1:0] prev_cand_chan;
+    chan_param_t prev_cand;
+    logic [2:0] prev_cand_en;
+    int build_delay;  // clocks to a planned build, -1 for none
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    applied = draw_applied();
+    applied.stages = '0;
+    ovr = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) neutral_bank[lane] = neutral_lane_coef();
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) model[chan] = split(neutral_chan_param());
+
+    // RESET
+    repeat (3) @(posedge clk);
+    #1;
+    check_store();
+    check_bank(bank_a, neutral_bank, "bank A after reset");
+    check_bank(bank_b, neutral_bank, "bank B after reset");
+    if (bank_sel !== 1'b0 || epoch !== '0 || swap !== 1'b0 || build_busy !== 1'b0 ||
+        clamp_count !== '0) begin
+      fail("control outputs not at their reset values");
+    end
+    rst_n = 1'b1;
+
+    expected_sel = 1'b0;
+    expected_epoch = '0;
+    active_bank = neutral_bank;
+    shadow_bank = neutral_bank;
+    expected_bank = neutral_bank;
+    build_pending = 1'b0;
+    busy_model = 1'b0;
+    request_clock = 0;
+    last_swap_clock = -1000;
+    counts = '{0, 0};
+    prev_cand_valid = 1'b0;
+    prev_cand_chan = '0;
+    prev_cand = '0;
+    prev_cand_en = '0;
+    build_delay = -1;
+
+    for (longint clock = 0; clock < longint'(NUM_CLOCKS); clock++) begin
+      model_store_t next;
+      int count;
+      logic hit[NUM_CHANNELS][NUM_PARAMS];
+      logic flag[NUM_CHANNELS][NUM_PARAMS];
+      applied_t next_applied;
+      logic start;
+
+      @(posedge clk);
+      #1;
+
+      // OUTPUT CHECKS
+      check_store();
+      if (clamp_count != 6'(counts[0])) begin
+        fail($sformatf("clamp count %0d, expected %0d", clamp_count, counts[0]));
+      end
+      void'(counts.pop_front());
+
+      if (swap) begin
+        if (!build_pending) fail("swap without a build");
+        if (clock - request_clock > longint'(BUILD_CLOCKS_MAX)) begin
+          fail($sformatf("swap %0d clocks after the build request", clock - request_clock));
+        end
+        if (clock - last_swap_clock < longint'(READ_ONLY_CLOCKS)) begin
+          fail($sformatf(
+               "shadow bank written %0d clocks after it went out of use", clock - last_swap_clock));
+        end
+        if (clock - last_swap_clock == longint'(READ_ONLY_CLOCKS)) window_limited++;
+        if (clock - last_swap_clock > longint'(BUILD_CLOCKS_MAX)) begin
+          if (clock - request_clock < free_build) free_build = clock - request_clock;
+        end
+        shadow_bank = active_bank;
+        active_bank = expected_bank;
+        expected_sel = !expected_sel;
+        expected_epoch = expected_epoch + 1'b1;
+        last_swap_clock = clock;
+        build_pending = 1'b0;
+        busy_model = 1'b0;
+        swaps++;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (expected_bank[lane].q == skew_t'(131071)) q_saturated++;
+          if (expected_bank[lane].c == skew_t'(131071) || expected_bank[lane].c == skew_t'(-131072))
+            c_saturated++;
+        end
+      end else if (build_pending && clock - request_clock > longint'(BUILD_CLOCKS_MAX)) begin
+        fail("no swap within the build bound");
+        build_pending = 1'b0;
+      end
+      if (bank_sel !== expected_sel) fail("bank select");
+      if (epoch !== expected_epoch) fail("epoch");
+      if (build_busy !== busy_model) fail($sformatf("build busy is %0b", build_busy));
+      check_bank(expected_sel ? bank_b : bank_a, active_bank, "active bank");
+      check_bank(expected_sel ? bank_a : bank_b, shadow_bank, "shadow bank");
+
+      // STIMULUS
+      load = 1'b0;
+      build = 1'b0;
+      cand_valid = 1'b0;
+      cand_en = 3'($urandom);
+      cand_chan = LANE_IDX_W'($urandom);
+      cand = draw_param(model[cand_chan]);
+      next_applied = applied;
+
+      if (swap && $urandom_range(2) == 0) begin
+        // follow a swap closely, so the read-only window sets the pace
+        build_delay = $urandom_range(1) != 0 ? 0 : $urandom_range(12);
+      end
+
+      if (build_pending) begin
+        // restart a running build now and then
+        if ($urandom_range(600) == 0) begin
+          build = 1'b1;
+          restarts++;
+        end else if ($urandom_range(600) == 0) begin
+          load = 1'b1;
+          restarts++;
+        end
+        if (build || load) begin
+          if ($urandom_range(1) != 0) next_applied = draw_applied();
+          for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = draw_param(model[chan]);
+        end
+      end else if (build_delay == 0) begin
+        build = 1'b1;
+        load  = $urandom_range(1) != 0;
+        if (load || $urandom_range(3) == 0) next_applied = draw_applied();
+        if (load)
+          for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = draw_param(model[chan]);
+        build_delay = -1;
+      end else if (build_delay > 0) begin
+        build_delay--;
+        cand_valid = $urandom_range(3) != 0;
+      end else begin
+        case ($urandom_range(
+            199
+        ))
+          0: begin  // load now and build later
+            load = 1'b1;
+            next_applied = draw_applied();
+            for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = draw_param(model[chan]);
+            build_delay = $urandom_range(1) != 0 ? $urandom_range(3) + 1 : $urandom_range(60) + 1;
+            cand_valid  = $urandom_range(1) != 0;
+          end
+          1, 2: build_delay = 0;
+          default: cand_valid = $urandom_range(3) != 0;
+        endcase
+      end
+
+      start = build || (load && build_pending);
+      if (load && prev_cand_valid) merged_loads++;
+      applied = next_applied;
+
+      // STORE MODEL
+      // The candidate taken in the last clock is limited against the present value,
+      // then this clock's load overrides or re-clamps.
+      next = model;
+      count = 0;
+      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        params_t requested;
+        requested = split(prev_cand);
+        for (int param = 0; param < NUM_PARAMS; param++) begin
+          hit[chan][param] = prev_cand_valid && prev_cand_chan == LANE_IDX_W'(chan) &&
+              prev_cand_en[param];
+          flag[chan][param] = 1'b0;
+          if (hit[chan][param]) begin
+            longint stepped;
+            longint present;
+            present = model[chan][param];
+            stepped = clamp(
+                requested[param],
+                present - slew_limit(
+                    applied, param
+                ),
+                present + slew_limit(
+                    applied, param)
+            );
+            next[chan][param] =
+                clamp(stepped, low_bound(applied, param), high_bound(applied, param));
+            flag[chan][param] = stepped != requested[param] || next[chan][param] != stepped;
+            cands_applied++;
+          end
+          if (load) begin
+            longint source;
+            if (stage_of(applied, param) == STAGE_OVERRIDE) begin
+              params_t host;
+              host = split(ovr[chan]);
+              source = host[param];
+              flag[chan][param] = 1'b0;
+            end else begin
+              source = next[chan][param];
+            end
+            next[chan][param] =
+                clamp(source, low_bound(applied, param), high_bound(applied, param));
+            if (next[chan][param] != source) flag[chan][param] = 1'b1;
+          end
+          if (flag[chan][param]) count++;
+        end
+      end
+      model = next;
+      counts.push_back(count);
+      count_total += count;
+
+      prev_cand_valid = cand_valid;
+      prev_cand_chan = cand_chan;
+      prev_cand = cand;
+      prev_cand_en = cand_en;
+
+      // BUILD MODEL
+      // The builder reads the store from the next clock on, with no candidate
+      // landing while it runs.
+      if (start) begin
+        expected_bank = build_bank(model, applied);
+        build_pending = 1'b1;
+        request_clock = clock;
+        if (applied.mode == MODE_8WAY) eight_way_builds++;
+        if (applied.stages.gain == STAGE_BYPASS || applied.stages.offset == STAGE_BYPASS ||
+            applied.stages.skew == STAGE_BYPASS) begin
+          bypass_builds++;
+        end
+        build_delay = -1;
+      end
+      if (load || build) busy_model = 1'b1;
+      if (build_pending || build) begin
+        cand_valid = 1'b0;
+        prev_cand_valid = 1'b0;
+      end
+    end
+
+    $display("%0d swaps (%0d paced by the read-only window), %0d restarts", swaps, window_limited,
+             restarts);
+    $display("%0d builds in 8-way mode, %0d with a bypassed stage", eight_way_builds,
+             bypass_builds);
+    $display("%0d candidate values, %0d clamped values, %0d loads merged with a candidate",
+             cands_applied, count_total, merged_loads);
+    $display("%0d lanes with q saturated, %0d with c saturated", q_saturated, c_saturated);
+    $display("read-only window %0d clocks, shortest free build %0d clocks", READ_ONLY_CLOCKS,
+             free_build);
+    if (longint'(READ_ONLY_CLOCKS) > free_build && window_limited == 0) begin
+      fail("no swap was held by the read-only window");
+    end
+    if (swaps < 300 || restarts == 0 || eight_way_builds == 0 ||
+        bypass_builds == 0 || count_total == 0 || merged_loads == 0 || q_saturated == 0 ||
+        c_saturated == 0) begin
+      fail("stimulus did not reach every case");
+    end
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
