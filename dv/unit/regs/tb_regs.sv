@@ -1,0 +1,1161 @@
+// Self-checking unit testbench of tic_reg_file and tic_core_ctrl with a behavioural coefficient unit.
+`timescale 1ns / 1ps
+
+module tb_regs;
+
+  import tic_pkg::*;
+  import tic_reg_pkg::*;
+
+  localparam int MAX_WAIT = 4000;
+  localparam int BUILD_DELAY_MAX = 64;
+
+  // SPECIFICATION VALUES
+  localparam logic [31:0] RESET_CTRL = 32'h1;
+  localparam logic [31:0] RESET_BATCH = 32'h0000_000E;
+  localparam logic [31:0] RESET_MU = 32'h0000_0111;
+  localparam logic [31:0] RESET_CONV = 32'h0000_0100;
+  localparam logic [31:0] STATUS_PENDING = 32'h8;
+  localparam logic [31:0] STATUS_CORE_RESET = 32'h0001_0000;
+  localparam int IRQ_BIT_CLAMP = 5;
+  localparam int IRQ_BIT_MODE_DONE = 8;
+  localparam int IRQ_BIT_COMMIT_DONE = 9;
+
+  // CLOCK AND RESETS
+  logic clk = 1'b0;
+  int   cyc = 0;  // index of the clock cycle that ends at the next rising edge
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  logic regs_rst_n;
+  logic regs_iso;
+  logic core_rst_n;
+  logic core_iso;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  addr_t paddr;
+  data_t pwdata;
+  logic [STRB_W-1:0] pstrb;
+  data_t prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // UNIT SIGNALS
+  applied_t req;
+  batch_cfg_t batch_cfg;
+  store_t ovr;
+  host_cmd_t cmd;
+  core_events_t events;
+  core_status_t status;
+  store_t store;
+  applied_t applied;
+  logic drain;
+  logic load;
+  logic build;
+  cal_state_e cal_state;
+  logic coef_ok;
+  logic commit_done;
+  logic mode_done;
+  logic guard_start;
+
+  // behavioural coefficient unit
+  logic build_busy;
+  logic swap;
+  logic bank_sel;
+  logic [EPOCH_W-1:0] epoch;
+  int build_left;
+  int build_delay;
+
+  // injected events
+  logic inj_swap;
+  logic inj_commit_done;
+  logic inj_mode_done;
+  logic inj_batch_done;
+  logic [5:0] inj_clamp;
+  logic [4:0] inj_sat;
+  logic [4:0] inj_clip;
+
+  tic_reg_file u_reg_file (
+      .clk_i      (clk),
+      .rst_ni     (regs_rst_n),
+      .psel_i     (psel),
+      .penable_i  (penable),
+      .pwrite_i   (pwrite),
+      .paddr_i    (paddr),
+      .pwdata_i   (pwdata),
+      .pstrb_i    (pstrb),
+      .pprot_i    (3'b000),
+      .prdata_o   (prdata),
+      .pready_o   (pready),
+      .pslverr_o  (pslverr),
+      .irq_o      (irq),
+      .core_iso_i (core_iso),
+      .req_o      (req),
+      .batch_cfg_o(batch_cfg),
+      .ovr_o      (ovr),
+      .cmd_o      (cmd),
+      .events_i   (events),
+      .status_i   (status),
+      .store_i    (store)
+  );
+
+  tic_core_ctrl u_core_ctrl (
+      .clk_i        (clk),
+      .rst_ni       (core_rst_n),
+      .regs_iso_i   (regs_iso),
+      .req_i        (req),
+      .cmd_i        (cmd),
+      .guard_start_i(guard_start),
+      .build_busy_i (build_busy),
+      .swap_i       (swap),
+      .bank_sel_i   (bank_sel),
+      .epoch_i      (epoch),
+      .applied_o    (applied),
+      .drain_o      (drain),
+      .load_o       (load),
+      .build_o      (build),
+      .cal_state_o  (cal_state),
+      .coef_ok_o    (coef_ok),
+      .commit_done_o(commit_done),
+      .mode_done_o  (mode_done),
+      .status_o     (status)
+  );
+
+  always_comb begin
+    events.swap = swap | inj_swap;
+    events.commit_done = commit_done | inj_commit_done;
+    events.mode_done = mode_done | inj_mode_done;
+    events.batch_done = inj_batch_done;
+    events.clamp_count = inj_clamp;
+    events.sat_count = inj_sat;
+    events.clip_count = inj_clip;
+  end
+
+  // COEFFICIENT RESPONDER
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      build_busy <= 1'b0;
+      swap <= 1'b0;
+      bank_sel <= 1'b0;
+      epoch <= '0;
+      build_left <= 0;
+    end else begin
+      swap <= 1'b0;
+      if (build) begin
+        build_busy <= 1'b1;
+        build_left <= build_delay;
+      end else if (build_busy) begin
+        if (build_left <= 1) begin
+          build_busy <= 1'b0;
+          swap <= 1'b1;
+          bank_sel <= ~bank_sel;
+          epoch <= epoch + 1'b1;
+        end
+        build_left <= build_left - 1;
+      end
+    end
+  end
+
+  // MONITOR
+  int n_apply = 0;
+  int n_load = 0;
+  int n_build = 0;
+  int n_swap = 0;
+  int n_commit_done = 0;
+  int n_mode_done = 0;
+  int last_apply = -1;
+  int last_build = -1;
+  int last_swap = -1;
+  int last_drain_rise = -1;
+  int last_drain_fall = -1;
+  int last_mode_move = -1;
+  int last_commit_done = -1;
+  int last_mode_done = -1;
+  logic drain_prev = 1'b0;
+  mode_e mode_prev = MODE_16WAY;
+  logic load_build_mismatch = 1'b0;
+
+  always @(posedge clk) begin
+    if (core_rst_n) begin
+      if (cmd.apply && !regs_iso) begin
+        n_apply <= n_apply + 1;
+        last_apply <= cyc;
+      end
+      if (load) n_load <= n_load + 1;
+      if (load != build) load_build_mismatch <= 1'b1;
+      if (build) begin
+        n_build <= n_build + 1;
+        last_build <= cyc;
+      end
+      if (swap) begin
+        n_swap <= n_swap + 1;
+        last_swap <= cyc;
+      end
+      if (commit_done) begin
+        n_commit_done <= n_commit_done + 1;
+        last_commit_done <= cyc;
+      end
+      if (mode_done) begin
+        n_mode_done <= n_mode_done + 1;
+        last_mode_done <= cyc;
+      end
+      if (drain && !drain_prev) last_drain_rise <= cyc;
+      if (!drain && drain_prev) last_drain_fall <= cyc;
+      if (applied.mode != mode_prev) last_mode_move <= cyc;
+    end
+    drain_prev <= drain;
+    mode_prev  <= applied.mode;
+  end
+
+  // CHECKING
+  int errors = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR @%0d: %s", cyc, what);
+    end
+  endtask
+
+  task automatic check_eq(input logic [31:0] got, input logic [31:0] want, input string what);
+    if (got !== want) begin
+      errors++;
+      $display("ERROR @%0d: %s: got 0x%08x, want 0x%08x", cyc, what, got, want);
+    end
+  endtask
+
+  // APB MASTER
+  // Inputs change on the falling edge. The access cycle index is kept for timing checks.
+  int last_access = -1;
+
+  task automatic apb(input logic write, input addr_t addr, input data_t wdata,
+                     input logic [STRB_W-1:0] strb, output data_t rdata, output logic err);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = write ? strb : '0;
+    @(negedge clk);
+    penable = 1'b1;
+    last_access = cyc;
+    while (!pready) begin
+      @(negedge clk);
+      last_access = cyc;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic write_reg(input addr_t addr, input data_t wdata,
+                           input logic [STRB_W-1:0] strb = '1, input logic want_err = 1'b0);
+    data_t rdata;
+    logic  err;
+    apb(1'b1, addr, wdata, strb, rdata, err);
+    if (err !== want_err) begin
+      errors++;
+      $display("ERROR @%0d: write 0x%03x = 0x%08x strb %b: PSLVERR %b, want %b", cyc, addr, wdata,
+               strb, err, want_err);
+    end
+  endtask
+
+  task automatic read_reg(input addr_t addr, output data_t rdata, input logic want_err = 1'b0);
+    logic err;
+    apb(1'b0, addr, '0, '0, rdata, err);
+    if (err !== want_err) begin
+      errors++;
+      $display("ERROR @%0d: read 0x%03x: PSLVERR %b, want %b", cyc, addr, err, want_err);
+    end
+  endtask
+
+  task automatic expect_reg(input addr_t addr, input data_t want, input string what);
+    data_t rdata;
+    read_reg(addr, rdata);
+    check_eq(rdata, want, what);
+  endtask
+
+  task automatic idle(input int clocks);
+    repeat (clocks) @(negedge clk);
+  endtask
+
+  task automatic pulse_guard();
+    @(negedge clk);
+    guard_start = 1'b1;
+    @(negedge clk);
+    guard_start = 1'b0;
+  endtask
+
+  task automatic wait_swap_count(input int count);
+    int waited;
+    waited = 0;
+    while (n_swap < count && waited < MAX_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(n_swap >= count, $sformatf("swap %0d did not come", count));
+  endtask
+
+  // RESET SEQUENCES
+  // The synchronizer raises isolation one clock before the domain reset and drops both together.
+  task automatic reset_core(input int clocks);
+    @(negedge clk);
+    core_iso = 1'b1;
+    @(negedge clk);
+    core_rst_n = 1'b0;
+    repeat (clocks) @(negedge clk);
+    core_rst_n = 1'b1;
+    core_iso   = 1'b0;
+  endtask
+
+  task automatic enter_regs_reset();
+    @(negedge clk);
+    regs_iso = 1'b1;
+    @(negedge clk);
+    regs_rst_n = 1'b0;
+  endtask
+
+  task automatic leave_regs_reset();
+    regs_rst_n = 1'b1;
+    regs_iso   = 1'b0;
+  endtask
+
+  // HELPERS
+  function automatic data_t sext(input data_t value, input int width);
+    data_t mask;
+    mask  = (width >= 32) ? '1 : ((32'h1 << width) - 1);
+    value = value & mask;
+    if (width < 32 && value[width-1]) value = value | ~mask;
+    return value;
+  endfunction
+
+  function automatic addr_t count_addr(input counter_e index);
+    return addr_t'(32'h0C0 + 4 * int'(index));
+  endfunction
+
+  // TESTS
+  task automatic test_power_up();
+    data_t rdata;
+    $display("power-up reset and reset values");
+    idle(2);
+    check(!pready, "PREADY high in reset");
+    @(negedge clk);
+    leave_regs_reset();
+    core_rst_n = 1'b1;
+    core_iso   = 1'b0;
+    @(negedge clk);
+    check(pready, "PREADY low after reset");
+    check(cmd.apply, "no automatic apply in the first clock after reset");
+    check(applied == req, "applied differs from requested after core reset");
+    @(negedge clk);
+    check(!cmd.apply, "automatic apply longer than one clock");
+    check(status.commit_pending, "no commit pending after reset");
+
+    expect_reg(12'h000, 32'h5449_4301, "ID");
+    expect_reg(12'h004, RESET_CTRL, "CTRL reset");
+    expect_reg(12'h008, 32'h0, "STAGE reset");
+    expect_reg(12'h00C, 32'h0, "COMMIT reads zero");
+    expect_reg(12'h010, RESET_BATCH, "BATCH reset");
+    expect_reg(12'h014, RESET_MU, "MU reset");
+    expect_reg(12'h018, RESET_CONV, "CONV reset");
+    expect_reg(12'h01C, 32'h0, "NOMINAL reset");
+    for (int q = 0; q < 5; q++) expect_reg(addr_t'(32'h020 + 4 * q), 32'h0, "QUAL reset");
+    expect_reg(12'h040, 32'd57344, "GAIN_MIN reset");
+    expect_reg(12'h044, 32'd73728, "GAIN_MAX reset");
+    expect_reg(12'h048, -32'sd16384, "OFFSET_MIN reset");
+    expect_reg(12'h04C, 32'd16384, "OFFSET_MAX reset");
+    expect_reg(12'h050, -32'sd32768, "SKEW_MIN reset");
+    expect_reg(12'h054, 32'd32768, "SKEW_MAX reset");
+    expect_reg(12'h058, 32'd4096, "SLEW_GAIN reset");
+    expect_reg(12'h05C, 32'd16384, "SLEW_OFFSET reset");
+    expect_reg(12'h060, 32'd32768, "SLEW_SKEW reset");
+    // calibration enabled, acquire, commit pending until the first guard
+    expect_reg(12'h080, 32'h1 | STATUS_PENDING, "STATUS after reset");
+    expect_reg(12'h084, 32'h0, "IRQ_STATUS reset");
+    expect_reg(12'h088, 32'h0, "IRQ_ENABLE reset");
+    for (int i = 0; i < 16; i++)
+      expect_reg(count_addr(counter_e'(i)), 32'h0, $sformatf("CNT %0d reset", i));
+    for (int m = 0; m < 16; m++) begin
+      expect_reg(addr_t'(32'h100 + 4 * m), 32'd65536, "OVR_GAIN reset");
+      expect_reg(addr_t'(32'h140 + 4 * m), 32'd0, "OVR_OFFSET reset");
+      expect_reg(addr_t'(32'h180 + 4 * m), 32'd0, "OVR_SKEW reset");
+      expect_reg(addr_t'(32'h200 + 4 * m), 32'd65536, "LIVE_GAIN readback");
+      expect_reg(addr_t'(32'h240 + 4 * m), 32'd0, "LIVE_OFFSET readback");
+      expect_reg(addr_t'(32'h280 + 4 * m), 32'd0, "LIVE_SKEW readback");
+    end
+    expect_reg(12'h300, 32'h0, "CAP_CTRL reset");
+    expect_reg(12'h304, 32'h0, "CAP_STATUS reset");
+    expect_reg(12'h308, 32'h0, "CAP_ADDR reset");
+    for (int k = 0; k < 8; k++) expect_reg(addr_t'(32'h310 + 4 * k), 32'h0, "CAP_DATA");
+
+    // the automatic apply and the core's own pending commit end in one swap at the first guard
+    check(n_build == 0, "build before the first guard");
+    pulse_guard();
+    wait_swap_count(1);
+    idle(4);
+    check(n_build == 1 && n_swap == 1, "first guard did not give exactly one build and swap");
+    check(!status.commit_pending, "commit still pending after the swap");
+    expect_reg(12'h080, 32'h0000_0111, "STATUS after the first swap");
+    expect_reg(count_addr(CNT_SWAP), 32'd1, "CNT_SWAP after the first swap");
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_COMMIT_DONE], "COMMIT_DONE not raised");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    expect_reg(12'h084, 32'h0, "IRQ_STATUS after clearing all");
+  endtask
+
+  task automatic test_read_write();
+    data_t value;
+    $display("read and write");
+    // plain registers, value and implemented bits
+    value = $urandom();
+    write_reg(12'h008, value);
+    expect_reg(12'h008, value & 32'h3F, "STAGE bits");
+    write_reg(12'h008, 32'h0);
+    value = $urandom();
+    write_reg(12'h014, value);
+    expect_reg(12'h014, value & 32'h0FFF_0FFF, "MU bits");
+    check(
+        batch_cfg.mu_gain == value[3:0] && batch_cfg.mu_offset == value[7:4]
+          && batch_cfg.mu_skew == value[11:8] && batch_cfg.leak_gain == value[19:16]
+          && batch_cfg.leak_offset == value[23:20] && batch_cfg.leak_skew == value[27:24],
+        "MU fields on batch_cfg_o");
+    value = $urandom();
+    write_reg(12'h018, value);
+    expect_reg(12'h018, value & 32'hFFFF, "CONV bits");
+    check(batch_cfg.conv_thresh == value[15:0], "CONV on batch_cfg_o");
+    value = $urandom();
+    write_reg(12'h01C, value);
+    expect_reg(12'h01C, value, "NOMINAL");
+    for (int q = 0; q < 5; q++) begin
+      value = $urandom();
+      write_reg(addr_t'(32'h020 + 4 * q), value);
+      expect_reg(addr_t'(32'h020 + 4 * q), value, "QUAL");
+    end
+    write_reg(12'h010, 32'hFFFF_F70F);
+    expect_reg(12'h010, 32'h0000_070F, "BATCH bits");
+    check(batch_cfg.depth_log2 == 5'd15 && batch_cfg.duty == 4'd7, "BATCH on batch_cfg_o");
+    write_reg(12'h088, 32'hFFFF_FFFF);
+    expect_reg(12'h088, 32'h0000_03FF, "IRQ_ENABLE bits");
+    write_reg(12'h088, 32'h0);
+    for (int a = 0; a < 3; a++) begin
+      value = $urandom();
+      write_reg(addr_t'(32'h300 + 4 * a), value);
+      expect_reg(addr_t'(32'h300 + 4 * a), value, "CAP storage");
+    end
+    write_reg(12'h310, 32'h1234_5678);
+    expect_reg(12'h310, 32'h0, "CAP_DATA reads zero");
+
+    // coefficient fields read back sign-extended and ignore bits above the field
+    for (int m = 0; m < 16; m++) begin
+      value = $urandom();
+      write_reg(addr_t'(32'h100 + 4 * m), value);
+      expect_reg(addr_t'(32'h100 + 4 * m), sext(value, GAIN_W), "OVR_GAIN sign extension");
+      check(ovr[m].gain == gain_t'(value), "OVR_GAIN on ovr_o");
+      value = $urandom();
+      write_reg(addr_t'(32'h140 + 4 * m), value);
+      expect_reg(addr_t'(32'h140 + 4 * m), sext(value, OFFSET_W), "OVR_OFFSET sign extension");
+      check(ovr[m].offset == offset_t'(value), "OVR_OFFSET on ovr_o");
+      value = $urandom();
+      write_reg(addr_t'(32'h180 + 4 * m), value);
+      expect_reg(addr_t'(32'h180 + 4 * m), sext(value, SKEW_W), "OVR_SKEW sign extension");
+      check(ovr[m].skew == skew_t'(value), "OVR_SKEW on ovr_o");
+    end
+    write_reg(12'h040, 32'hFFFC_0000 | 32'd60000);
+    expect_reg(12'h040, 32'd60000, "GAIN_MIN upper bits ignored");
+    write_reg(12'h044, 32'h0001_FFFF);
+    expect_reg(12'h044, 32'h0001_FFFF, "GAIN_MAX largest");
+    write_reg(12'h048, 32'hFFF8_0000);
+    expect_reg(12'h048, 32'hFFF8_0000, "OFFSET_MIN most negative");
+    write_reg(12'h058, 32'h0);
+    expect_reg(12'h058, 32'h0, "SLEW_GAIN zero");
+    check(
+        req.bounds.gain_min == gain_t'(60000) && req.bounds.gain_max == gain_t'(131071)
+          && req.bounds.offset_min == offset_t'(-524288) && req.slew.gain == '0,
+        "bounds and slew on req_o");
+
+    // PSTRB merges byte by byte
+    write_reg(12'h018, 32'h0000_1234);
+    write_reg(12'h018, 32'hAAAA_BBCC, 4'b0001);
+    expect_reg(12'h018, 32'h0000_12CC, "CONV byte 0");
+    write_reg(12'h018, 32'hAAAA_BBCC, 4'b0010);
+    expect_reg(12'h018, 32'h0000_BBCC, "CONV byte 1");
+    write_reg(12'h01C, 32'h0000_0000);
+    write_reg(12'h01C, 32'h1122_3344, 4'b1010);
+    expect_reg(12'h01C, 32'h1100_3300, "NOMINAL bytes 1 and 3");
+    write_reg(12'h01C, 32'hFFFF_FFFF, 4'b0000);
+    expect_reg(12'h01C, 32'h1100_3300, "NOMINAL without strobes");
+    write_reg(12'h100, 32'd65536);
+    write_reg(12'h100, 32'hFFFF_FFFF, 4'b0100);
+    expect_reg(12'h100, 32'hFFFF_0000, "OVR_GAIN byte 2 merge");
+    write_reg(12'h100, 32'h0000_0000, 4'b1011);
+    expect_reg(12'h100, 32'hFFFF_0000, "OVR_GAIN bytes 0, 1 and 3");
+    write_reg(12'h004, 32'h0000_0006, 4'b0000);
+    expect_reg(12'h004, RESET_CTRL, "CTRL without strobes");
+
+    // restore the reset values used later
+    write_reg(12'h040, 32'd57344);
+    write_reg(12'h044, 32'd73728);
+    write_reg(12'h048, -32'sd16384);
+    write_reg(12'h058, 32'd4096);
+    write_reg(12'h010, RESET_BATCH);
+    write_reg(12'h014, RESET_MU);
+    write_reg(12'h018, RESET_CONV);
+    for (int m = 0; m < 16; m++) begin
+      write_reg(addr_t'(32'h100 + 4 * m), 32'd65536);
+      write_reg(addr_t'(32'h140 + 4 * m), 32'd0);
+      write_reg(addr_t'(32'h180 + 4 * m), 32'd0);
+    end
+  endtask
+
+  task automatic check_unchanged(input addr_t addr, input data_t want, input string what);
+    expect_reg(addr, want, {what, " changed by an erroring write"});
+  endtask
+
+  task automatic test_errors();
+    data_t rdata;
+    addr_t unmapped[16] = '{
+        12'h034,
+        12'h03C,
+        12'h064,
+        12'h07C,
+        12'h08C,
+        12'h090,
+        12'h0BC,
+        12'h1C0,
+        12'h1FC,
+        12'h2C0,
+        12'h2FC,
+        12'h30C,
+        12'h330,
+        12'h3FC,
+        12'h400,
+        12'hFFC
+    };
+    int n_apply_before;
+    $display("PSLVERR");
+    foreach (unmapped[i]) begin
+      read_reg(unmapped[i], rdata, 1'b1);
+      check_eq(rdata, 32'h0, "read data of an unmapped address");
+      write_reg(unmapped[i], 32'hFFFF_FFFF, 4'b1111, 1'b1);
+    end
+    // bits 1:0 of the address are ignored
+    read_reg(12'h007, rdata);
+    check_eq(rdata, RESET_CTRL, "CTRL at an unaligned address");
+
+    // read-only registers
+    write_reg(12'h000, 32'h0, 4'b1111, 1'b1);
+    check_unchanged(12'h000, 32'h5449_4301, "ID");
+    write_reg(12'h080, 32'hFFFF_FFFF, 4'b1111, 1'b1);
+    write_reg(12'h200, 32'h0, 4'b1111, 1'b1);
+    write_reg(12'h27C, 32'h0, 4'b1111, 1'b1);
+    write_reg(12'h2BC, 32'h0, 4'b1111, 1'b1);
+    check_unchanged(12'h200, 32'd65536, "LIVE_GAIN");
+
+    // depth range after the merge
+    write_reg(12'h010, 32'd11, 4'b1111, 1'b1);
+    write_reg(12'h010, 32'd19, 4'b1111, 1'b1);
+    write_reg(12'h010, 32'd0, 4'b1111, 1'b1);
+    write_reg(12'h010, 32'h0000_0F1F, 4'b1111, 1'b1);
+    write_reg(12'h010, 32'h0000_0520, 4'b0001, 1'b1);  // depth 0 after masking
+    check_unchanged(12'h010, RESET_BATCH, "BATCH");
+    write_reg(12'h010, 32'd12);
+    expect_reg(12'h010, 32'd12, "BATCH depth 12");
+    write_reg(12'h010, 32'd18);
+    expect_reg(12'h010, 32'd18, "BATCH depth 18");
+    write_reg(12'h010, 32'h0000_0B0B, 4'b0010);  // duty only, depth stays 18
+    expect_reg(12'h010, 32'h0000_0B12, "BATCH duty alone");
+    write_reg(12'h010, 32'h0000_0000, 4'b0000);
+    expect_reg(12'h010, 32'h0000_0B12, "BATCH without strobes");
+    write_reg(12'h010, RESET_BATCH);
+
+    // bounds must include the neutral value
+    write_reg(12'h040, 32'd65537, 4'b1111, 1'b1);
+    write_reg(12'h040, 32'h0001_0000, 4'b0100, 1'b1);  // merges to 0x1E000
+    check_unchanged(12'h040, 32'd57344, "GAIN_MIN");
+    write_reg(12'h040, 32'd65536);
+    expect_reg(12'h040, 32'd65536, "GAIN_MIN at neutral");
+    write_reg(12'h040, 32'h0003_FFFF);
+    expect_reg(12'h040, 32'hFFFF_FFFF, "GAIN_MIN negative");
+    write_reg(12'h040, 32'd57344);
+    write_reg(12'h044, 32'd65535, 4'b1111, 1'b1);
+    write_reg(12'h044, 32'h0002_0000, 4'b1111, 1'b1);  // -131072 in 18 bits
+    check_unchanged(12'h044, 32'd73728, "GAIN_MAX");
+    write_reg(12'h044, 32'd65536);
+    write_reg(12'h044, 32'd73728);
+    write_reg(12'h048, 32'd1, 4'b1111, 1'b1);
+    write_reg(12'h048, 32'h0007_FFFF, 4'b1111, 1'b1);
+    check_unchanged(12'h048, -32'sd16384, "OFFSET_MIN");
+    write_reg(12'h048, 32'd0);
+    write_reg(12'h048, -32'sd16384);
+    write_reg(12'h04C, 32'hFFFF_FFFF, 4'b1111, 1'b1);
+    write_reg(12'h04C, 32'h0008_0000, 4'b1111, 1'b1);
+    check_unchanged(12'h04C, 32'd16384, "OFFSET_MAX");
+    write_reg(12'h04C, 32'd0);
+    write_reg(12'h04C, 32'd16384);
+    write_reg(12'h050, 32'd1, 4'b1111, 1'b1);
+    check_unchanged(12'h050, -32'sd32768, "SKEW_MIN");
+    write_reg(12'h054, 32'h0003_FFFF, 4'b1111, 1'b1);
+    write_reg(12'h054, 32'h0002_0000, 4'b0100, 1'b1);  // merges to a negative value
+    check_unchanged(12'h054, 32'd32768, "SKEW_MAX");
+
+    // slews must not be negative
+    write_reg(12'h058, 32'h0002_0000, 4'b1111, 1'b1);
+    check_unchanged(12'h058, 32'd4096, "SLEW_GAIN");
+    write_reg(12'h058, 32'h0001_FFFF);
+    expect_reg(12'h058, 32'h0001_FFFF, "SLEW_GAIN largest");
+    write_reg(12'h058, 32'd4096);
+    write_reg(12'h05C, 32'h0008_0000, 4'b1111, 1'b1);
+    write_reg(12'h05C, 32'hFFFF_FFFF, 4'b0100, 1'b1);
+    check_unchanged(12'h05C, 32'd16384, "SLEW_OFFSET");
+    write_reg(12'h060, 32'h0002_0000, 4'b1111, 1'b1);
+    write_reg(12'h060, 32'hFFFF_FFFF, 4'b1111, 1'b1);
+    check_unchanged(12'h060, 32'd32768, "SLEW_SKEW");
+    write_reg(12'h060, 32'd0);
+    expect_reg(12'h060, 32'd0, "SLEW_SKEW zero");
+    write_reg(12'h060, 32'd32768);
+
+    // an erroring write to COMMIT does not exist, but a COMMIT write without the apply strobe
+    // must not request a commit
+    n_apply_before = n_apply;
+    write_reg(12'h00C, 32'h1, 4'b0010);
+    write_reg(12'h00C, 32'h6);
+    idle(2);
+    check(n_apply == n_apply_before, "COMMIT write without APPLY requested a commit");
+  endtask
+
+  task automatic test_counters();
+    data_t rdata;
+    $display("counters");
+    for (int i = 0; i < 16; i++) write_reg(count_addr(counter_e'(i)), 32'h0);
+    @(negedge clk);
+    inj_batch_done = 1'b1;
+    inj_clip = 5'd5;
+    inj_sat = 5'd16;
+    inj_clamp = 6'd63;
+    inj_swap = 1'b1;
+    repeat (3) @(negedge clk);
+    inj_batch_done = 1'b0;
+    inj_clip = '0;
+    inj_sat = '0;
+    inj_clamp = '0;
+    inj_swap = 1'b0;
+    expect_reg(count_addr(CNT_BATCH), 32'd3, "CNT_BATCH");
+    expect_reg(count_addr(CNT_CLIP), 32'd15, "CNT_CLIP");
+    expect_reg(count_addr(CNT_SAT), 32'd48, "CNT_SAT");
+    expect_reg(count_addr(CNT_CLAMP), 32'd189, "CNT_CLAMP");
+    expect_reg(count_addr(CNT_SWAP), 32'd3, "CNT_SWAP");
+    for (int i = 0; i < 16; i++) begin
+      if (!(counter_e'(i) inside {CNT_BATCH, CNT_CLIP, CNT_SAT, CNT_CLAMP, CNT_SWAP})) begin
+        expect_reg(count_addr(counter_e'(i)), 32'h0, $sformatf("CNT %0d without a source", i));
+      end
+    end
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_CLAMP], "CLAMP interrupt not raised");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+
+    // a write clears, with or without data, but only with a strobe
+    write_reg(count_addr(CNT_CLIP), 32'hFFFF_FFFF, 4'b0000);
+    expect_reg(count_addr(CNT_CLIP), 32'd15, "counter write without strobes");
+    write_reg(count_addr(CNT_CLIP), 32'hFFFF_FFFF, 4'b1000);
+    expect_reg(count_addr(CNT_CLIP), 32'd0, "counter clear");
+    expect_reg(count_addr(CNT_SAT), 32'd48, "clear of one counter touched another");
+
+    // a clear and an increment in the access clock leave the increment
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = count_addr(CNT_SAT);
+    pwdata = '0;
+    pstrb = '1;
+    @(negedge clk);
+    penable = 1'b1;
+    inj_sat = 5'd7;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    inj_sat = '0;
+    expect_reg(count_addr(CNT_SAT), 32'd7, "clear and increment in one clock");
+
+    // an increment in the setup clock is lost to the clear
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = count_addr(CNT_SAT);
+    pwdata = '0;
+    pstrb = '1;
+    inj_sat = 5'd3;
+    @(negedge clk);
+    penable = 1'b1;
+    inj_sat = 5'd0;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_reg(count_addr(CNT_SAT), 32'd0, "increment before the clear");
+
+    // saturation, preset close to the top
+    @(negedge clk);
+    u_reg_file.count_q[CNT_CLAMP] = 32'hFFFF_FFC0;
+    inj_clamp = 6'd63;
+    @(negedge clk);
+    inj_clamp = 6'd0;
+    expect_reg(count_addr(CNT_CLAMP), 32'hFFFF_FFFF, "counter reaches the top");
+    @(negedge clk);
+    inj_clamp = 6'd1;
+    @(negedge clk);
+    inj_clamp = 6'd63;
+    @(negedge clk);
+    inj_clamp = 6'd0;
+    expect_reg(count_addr(CNT_CLAMP), 32'hFFFF_FFFF, "counter saturates");
+    write_reg(count_addr(CNT_CLAMP), 32'h0);
+    expect_reg(count_addr(CNT_CLAMP), 32'h0, "saturated counter clears");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic test_irq();
+    data_t rdata;
+    $display("interrupts");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    write_reg(12'h088, 32'h0);
+    @(negedge clk);
+    inj_clamp = 6'd2;
+    @(negedge clk);
+    inj_clamp = 6'd0;
+    idle(2);
+    check(!irq, "irq_o high while disabled");
+    expect_reg(12'h084, 32'h1 << IRQ_BIT_CLAMP, "CLAMP bit");
+
+    // the enable lands at the end of the access clock and irq_o follows one clock later
+    write_reg(12'h088, 32'h1 << IRQ_BIT_CLAMP);
+    check(!irq, "irq_o rose with the enable write");
+    @(negedge clk);
+    check(irq, "irq_o not high one clock after the enable");
+
+    // W1C honours strobes and zeros
+    write_reg(12'h084, 32'h0);
+    check(irq, "writing zero cleared the interrupt");
+    write_reg(12'h084, 32'hFFFF_FF00, 4'b1110);
+    expect_reg(12'h084, 32'h1 << IRQ_BIT_CLAMP, "W1C outside the strobes");
+    write_reg(12'h084, 32'h1 << IRQ_BIT_CLAMP);
+    check(irq, "irq_o fell with the clearing write");
+    @(negedge clk);
+    check(!irq, "irq_o not low one clock after the clear");
+
+    // a clear and a new event in one clock leave the bit set
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h084;
+    pwdata = 32'hFFFF_FFFF;
+    pstrb = '1;
+    @(negedge clk);
+    penable = 1'b1;
+    inj_clamp = 6'd1;
+    inj_commit_done = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    inj_clamp = 6'd0;
+    inj_commit_done = 1'b0;
+    expect_reg(12'h084, (32'h1 << IRQ_BIT_CLAMP) | (32'h1 << IRQ_BIT_COMMIT_DONE),
+               "set wins over W1C");
+    check(irq, "irq_o low with an enabled bit set");
+    @(negedge clk);
+    inj_mode_done = 1'b1;
+    @(negedge clk);
+    inj_mode_done = 1'b0;
+    expect_reg(
+        12'h084,
+        (32'h1 << IRQ_BIT_CLAMP) | (32'h1 << IRQ_BIT_COMMIT_DONE) | (32'h1 << IRQ_BIT_MODE_DONE),
+        "MODE_DONE bit");
+    write_reg(12'h088, 32'h0);
+    @(negedge clk);
+    check(!irq, "irq_o high with every enable cleared");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    expect_reg(12'h084, 32'h0, "IRQ_STATUS cleared");
+  endtask
+
+  // commit with calibration disabled is immediate
+  task automatic test_commit_idle();
+    data_t rdata;
+    int swaps;
+    int apply_cycle;
+    $display("commit with calibration disabled");
+    // cal_en 1 -> 0 waits for a guard
+    write_reg(12'h004, 32'h0);
+    check(applied.cal_en, "CTRL write changed the applied settings without a commit");
+    swaps = n_swap;
+    write_reg(12'h00C, 32'h1);
+    idle(300);
+    check(n_swap == swaps && n_build == swaps, "commit with calibration on did not wait");
+    check(status.commit_pending && applied.cal_en, "commit lost before the guard");
+    pulse_guard();
+    wait_swap_count(swaps + 1);
+    idle(2);
+    check(!applied.cal_en && cal_state == CAL_OFF, "calibration not off after the commit");
+
+    // now calibration is off, a commit follows the write
+    write_reg(12'h008, 32'h2A);  // all stages in override
+    write_reg(12'h100, 32'd70000);
+    check(!coef_ok, "coefficients fit before the commit");
+    swaps = n_swap;
+    write_reg(12'h00C, 32'h1);
+    apply_cycle = last_access;
+    read_reg(12'h080, rdata);
+    check(rdata[3], "COMMIT_PENDING not set right after the write");
+    wait_swap_count(swaps + 1);
+    check(last_swap - apply_cycle <= COMMIT_IDLE_CLOCKS, "swap later than 128 clocks after write");
+    check(last_build > apply_cycle, "build before the write");
+    check(applied.stages.gain == STAGE_OVERRIDE && applied.stages.skew == STAGE_OVERRIDE,
+          "stages not applied");
+    idle(3);
+    check(!status.commit_pending, "pending after the swap");
+    check(n_commit_done == swaps + 1 && last_commit_done >= last_swap,
+          "commit_done not at the swap");
+    check(coef_ok, "coefficients not fit with calibration off and all stages in override");
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_COMMIT_DONE], "COMMIT_DONE not raised");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+
+    // several writes, each ends in its own swap because each finds nothing pending
+    for (int k = 0; k < 4; k++) begin
+      swaps = n_swap;
+      write_reg(12'h00C, 32'h1);
+      apply_cycle = last_access;
+      wait_swap_count(swaps + 1);
+      check(last_swap - apply_cycle <= COMMIT_IDLE_CLOCKS, "slow commit");
+      idle(2);
+      check(n_swap == swaps + 1, "more than one swap for one commit");
+    end
+
+    // a write while the build runs leaves a second commit
+    build_delay = 40;
+    swaps = n_swap;
+    write_reg(12'h00C, 32'h1);
+    idle(4);
+    check(build_busy, "build not running");
+    write_reg(12'h008, 32'h0);
+    write_reg(12'h00C, 32'h1);
+    wait_swap_count(swaps + 2);
+    idle(4);
+    check(n_swap == swaps + 2, "write after the commit point did not give a second swap");
+    check(applied.stages.gain == STAGE_AUTO, "second commit lost its settings");
+    check(!coef_ok, "coefficients fit after leaving override");
+    build_delay = 8;
+  endtask
+
+  // commit with calibration enabled lands at the guard
+  task automatic test_commit_guard();
+    int swaps;
+    int builds;
+    int guard_cycle;
+    $display("commit at the guard");
+    // 0 -> 1 is immediate because calibration is still off
+    write_reg(12'h004, 32'h1);
+    swaps = n_swap;
+    write_reg(12'h00C, 32'h1);
+    wait_swap_count(swaps + 1);
+    idle(2);
+    check(applied.cal_en && cal_state == CAL_ACQUIRE, "calibration not acquiring after enable");
+    check(!coef_ok, "coefficients fit while acquiring");
+
+    // a guard without a request does nothing
+    builds = n_build;
+    pulse_guard();
+    idle(4);
+    check(n_build == builds, "guard without a request built a bank");
+
+    // two writes and a settings change merge into one commit at the guard
+    swaps = n_swap;
+    write_reg(12'h00C, 32'h1);
+    idle(20);
+    write_reg(12'h044, 32'd70000);
+    write_reg(12'h00C, 32'h1);
+    write_reg(12'h140, 32'd123);
+    idle(50);
+    check(n_build == builds && applied.bounds.gain_max == gain_t'(73728), "commit before guard");
+    @(negedge clk);
+    guard_start = 1'b1;
+    guard_cycle = cyc;
+    @(negedge clk);
+    guard_start = 1'b0;
+    check(applied.bounds.gain_max == gain_t'(70000), "settings not applied at the guard");
+    wait_swap_count(swaps + 1);
+    idle(2);
+    check(last_build == guard_cycle + 1, "build not in the clock after the guard");
+    check(n_swap == swaps + 1 && n_build == builds + 1, "merged writes gave more than one swap");
+    check(!status.commit_pending, "pending after the merged commit");
+
+    // a write in the clock of the commit point leaves a new commit
+    swaps  = n_swap;
+    builds = n_build;
+    write_reg(12'h00C, 32'h1);
+    idle(10);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h00C;
+    pwdata = 32'h1;
+    pstrb = '1;
+    @(negedge clk);
+    penable = 1'b1;
+    guard_start = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    guard_start = 1'b0;
+    wait_swap_count(swaps + 1);
+    idle(4);
+    check(status.commit_pending, "write at the commit point merged into the old commit");
+    check(n_swap == swaps + 1, "second commit did not wait for a guard");
+    pulse_guard();
+    wait_swap_count(swaps + 2);
+    idle(2);
+    check(!status.commit_pending && n_build == builds + 2, "second commit not completed");
+
+    // a write one clock before the guard is taken by it, and a setting written in the guard
+    // clock is not
+    swaps = n_swap;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h00C;
+    pwdata = 32'h1;
+    pstrb = '1;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = 12'h008;
+    pwdata = 32'h3F;
+    guard_start = 1'b1;
+    @(negedge clk);
+    guard_start = 1'b0;
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    wait_swap_count(swaps + 1);
+    idle(4);
+    check(!status.commit_pending, "write before the guard not taken by it");
+    check(applied.stages == '0, "setting written after the commit point was applied");
+    write_reg(12'h008, 32'h0);
+  endtask
+
+  task automatic test_mode_change(input logic cal_en);
+    int swaps;
+    int builds;
+    int guard_cycle;
+    int apply_cycle;
+    int mode_dones;
+    data_t rdata;
+    mode_e target;
+    $display("mode change, calibration %0d", cal_en);
+    target = mode_e'(!applied.mode);
+    swaps = n_swap;
+    builds = n_build;
+    mode_dones = n_mode_done;
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    write_reg(12'h004, {29'b0, 1'b0, target, cal_en});
+    write_reg(12'h00C, 32'h1);
+    apply_cycle = last_access;
+    if (cal_en) begin
+      idle(30);
+      check(!drain, "drain before the guard");
+      @(negedge clk);
+      guard_start = 1'b1;
+      guard_cycle = cyc;
+      @(negedge clk);
+      guard_start = 1'b0;
+    end
+    wait (!drain_prev && drain);
+    @(posedge clk);
+    @(negedge clk);
+    if (cal_en) check(last_drain_rise == guard_cycle + 1, "drain not right after the guard");
+    else check(last_drain_rise <= apply_cycle + 3, "drain late after the write");
+    check(applied.mode != target, "mode applied at the commit point");
+
+    // a write during the drain waits for the drain to end
+    write_reg(12'h00C, 32'h1);
+    wait (drain_prev && !drain);
+    @(posedge clk);
+    @(negedge clk);
+    check(last_drain_fall - last_drain_rise == MODE_DRAIN_CLOCKS, "drain length");
+    check(last_mode_move - last_drain_rise == LATENCY, "mode switch not LATENCY after drain");
+    check(applied.mode == target, "mode not applied");
+    check(n_build == builds + 1 && last_build == last_mode_move, "build not at the mode switch");
+    check(n_swap == swaps + 1 && last_swap < last_drain_fall, "swap not inside the drain");
+    check(n_mode_done == mode_dones + 1 && last_mode_done == last_drain_fall,
+          "mode_done not when beats resume");
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_MODE_DONE] && rdata[IRQ_BIT_COMMIT_DONE], "MODE_DONE or COMMIT_DONE");
+    read_reg(12'h080, rdata);
+    check(rdata[2] == target, "STATUS mode");
+    if (cal_en) pulse_guard();
+    wait_swap_count(swaps + 2);
+    idle(4);
+    check(n_build == builds + 2 && !drain && !status.commit_pending, "write during the drain");
+    check(last_build > last_drain_fall, "second commit inside the drain");
+  endtask
+
+  task automatic test_core_reset();
+    data_t rdata;
+    int swaps;
+    int clips;
+    $display("core reset");
+    // settings requested but not committed
+    write_reg(12'h004, 32'h2);  // calibration off, 8-way
+    write_reg(12'h008, 32'h2A);
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    read_reg(count_addr(CNT_CLIP), rdata);
+    clips = rdata;
+    store[3].gain = gain_t'(-5);
+    @(negedge clk);
+    core_iso = 1'b1;
+    @(negedge clk);
+    core_rst_n = 1'b0;
+    inj_clip = 5'd9;
+    inj_commit_done = 1'b1;
+    read_reg(12'h080, rdata);
+    check_eq(rdata, STATUS_CORE_RESET, "STATUS in core reset");
+    read_reg(12'h20C, rdata, 1'b1);
+    check_eq(rdata, 32'h0, "LIVE read data in core reset");
+    read_reg(12'h24C, rdata, 1'b1);
+    read_reg(12'h28C, rdata, 1'b1);
+    inj_clip = '0;
+    inj_commit_done = 1'b0;
+    expect_reg(count_addr(CNT_CLIP), clips, "counter counted in core reset");
+    expect_reg(12'h084, 32'h0, "interrupt raised in core reset");
+    expect_reg(12'h004, 32'h2, "CTRL lost in core reset");
+    swaps = n_swap;
+    @(negedge clk);
+    core_rst_n = 1'b1;
+    core_iso   = 1'b0;
+    // first clock after release, settings taken at once
+    #0.1;
+    check(applied == req, "requested settings not applied at once");
+    @(negedge clk);
+    check(applied == req && applied.mode == MODE_8WAY, "applied lost after the first clock");
+    check(status.commit_pending, "no commit pending after core reset");
+    check(!drain, "core reset drained");
+    read_reg(12'h20C, rdata);
+    check_eq(rdata, 32'hFFFF_FFFB, "LIVE_GAIN[3]");
+    wait_swap_count(swaps + 1);
+    idle(2);
+    check(!status.commit_pending && !drain, "post-reset commit");
+    check(coef_ok, "coefficients not fit with calibration off and overrides");
+    store[3].gain = GAIN_ONE;
+  endtask
+
+  task automatic test_regs_reset();
+    applied_t held;
+    int swaps;
+    data_t rdata;
+    $display("register file reset");
+    held = applied;
+    write_reg(12'h088, 32'h3FF);
+    enter_regs_reset();
+    idle(2);
+    check(!pready, "PREADY high in register file reset");
+    check(applied == held, "core followed the register file into reset");
+    check(req.cal_en && req.mode == MODE_16WAY, "requested settings not at reset values");
+    idle(6);
+    check(n_build == n_swap && !status.commit_pending, "commit during register file reset");
+    check(applied == held, "core changed applied settings during the register file reset");
+    swaps = n_swap;
+    @(negedge clk);
+    leave_regs_reset();
+    // a transfer may start in the first clock after release
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'h004;
+    @(negedge clk);
+    check(cmd.apply, "no automatic apply after register file reset");
+    penable = 1'b1;
+    check(pready && !pslverr && prdata == RESET_CTRL, "first transfer after release");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check(!irq, "interrupt enables survived the reset");
+    // calibration was off, so the reset values commit with a mode change drain
+    wait (drain_prev && !drain);
+    wait_swap_count(swaps + 1);
+    idle(2);
+    check(n_swap == swaps + 1, "automatic apply gave more than one swap");
+    check(applied == req && applied.cal_en && applied.mode == MODE_16WAY,
+          "reset values not applied");
+    read_reg(count_addr(CNT_SWAP), rdata);
+    check_eq(rdata, 32'd1, "CNT_SWAP after the automatic apply");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    build_delay = 2 + ($urandom() % (BUILD_DELAY_MAX - 2));
+    $display("seed %0d, build delay %0d", seed, build_delay);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    guard_start = 1'b0;
+    inj_swap = 1'b0;
+    inj_commit_done = 1'b0;
+    inj_mode_done = 1'b0;
+    inj_batch_done = 1'b0;
+    inj_clamp = '0;
+    inj_sat = '0;
+    inj_clip = '0;
+    for (int m = 0; m < NUM_CHANNELS; m++) store[m] = neutral_chan_param();
+    regs_rst_n = 1'b0;
+    regs_iso   = 1'b1;
+    core_rst_n = 1'b0;
+    core_iso   = 1'b1;
+
+    test_power_up();
+    test_read_write();
+    test_errors();
+    test_counters();
+    test_irq();
+    test_commit_idle();
+    test_commit_guard();
+    test_mode_change(1'b1);
+    write_reg(12'h004, 32'h2);
+    write_reg(12'h00C, 32'h1);
+    pulse_guard();
+    idle(80);
+    check(!applied.cal_en && !status.commit_pending, "calibration not off before the next test");
+    test_mode_change(1'b0);
+    test_core_reset();
+    test_regs_reset();
+    check(!load_build_mismatch, "load and build not paired");
+
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $display("FAIL: timeout");
+    $finish;
+  end
+
+endmodule

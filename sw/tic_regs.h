@@ -1,0 +1,214 @@
+#ifndef TIC_REGS_H
+#define TIC_REGS_H
+
+#include <stdint.h>
+
+/* BUS */
+#define TIC_ADDR_W 12u
+#define TIC_DATA_W 32u
+#define TIC_STRB_W 4u
+
+/* CONTROL ADDRESSES */
+#define TIC_ADDR_ID      0x000u
+#define TIC_ADDR_CTRL    0x004u
+#define TIC_ADDR_STAGE   0x008u
+#define TIC_ADDR_COMMIT  0x00Cu
+#define TIC_ADDR_BATCH   0x010u
+#define TIC_ADDR_MU      0x014u
+#define TIC_ADDR_CONV    0x018u
+#define TIC_ADDR_NOMINAL 0x01Cu
+
+/* QUALIFICATION THRESHOLDS */
+#define TIC_ADDR_QUAL_CLIP    0x020u
+#define TIC_ADDR_QUAL_IMPULSE 0x024u
+#define TIC_ADDR_QUAL_TONE    0x028u
+#define TIC_ADDR_QUAL_FLOOR   0x02Cu
+#define TIC_ADDR_QUAL_SPREAD  0x030u
+
+/* BOUNDS AND SLEW */
+#define TIC_ADDR_GAIN_MIN    0x040u
+#define TIC_ADDR_GAIN_MAX    0x044u
+#define TIC_ADDR_OFFSET_MIN  0x048u
+#define TIC_ADDR_OFFSET_MAX  0x04Cu
+#define TIC_ADDR_SKEW_MIN    0x050u
+#define TIC_ADDR_SKEW_MAX    0x054u
+#define TIC_ADDR_SLEW_GAIN   0x058u
+#define TIC_ADDR_SLEW_OFFSET 0x05Cu
+#define TIC_ADDR_SLEW_SKEW   0x060u
+
+/* STATUS AND INTERRUPTS */
+#define TIC_ADDR_STATUS     0x080u
+#define TIC_ADDR_IRQ_STATUS 0x084u
+#define TIC_ADDR_IRQ_ENABLE 0x088u
+
+/* COUNTERS */
+#define TIC_ADDR_CNT_BASE 0x0C0u
+#define TIC_ADDR_CNT(i)   (TIC_ADDR_CNT_BASE + 4u * (uint32_t)(i))
+#define TIC_NUM_COUNTERS  16u
+
+#define TIC_CNT_BATCH         0u
+#define TIC_CNT_ABORT_CLIP    1u
+#define TIC_CNT_ABORT_IMPULSE 2u
+#define TIC_CNT_ABORT_INTERF  3u
+#define TIC_CNT_ABORT_INVALID 4u
+#define TIC_CNT_ABORT_SLIP    5u
+#define TIC_CNT_ABORT_TONE    6u
+#define TIC_CNT_ABORT_POWER   7u
+#define TIC_CNT_REJECT        8u
+#define TIC_CNT_SLIP          9u
+#define TIC_CNT_CLIP          10u
+#define TIC_CNT_IMPULSE       11u
+#define TIC_CNT_ROLLBACK      12u
+#define TIC_CNT_SAT           13u
+#define TIC_CNT_SWAP          14u
+#define TIC_CNT_CLAMP         15u
+
+/* PER-CHANNEL TABLES */
+#define TIC_NUM_CHANNELS     16u
+#define TIC_ADDR_OVR_GAIN    0x100u
+#define TIC_ADDR_OVR_OFFSET  0x140u
+#define TIC_ADDR_OVR_SKEW    0x180u
+#define TIC_ADDR_LIVE_GAIN   0x200u
+#define TIC_ADDR_LIVE_OFFSET 0x240u
+#define TIC_ADDR_LIVE_SKEW   0x280u
+#define TIC_ADDR_CHAN(base, m) ((base) + 4u * (uint32_t)(m))
+
+/* CAPTURE */
+#define TIC_ADDR_CAP_CTRL   0x300u
+#define TIC_ADDR_CAP_STATUS 0x304u
+#define TIC_ADDR_CAP_ADDR   0x308u
+#define TIC_ADDR_CAP_DATA   0x310u
+#define TIC_CAP_DATA_WORDS  8u
+
+/* ID */
+#define TIC_ID_VALUE 0x54494301u
+
+/* CTRL */
+#define TIC_CTRL_CAL_EN_SHIFT        0u
+#define TIC_CTRL_CAL_EN_MASK         0x00000001u
+#define TIC_CTRL_MODE_SHIFT          1u
+#define TIC_CTRL_MODE_MASK           0x00000002u
+#define TIC_CTRL_ROLLBACK_AUTO_SHIFT 2u
+#define TIC_CTRL_ROLLBACK_AUTO_MASK  0x00000004u
+#define TIC_CTRL_RESET               0x00000001u
+
+#define TIC_MODE_16WAY 0u
+#define TIC_MODE_8WAY  1u
+
+/* STAGE, two bits per stage */
+#define TIC_STAGE_GAIN_SHIFT   0u
+#define TIC_STAGE_OFFSET_SHIFT 2u
+#define TIC_STAGE_SKEW_SHIFT   4u
+#define TIC_STAGE_FIELD_MASK   0x3u
+#define TIC_STAGE_RESET        0x00000000u
+
+#define TIC_STAGE_AUTO     0u
+#define TIC_STAGE_FREEZE   1u
+#define TIC_STAGE_OVERRIDE 2u
+#define TIC_STAGE_BYPASS   3u
+
+/* COMMIT, write only */
+#define TIC_COMMIT_APPLY_SHIFT    0u
+#define TIC_COMMIT_APPLY_MASK     0x00000001u
+#define TIC_COMMIT_ROLLBACK_SHIFT 1u
+#define TIC_COMMIT_ROLLBACK_MASK  0x00000002u
+#define TIC_COMMIT_CAPTURE_SHIFT  2u
+#define TIC_COMMIT_CAPTURE_MASK   0x00000004u
+
+/* BATCH */
+#define TIC_BATCH_DEPTH_SHIFT 0u
+#define TIC_BATCH_DEPTH_MASK  0x0000001Fu
+#define TIC_BATCH_DUTY_SHIFT  8u
+#define TIC_BATCH_DUTY_MASK   0x00000F00u
+#define TIC_BATCH_RESET       0x0000000Eu
+#define TIC_DEPTH_LOG2_MIN    12u
+#define TIC_DEPTH_LOG2_MAX    18u
+
+/* MU, four-bit shifts */
+#define TIC_MU_GAIN_SHIFT     0u
+#define TIC_MU_OFFSET_SHIFT   4u
+#define TIC_MU_SKEW_SHIFT     8u
+#define TIC_MU_LEAK_GAIN_SHIFT   16u
+#define TIC_MU_LEAK_OFFSET_SHIFT 20u
+#define TIC_MU_LEAK_SKEW_SHIFT   24u
+#define TIC_MU_FIELD_MASK     0xFu
+#define TIC_MU_RESET          0x00000111u
+
+/* CONV AND NOMINAL */
+#define TIC_CONV_THRESH_MASK   0x0000FFFFu
+#define TIC_CONV_RESET         0x00000100u
+#define TIC_NOMINAL_MIN_SHIFT  0u
+#define TIC_NOMINAL_MIN_MASK   0x0000FFFFu
+#define TIC_NOMINAL_MAX_SHIFT  16u
+#define TIC_NOMINAL_MAX_MASK   0xFFFF0000u
+#define TIC_NOMINAL_RESET      0x00000000u
+
+/* COEFFICIENT FORMATS, fields in bits W-1:0, read back sign-extended */
+#define TIC_GAIN_W     18u
+#define TIC_GAIN_FRAC  16u
+#define TIC_OFFSET_W   20u
+#define TIC_OFFSET_FRAC 4u
+#define TIC_SKEW_W     18u
+#define TIC_SKEW_FRAC  17u
+#define TIC_GAIN_ONE   65536
+
+/* BOUND AND SLEW RESET VALUES */
+#define TIC_GAIN_MIN_RESET    ((int32_t)57344)
+#define TIC_GAIN_MAX_RESET    ((int32_t)73728)
+#define TIC_OFFSET_MIN_RESET  ((int32_t)-16384)
+#define TIC_OFFSET_MAX_RESET  ((int32_t)16384)
+#define TIC_SKEW_MIN_RESET    ((int32_t)-32768)
+#define TIC_SKEW_MAX_RESET    ((int32_t)32768)
+#define TIC_SLEW_GAIN_RESET   ((int32_t)4096)
+#define TIC_SLEW_OFFSET_RESET ((int32_t)16384)
+#define TIC_SLEW_SKEW_RESET   ((int32_t)32768)
+#define TIC_OVR_GAIN_RESET    ((int32_t)65536)
+#define TIC_OVR_OFFSET_RESET  ((int32_t)0)
+#define TIC_OVR_SKEW_RESET    ((int32_t)0)
+
+/* STATUS */
+#define TIC_STATUS_CAL_STATE_SHIFT      0u
+#define TIC_STATUS_CAL_STATE_MASK       0x00000003u
+#define TIC_STATUS_MODE_SHIFT           2u
+#define TIC_STATUS_MODE_MASK            0x00000004u
+#define TIC_STATUS_COMMIT_PENDING_SHIFT 3u
+#define TIC_STATUS_COMMIT_PENDING_MASK  0x00000008u
+#define TIC_STATUS_BANK_SHIFT           4u
+#define TIC_STATUS_BANK_MASK            0x00000010u
+#define TIC_STATUS_EPOCH_SHIFT          8u
+#define TIC_STATUS_EPOCH_MASK           0x0000FF00u
+#define TIC_STATUS_CORE_RESET_SHIFT     16u
+#define TIC_STATUS_CORE_RESET_MASK      0x00010000u
+
+#define TIC_CAL_OFF     0u
+#define TIC_CAL_ACQUIRE 1u
+#define TIC_CAL_TRACK   2u
+#define TIC_CAL_HOLD    3u
+
+/* INTERRUPTS, same bits in IRQ_STATUS and IRQ_ENABLE */
+#define TIC_NUM_IRQ 10u
+
+#define TIC_IRQ_CONVERGED_SHIFT    0u
+#define TIC_IRQ_HOLD_SHIFT         1u
+#define TIC_IRQ_ABORT_SHIFT        2u
+#define TIC_IRQ_SLIP_SHIFT         3u
+#define TIC_IRQ_ROLLBACK_SHIFT     4u
+#define TIC_IRQ_CLAMP_SHIFT        5u
+#define TIC_IRQ_DIV_OVF_SHIFT      6u
+#define TIC_IRQ_CAPTURE_DONE_SHIFT 7u
+#define TIC_IRQ_MODE_DONE_SHIFT    8u
+#define TIC_IRQ_COMMIT_DONE_SHIFT  9u
+
+#define TIC_IRQ_CONVERGED_MASK    0x00000001u
+#define TIC_IRQ_HOLD_MASK         0x00000002u
+#define TIC_IRQ_ABORT_MASK        0x00000004u
+#define TIC_IRQ_SLIP_MASK         0x00000008u
+#define TIC_IRQ_ROLLBACK_MASK     0x00000010u
+#define TIC_IRQ_CLAMP_MASK        0x00000020u
+#define TIC_IRQ_DIV_OVF_MASK      0x00000040u
+#define TIC_IRQ_CAPTURE_DONE_MASK 0x00000080u
+#define TIC_IRQ_MODE_DONE_MASK    0x00000100u
+#define TIC_IRQ_COMMIT_DONE_MASK  0x00000200u
+#define TIC_IRQ_ALL_MASK          0x000003FFu
+
+#endif /* TIC_REGS_H */
