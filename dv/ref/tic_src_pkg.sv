@@ -1,0 +1,370 @@
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off VARHIDDEN
+// verilator lint_off DECLFILENAME
+package tic_src_pkg;
+
+  import tic_pkg::*;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam real FULL_SCALE_CODES = 2048.0;  // input amplitude 1.0
+  localparam real PHASE_MOD = 65536.0;
+
+  // RANDOM NUMBERS
+  class tic_rng;
+
+    protected longint unsigned state;
+    protected bit have_spare;
+    protected real spare;
+
+    function new(longint unsigned seed = 1);
+      this.seed(seed);
+    endfunction
+
+    function void seed(longint unsigned value);
+      state = value;
+      have_spare = 0;
+    endfunction
+
+    // splitmix64
+    function longint unsigned next64();
+      longint unsigned z;
+      state += 64'h9E37_79B9_7F4A_7C15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return z ^ (z >> 31);
+    endfunction
+
+    // [0, 1)
+    function real uniform();
+      return real'(next64() >> 11) / 9007199254740992.0;
+    endfunction
+
+    function real uniform_range(real lo, real hi);
+      return lo + (hi - lo) * uniform();
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      longint unsigned wide_limit = 64'(limit);
+      return 32'(next64() % wide_limit);
+    endfunction
+
+    function real gauss();
+      real u1, u2, radius;
+      if (have_spare) begin
+        have_spare = 0;
+        return spare;
+      end
+      do u1 = uniform(); while (u1 <= 0.0);
+      u2 = uniform();
+      radius = $sqrt(-2.0 * $ln(u1));
+      spare = radius * $sin(2.0 * PI * u2);
+      have_spare = 1;
+      return radius * $cos(2.0 * PI * u2);
+    endfunction
+
+  endclass
+
+  // SOURCES
+  // Time is in 16-way sample periods and frequency in cycles per period. Amplitude 1.0 is full scale.
+  virtual class tic_source;
+    pure virtual function real value(real t);
+  endclass
+
+  class tic_src_tone extends tic_source;
+
+    real amplitude;
+    real freq;
+    real phase;  // radians
+
+    function new(real amplitude, real freq, real phase = 0.0);
+      this.amplitude = amplitude;
+      this.freq = freq;
+      this.phase = phase;
+    endfunction
+
+    // frequency that puts a whole number of cycles in a record
+    static function real coherent_freq(int cycles, int record);
+      return real'(cycles) / real'(record);
+    endfunction
+
+    virtual function real value(real t);
+      return amplitude * $sin(2.0 * PI * freq * t + phase);
+    endfunction
+
+  endclass
+
+  class tic_src_dc extends tic_source;
+
+    real level;
+
+    function new(real level);
+      this.level = level;
+    endfunction
+
+    virtual function real value(real t);
+      return level;
+    endfunction
+
+  endclass
+
+  class tic_src_sum extends tic_source;
+
+    tic_source parts[$];
+
+    function void add(tic_source part);
+      parts.push_back(part);
+    endfunction
+
+    virtual function real value(real t);
+      real total = 0.0;
+      foreach (parts[i]) total += parts[i].value(t);
+      return total;
+    endfunction
+
+  endclass
+
+  // Gaussian-like noise in a band, built from many tones with Rayleigh amplitudes and random phases
+  // so it can be evaluated at any instant.
+  class tic_src_band_noise extends tic_source;
+
+    protected real amp  [];
+    protected real freq [];
+    protected real phase[];
+
+    function new(tic_rng rng, real rms, real freq_lo, real freq_hi, int tones = 256);
+      real power = 0.0;
+      real scale;
+      amp   = new[tones];
+      freq  = new[tones];
+      phase = new[tones];
+      for (int i = 0; i < tones; i++) begin
+        real a = rng.gauss();
+        real b = rng.gauss();
+        amp[i]   = $sqrt(a * a + b * b);
+        freq[i]  = freq_lo + (freq_hi - freq_lo) * (real'(i) + rng.uniform()) / real'(tones);
+        phase[i] = 2.0 * PI * rng.uniform();
+        power += amp[i] * amp[i] / 2.0;
+      end
+      scale = (power > 0.0) ? rms / $sqrt(power) : 0.0;
+      foreach (amp[i]) amp[i] *= scale;
+    endfunction
+
+    virtual function real value(real t);
+      real total = 0.0;
+      foreach (amp[i]) total += amp[i] * $sin(2.0 * PI * freq[i] * t + phase[i]);
+      return total;
+    endfunction
+
+  endclass
+
+  // scales a source inside [start, start + length) windows to drive the converter into clipping
+  class tic_src_burst extends tic_source;
+
+    tic_source base;
+    real factor;
+    real start[$];
+    real length[$];
+
+    function new(tic_source base, real factor);
+      this.base   = base;
+      this.factor = factor;
+    endfunction
+
+    function void add_burst(real start_time, real duration);
+      start.push_back(start_time);
+      length.push_back(duration);
+    endfunction
+
+    function bit inside_burst(real t);
+      foreach (start[i]) if (t >= start[i] && t < start[i] + length[i]) return 1;
+      return 0;
+    endfunction
+
+    virtual function real value(real t);
+      return inside_burst(t) ? factor * base.value(t) : base.value(t);
+    endfunction
+
+  endclass
+
+  // rectangular pulses added to a source
+  class tic_src_impulse extends tic_source;
+
+    tic_source base;
+    real at[$];
+    real height[$];
+    real width[$];
+
+    function new(tic_source base = null);
+      this.base = base;
+    endfunction
+
+    function void add_pulse(real time_at, real pulse_height, real pulse_width = 0.5);
+      at.push_back(time_at);
+      height.push_back(pulse_height);
+      width.push_back(pulse_width);
+    endfunction
+
+    virtual function real value(real t);
+      real total = (base != null) ? base.value(t) : 0.0;
+      foreach (at[i])
+      if (t >= at[i] - width[i] / 2.0 && t < at[i] + width[i] / 2.0) total += height[i];
+      return total;
+    endfunction
+
+  endclass
+
+  // OSCILLATOR
+  // Phase in LSB of a 16-bit word. The rate walks by rate_step_rms each clock, and every sampled
+  // word gets white jitter_rms.
+  class tic_osc_model;
+
+    real nominal;  // LSB per 16-way sample period
+    real rate_step_rms;
+    real jitter_rms;
+    protected real rate;
+    protected real phase_base;  // phase at the start of the current clock
+    protected longint clock_base;
+    protected tic_rng rng;
+
+    function new(tic_rng rng, real nominal, real rate_step_rms = 0.0, real jitter_rms = 0.0,
+                 real start_phase = 0.0);
+      this.rng = rng;
+      this.nominal = nominal;
+      this.rate_step_rms = rate_step_rms;
+      this.jitter_rms = jitter_rms;
+      rate = nominal;
+      phase_base = start_phase;
+      clock_base = 0;
+    endfunction
+
+    function real current_rate();
+      return rate;
+    endfunction
+
+    // t is the instant within the clock, in periods from its start
+    function phase_t sample (real t);
+      real phase = phase_base + rate * t + jitter_rms * rng.gauss();
+      phase = phase - PHASE_MOD * $floor(phase / PHASE_MOD);
+      return phase_t'(longint'($floor(phase)) & 64'hFFFF);
+    endfunction
+
+    function void next_clock();
+      phase_base += rate * real'(NUM_CHANNELS);
+      phase_base = phase_base - PHASE_MOD * $floor(phase_base / PHASE_MOD);
+      rate += rate_step_rms * rng.gauss();
+      clock_base++;
+    endfunction
+
+  endclass
+
+  // CONVERTER
+  typedef struct {
+    real gain_error;  // relative
+    real offset;  // fraction of full scale
+    real skew;  // 16-way sample periods, positive is late
+  } tic_channel_error_t;
+
+  class tic_conv_model;
+
+    tic_channel_error_t channel[NUM_CHANNELS];
+    real noise_rms;  // LSB of the 12-bit code
+    tic_source source;
+    tic_osc_model osc;
+    protected tic_rng rng;
+    protected tic_rng osc_rng;
+    protected longint clock;
+
+    function new(longint unsigned seed, tic_source source = null, real osc_nominal = 2048.0);
+      rng = new(seed);
+      osc_rng = new(seed ^ 64'h5EED_05C1_11A7_0000);
+      this.source = source;
+      noise_rms = 0.0;
+      clock = 0;
+      foreach (channel[m]) channel[m] = '{0.0, 0.0, 0.0};
+      osc = new(osc_rng, osc_nominal);
+    endfunction
+
+    function tic_rng generator();
+      return rng;
+    endfunction
+
+    function longint clocks_done();
+      return clock;
+    endfunction
+
+    function void set_channel(int m, real gain_error, real offset, real skew);
+      channel[m].gain_error = gain_error;
+      channel[m].offset = offset;
+      channel[m].skew = skew;
+    endfunction
+
+    function void randomize_errors(real gain_max = 0.03, real offset_max = 0.01,
+                                   real skew_max = 0.1);
+      foreach (channel[m]) begin
+        channel[m].gain_error = rng.uniform_range(-gain_max, gain_max);
+        channel[m].offset = rng.uniform_range(-offset_max, offset_max);
+        channel[m].skew = rng.uniform_range(-skew_max, skew_max);
+      end
+    endfunction
+
+    // instant of channel m in clock t
+    function real sample_time(longint t, int m);
+      return real'(NUM_CHANNELS * t + m) + channel[m].skew;
+    endfunction
+
+    // unquantized code before clamping
+    function real analog_code(longint t, int m);
+      real s = (source != null) ? source.value(sample_time(t, m)) : 0.0;
+      real v = (1.0 + channel[m].gain_error) * s + channel[m].offset;
+      return real'(CODE_MID) + FULL_SCALE_CODES * v;
+    endfunction
+
+    function void step(output codes_t code, output lane_mask_t ovr, output phases_t phase);
+      for (int m = 0; m < NUM_CHANNELS; m++) begin
+        real v = analog_code(clock, m) + noise_rms * rng.gauss();
+        longint level = longint'($floor(v + 0.5));
+        ovr[m]   = (level < 0) || (level > 4095);
+        code[m]  = code_t'((level < 0) ? 0 : (level > 4095) ? 4095 : level);
+        phase[m] = osc.sample(real'(m) + channel[m].skew);
+      end
+      osc.next_clock();
+      clock++;
+    endfunction
+
+    // store words that undo channel m's errors
+    function gain_t ideal_gain(int m);
+      return gain_t'(longint'($floor(65536.0 / (1.0 + channel[m].gain_error) + 0.5)));
+    endfunction
+
+    function offset_t ideal_offset(int m);
+      real lsb16 = channel[m].offset * FULL_SCALE_CODES * real'(1 << CODE_SHIFT);
+      return offset_t'(longint'($floor(
+          -lsb16 * real'(1 << OFFSET_FRAC) / (1.0 + channel[m].gain_error) + 0.5
+      )));
+    endfunction
+
+    function skew_t ideal_skew(int m);
+      return skew_t'(longint'($floor(channel[m].skew * real'(1 << SKEW_FRAC) + 0.5)));
+    endfunction
+
+    function store_t ideal_store();
+      store_t store;
+      for (int m = 0; m < NUM_CHANNELS; m++) begin
+        store[m].gain   = ideal_gain(m);
+        store[m].offset = ideal_offset(m);
+        store[m].skew   = ideal_skew(m);
+      end
+      return store;
+    endfunction
+
+  endclass
+
+endpackage
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on VARHIDDEN
+// verilator lint_on DECLFILENAME
