@@ -121,8 +121,10 @@ forms its samples, with value zero and the invalid flag set. A sample is
 marked clipped when its overrange flag is set or its code is 0 or 4095, and
 only when ``adc_valid_i`` is high. ``ext_interf_i`` passes a two-flop
 synchronizer. A level high at clock edge t marks every sample captured at edge
-t + 2 as interfered. Beats that carry no data (reset, drain) are called
-bubbles. A bubble's samples are zero.
+t + 2 as interfered. Beats that carry no data (drain) are called bubbles. A
+bubble's samples are zero, and beat slots before the first one after a core
+reset count as bubbles. A sample of a clock with ``adc_valid_i`` low is not a
+bubble. It enters gain and offset correction as zero, like any sample.
 
 Gain and offset
 ~~~~~~~~~~~~~~~
@@ -139,6 +141,7 @@ where ``>>>`` is an arithmetic shift and ``sat16`` saturates to the signed
 Skew correction
 ~~~~~~~~~~~~~~~
 
+Channel m samples at ``(n + r_m) Ts``, so a positive skew is late.
 Samples are numbered in stream order, ``n = 16 b + j`` for lane j of beat b,
 where beats (including bubbles) are counted in beat slots. Sample n uses
 ``r``, ``q`` and ``c`` (18-bit signed, 17 fraction bits of Ts) from lane j of
@@ -460,4 +463,6 @@ Where requests meet
   that commit.
 * ``COMMIT.APPLY`` and ``COMMIT.ROLLBACK`` in one write roll back first, then
   apply.
-* A clamp and a slew limit on one value count once in ``CNT_CLAMP``.
+* ``CNT_CLAMP`` counts every store value changed by the bound clamp or the
+  slew limit, at a commit's override load and re-clamp as well as in automatic
+  updates. A clamp and a slew limit on one value count once.

@@ -1,0 +1,181 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through the plan and recomputed its
+budgets. A second review of the plan added cases 18 to 23. Each row gives the
+failing case, its severity, the fix, and the test or run that covers it.
+Tests named ``test_*`` are top-level tests run by ``make test``. A row marked
+"planned" belongs to a part that is not built yet, and its rule is written
+into ``doc/calibration.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A two-step cascade leaves spurs near -40 dBc for alternating
+       +-0.1 Ts skews at 0.85 of Nyquist, even with ideal filters, because the
+       third-order terms act on the images.
+     - serious
+     - Three fixed-point steps with a short pre-stage and short second- and
+       third-derivative branches, lengths set by the SciPy design.
+     - ``make spur`` (float and bit-accurate sweep), ``dv/unit/skewcorr``
+       bit-exact against the formulas. The split pattern still misses the
+       target, see the known issues.
+   * - 2
+     - A leading-one shift as gain normalization makes the loop gain vary by
+       up to two with input level, so the loop can diverge near a power of
+       two.
+     - serious
+     - The gain error is normalized on the shared divider.
+     - planned: convergence at reference powers just below and above a power
+       of two
+   * - 3
+     - A slew-limited channel winds up the estimator store, then overshoots.
+       Rollback of a bank but not the store applies a correction twice.
+     - serious
+     - Bounds and slew apply on the way into the store, which always equals
+       what is in use. Rollback restores the store and rebuilds.
+     - ``dv/unit/coef`` (clamp and slew into the store, rebuild from the
+       store), ``test_bounds``. Slew-limited convergence and rollback are
+       planned.
+   * - 4
+     - Rollback after a mode switch or a bound change restores a bank built
+       for the old mode or outside the new bounds.
+     - serious
+     - As 3, the rebuild uses the present mode and bounds.
+     - ``test_bounds`` (a bound change re-clamps the store), planned: rollback
+       after a mode switch
+   * - 5
+     - Rejecting a disturbed batch only at its end delays tracking by two
+       batch periods.
+     - serious
+     - qual aborts at once and the framer restarts after the condition
+       clears.
+     - ``dv/unit/ingest`` (abort and hold restart the framer), planned:
+       recovery time per interference scenario
+   * - 6
+     - After a 16-to-8 switch every difference looks like a slip, and 8-way
+       measurements leave the odd channels inconsistent.
+     - serious
+     - Slip reference in 16-way units scaled by mode, or the nominal range
+       after a reset or mode change. Even channels referred to their stored
+       mean.
+     - planned: 16-to-8-to-16 switch while tracking
+   * - 7
+     - ``presetn_i`` alone in 8-way mode flips the mode under traffic.
+       ``rst_ni`` alone leaves the state machine in track with neutral banks.
+     - serious
+     - Applied settings live in the core and change only through commits. A
+       core reset sends the state machine to acquire.
+     - ``test_reset_apb``, ``test_reset_core``
+   * - 8
+     - With a stage in bypass the estimators see uncorrected data and the
+       store drifts to its bound.
+     - serious
+     - Only stages in automatic mode, not frozen and not rejected, are
+       updated.
+     - ``test_bypass`` (bypass is bit-exact), planned: store held while
+       bypassed, overridden or frozen
+   * - 9
+     - Eight batch periods do not fit 128K samples per channel, so only seven
+       updates count.
+     - serious
+     - Budget on seven updates with six needed.
+     - planned: convergence test ending its FFT window by sample 131,072
+   * - 10
+     - A depth or mu written in mid-batch is read by that batch's update.
+     - minor
+     - Batch settings are latched at the batch's first beat.
+     - ``dv/unit/ingest`` (settings latched at the guard start), planned:
+       mu changed in mid-batch
+   * - 11
+     - A host commit just after a swap lands inside the next batch's
+       accumulation.
+     - minor
+     - Host commits are deferred to the next guard and merged.
+     - ``test_cal_commit``, ``dv/unit/regs``
+   * - 12
+     - An impulse spreads through the cascade into neighbours sent as
+       qualified.
+     - minor
+     - Disqualifying flags are stretched over +-6 beats.
+     - ``test_flags``, ``test_valid_drop``, ``dv/unit/qual``
+   * - 13
+     - A 48-bit power sum wraps at depth 2^18 with a channel stuck at full
+       scale.
+     - minor
+     - Power sums are 49 bits.
+     - planned: depth 2^18 with one channel stuck at full scale
+   * - 14
+     - Gain bounds that exclude 1 make bypass either not a pass-through or a
+       bound violation.
+     - minor
+     - Such a bound write gets PSLVERR.
+     - ``test_reg_map``, ``dv/unit/regs``
+   * - 15
+     - ``adc_valid_i`` low for one clock makes the next phase difference a
+       slip.
+     - minor
+     - Differences spanning an invalid clock are skipped.
+     - planned: valid drop while tracking with the slip counter checked
+   * - 16
+     - Skew estimates with 1e-3 Ts rms error give a median spur of -59 dBc.
+     - budget
+     - Each channel's estimate from one default batch is within 5e-4 Ts rms.
+     - planned: skew estimate error at the default depth
+   * - 17
+     - An update engine that needs five clocks per update does not fit the
+       guard.
+     - budget
+     - One item per clock on the whole update path, worst case asserted.
+     - planned: guard assertion in every top-level test
+   * - 18
+     - A batch aborted in acquire sends the state to hold, and the next
+       accepted batch moves it to track with half-corrected gains. A mode
+       change has the same short cut.
+     - serious
+     - Hold returns to the state it came from, and track is reached only
+       through the two-batch convergence test after a reset or mode change.
+     - planned: abort in acquire, and 8-to-16 switch, each checked against
+       the state and the qualified flag
+   * - 19
+     - A weak tone at fs/16 passes qualification and is learned as channel
+       offsets.
+     - serious
+     - A tight spread limit on the corrected channel means rejects the offset
+       update in track.
+     - planned: fs/16 tone at 0.5 % of full scale during track
+   * - 20
+     - Rollback overwrites host override values and frozen coefficients.
+     - serious
+     - Rollback restores only stages in automatic mode and not frozen.
+     - planned: override committed, then an aborted batch with automatic
+       rollback
+   * - 21
+     - Asynchronous assertion of one reset corrupts the domain that keeps
+       running, which samples its signals on the same clock.
+     - serious
+     - Reset assertion is synchronized too, and the running domain isolates
+       the other one a clock before its reset asserts.
+     - ``dv/unit/lib`` (synchronizer timing and isolation order),
+       ``test_reset_core``, ``test_reset_apb``
+   * - 22
+     - While a disturbance holds the framer off there is no guard, so host
+       commits and rollbacks wait for the whole disturbance.
+     - serious
+     - With no batch accumulating, commits apply within the idle bound.
+     - ``dv/unit/regs`` (idle bound with calibration off), planned: commit
+       during a held-off framer
+   * - 23
+     - Duty cycling gates the impulse detector, so impulses in idle periods
+       leave as qualified.
+     - serious
+     - Highpass, impulse detector and power checks are never gated.
+     - planned: impulse in an idle period with a duty cycle of 3

@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the table, or run the table's mutants against their unit tests."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
+
+# unit: (control files, datapath files, test)
+UNITS = {
+    "ingest": ([], ["rtl/tic_ingest.sv", "rtl/lib/tic_sync2.sv"], "dv/unit/ingest/run.sh"),
+    "framer": (["rtl/tic_framer.sv"], [], "dv/unit/ingest/run.sh"),
+    "gocorr": ([], ["rtl/tic_gocorr.sv"], "dv/unit/gocorr/run.sh"),
+    "coef": (["rtl/tic_coef.sv"], ["rtl/tic_coef_builder.sv"], "dv/unit/coef/run.sh"),
+    "skewcorr": ([], ["rtl/tic_skewcorr.sv", "rtl/tic_skew_filter.sv", "rtl/tic_skew_stage.sv",
+                      "rtl/tic_skew_tree.sv", "rtl/tic_skew_window.sv", "rtl/tic_skew_line.sv"],
+                 "dv/unit/skewcorr/run.sh"),
+    "regs": (["rtl/tic_reg_file.sv", "rtl/tic_core_ctrl.sv"], [], "dv/unit/regs/run.sh"),
+    "qual": (["rtl/tic_qual.sv"], [], "dv/unit/qual/run.sh"),
+    "lib": (["rtl/lib/tic_rst_sync.sv"], ["rtl/lib/tic_ram_sp.sv"], "dv/unit/lib/run.sh"),
+}
+
+# Fixed operator list, old text and its replacement.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (">>>", ">>"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" >= ", " > "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("'0", "'1"),
+    ("!", ""),
+    ("~", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|input|output|module|endmodule|"
+                  r"package|endpackage|function|endfunction|assert|cover|initial|\$)")
+
+
+def code_part(line):
+    return line.split("//", 1)[0]
+
+
+def applicable(line):
+    code = code_part(line)
+    found = []
+    for old, new in OPERATORS:
+        if old == "!" and re.search(r"!(?!=)", code):
+            found.append((old, new))
+        elif old == "~" and "~" in code:
+            found.append((old, new))
+        elif old not in ("!", "~") and old in code:
+            found.append((old, new))
+    return found
+
+
+def mutate(line, old, new):
+    code = code_part(line)
+    rest = line[len(code):]
+    if old == "!":
+        return re.sub(r"!(?!=)", "", code, count=1) + rest
+    return code.replace(old, new, 1) + rest
+
+
+def candidates(files):
+    rows = []
+    for name in files:
+        for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
+            if SKIP.match(text) or "TIC_ASSERT" in text or not text.strip():
+                continue
+            if applicable(text):
+                rows.append(f"{name}:{number}")
+    return rows
+
+
+def shuf(items, count, seed):
+    source = WORK / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((f"{seed}" * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(items), capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for text in TABLE.read_text().splitlines():
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    lines = ["# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the product,",
+             "# and run against the named test. Rows are only added, except one that does not build",
+             "# or whose line is gone.",
+             "\t".join(COLUMNS)]
+    lines += ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    for kind, index in (("control", 0), ("datapath", 1)):
+        pool = []
+        owner = {}
+        for unit in args.units:
+            for place in candidates(UNITS[unit][index]):
+                if tuple(place.split(":")) not in taken:
+                    pool.append(place)
+                    owner[place] = unit
+        for place in shuf(pool, args.count, f"{args.seed}{kind}"):
+            name, number = place.split(":")
+            text = (ROOT / name).read_text().splitlines()[int(number) - 1]
+            choices = [f"{old}\u2192{new}" for old, new in applicable(text)]
+            pick = shuf(choices, 1, f"{args.seed}{place}")[0] if len(choices) > 1 else choices[0]
+            old, new = pick.split("\u2192")
+            rows.append({"id": str(next_id), "unit": owner[place], "class": kind, "file": name,
+                         "line": number, "old": text.strip(), "new": mutate(text, old, new).strip(),
+                         "test": UNITS[owner[place]][2], "waiver": ""})
+            next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def locate(lines, row):
+    hint = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - hint))
+
+
+def run_one(row, timeout):
+    copy = WORK / f"m{row['id']}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    for part in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("mutants"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines()
+    index = locate(lines, row)
+    if index is None:
+        return row, "gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    try:
+        result = subprocess.run(["bash", str(copy / row["test"])], cwd=copy, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "survived (wall-clock time-out)"
+    if result.returncode == 0:
+        return row, "survived"
+    binaries = [path for path in (copy / "build").rglob("tb_*")
+                if path.is_file() and os.access(path, os.X_OK)] if (copy / "build").exists() else []
+    if not binaries:
+        return row, "no build"
+    shutil.rmtree(copy, ignore_errors=True)
+    return row, "killed"
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    if not rows:
+        print("no mutant rows for the units asked for")
+        return 1
+    failed = 0
+    passed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(lambda row: run_one(row, args.timeout), rows):
+            waived = outcome.startswith("survived") and row["waiver"]
+            good = outcome == "killed" or bool(waived)
+            passed += good
+            failed += not good
+            note = f" (waived: {row['waiver']})" if waived else ""
+            print(f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['unit']} "
+                  f"{row['file']}:{row['line']} {outcome}{note}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=15, help="rows per class")
+    draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
