@@ -181,7 +181,8 @@ Bit j of ``m_axis_tuser_o[15:0]`` is set when the beat's coefficients are fit
 for use and no beat within six beat slots before or after it, itself
 included, is a bubble or carries a clip, invalid or interference flag on any
 sample. Coefficients are fit when the calibration state is track, or when
-calibration is disabled and all three stages are in override. The flag is the
+calibration is disabled, all three stages are in override and no commit is
+pending. The flag is the
 same for the 16 samples of a beat.
 
 Latency

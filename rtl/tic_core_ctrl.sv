@@ -206,7 +206,10 @@ module tic_core_ctrl
   assign load_o = load_q;
   assign build_o = build_q;
   assign cal_state_o = state_q;
-  assign coef_ok_o = state_q == CAL_TRACK || (!applied_o.cal_en && all_override);
+  // Host-owned coefficients count only once their commit has swapped, so the neutral banks
+  // after a core reset are never marked fit.
+  assign coef_ok_o = state_q == CAL_TRACK
+                  || (!applied_o.cal_en && all_override && !request_q && !active_q);
   assign commit_done_o = commit_done_q;
   assign mode_done_o = mode_done_q;
 

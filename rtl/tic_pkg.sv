@@ -48,7 +48,7 @@ package tic_pkg;
   // LATENCY (clocks from the input clock that completes a beat to the output beat)
   localparam int INGEST_LATENCY = 3;
   localparam int GOCORR_LATENCY = 5;
-  localparam int SKEWCORR_LATENCY = 44;
+  localparam int SKEWCORR_LATENCY = 38;
   localparam int LATENCY = INGEST_LATENCY + GOCORR_LATENCY + SKEWCORR_LATENCY;
   localparam int LATENCY_MAX = 64;
 

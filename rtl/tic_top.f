@@ -2,6 +2,7 @@
 rtl/tic_pkg.sv
 rtl/tic_filter_pkg.sv
 rtl/tic_reg_pkg.sv
+rtl/tic_skew_pkg.sv
 rtl/lib/tic_sync2.sv
 rtl/lib/tic_rst_sync.sv
 rtl/lib/tic_clock_gate.sv
@@ -9,7 +10,13 @@ rtl/lib/tic_ram_sp.sv
 rtl/tic_framer.sv
 rtl/tic_ingest.sv
 rtl/tic_gocorr.sv
+rtl/tic_skew_line.sv
+rtl/tic_skew_window.sv
+rtl/tic_skew_tree.sv
+rtl/tic_skew_filter.sv
+rtl/tic_skew_stage.sv
 rtl/tic_skewcorr.sv
+rtl/tic_coef_builder.sv
 rtl/tic_coef.sv
 rtl/tic_qual.sv
 rtl/tic_reg_file.sv
