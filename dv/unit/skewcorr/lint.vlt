@@ -1,0 +1,4 @@
+`verilator_config
+// Shared package constants serve other units, so unused ones are expected here.
+lint_off -rule UNUSEDPARAM -file "*/tic_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/tic_filter_pkg.sv"
