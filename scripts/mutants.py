@@ -79,10 +79,25 @@ def mutate(line, old, new):
 
 
 def candidates(files):
+    """Lines of design logic, leaving out assertions and simulation-only blocks."""
     rows = []
     for name in files:
+        depth = 0  # open parentheses of an assertion macro
+        hidden = 0  # nesting of `ifndef SYNTHESIS
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
-            if SKIP.match(text) or "TIC_ASSERT" in text or not text.strip():
+            code = code_part(text)
+            if re.match(r"\s*`ifndef\s+SYNTHESIS", code):
+                hidden += 1
+            elif hidden and re.match(r"\s*`if", code):
+                hidden += 1
+            elif hidden and re.match(r"\s*`endif", code):
+                hidden -= 1
+                continue
+            if "`TIC_" in code or depth:
+                depth += code.count("(") - code.count(")")
+                depth = max(depth, 0)
+                continue
+            if hidden or SKIP.match(text) or not text.strip():
                 continue
             if applicable(text):
                 rows.append(f"{name}:{number}")
@@ -95,7 +110,7 @@ def shuf(items, count, seed):
     source.write_bytes((f"{seed}" * 4096).encode())
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                             input="\n".join(items), capture_output=True, text=True, check=True)
-    return result.stdout.split()
+    return [line for line in result.stdout.split("\n") if line]
 
 
 def read_table():
