@@ -1,45 +1,114 @@
 Skew-correction filters
 =======================
 
-The skew corrector inverts the Taylor series of ``x[n] = s(n + r_n)`` in three
-fixed-point steps, following the differentiator-multiplier cascade of Tertinek
-and Vogel ("Reconstruction of nonuniformly sampled bandlimited signals using a
-differentiator-multiplier cascade", IEEE TCAS-I, 2008) as used in "Fully
-Digital On-Chip Wideband Background Calibration for Channel Mismatches in
-Time-Interleaved Time-Based ADCs" (IEEE Solid-State Circuits Letters, 2022,
-Section III):
+The skew corrector inverts the Taylor series of ``x[n] = s(n + r_n)`` with a
+differentiator-multiplier cascade ("Reconstruction of nonuniformly sampled
+bandlimited signals using a differentiator-multiplier cascade", IEEE TCAS-I,
+2008), as used in "Fully Digital On-Chip Wideband Background Calibration for
+Channel Mismatches in Time-Interleaved Time-Based ADCs" (IEEE Solid-State
+Circuits Letters, 2022, Section III). We use four steps, and every filter of
+a step reads the previous step's output:
 
 * ``s1 = x - r D1(x)``
-* ``s2 = x - r D(s1) - (r^2/2) E2(x)``
-* ``s3 = x - r D(s2) - (r^2/2) E2(s1) - (r^3/6) E3(x)``
+* ``s2 = x - r D2(s1) - (r^2/2) E2(s1)``
+* ``s3 = x - r D3(s2) - (r^2/2) E2(s2)``
+* ``y = x - r D(s3) - (r^2/2) E2(s3) - (r^3/6) E3(s3)``
 
-The residue is of fourth order in ``r``. Most of the error budget falls on
-the last stage's D, which enters at first order, so D has the full 61 taps.
-D1 enters at second order and E2 and E3 at second and third order, so they
-are short. The filter definitions, the fixed-point formats and the scaling of
-E2 by 1/4 and E3 by 1/32 are those of the interface specification (section
-"Skew correction").
+D1, D2, D3 and D approximate the first derivative, E2 the second and E3 the
+third. An error in the differentiator of step k reaches the output at order
+``r^(5-k)``, because each later step multiplies it by about ``-r D`` once
+more. D therefore has the full 61 taps, and D3, D2 and D1 get shorter in that
+order. The fixed-point formats, the rounding and the scaling of E2 by 1/4 and
+E3 by 1/32 are those of the interface specification (section "Skew
+correction"). The bank supplies ``q = 2 r^2`` and ``c = 16 r^3 / 3`` to match
+that scaling (section "Building a bank").
+
+Why four steps
+--------------
+
+The previous cascade had three steps (``s1 = x - r D1(x)``,
+``s2 = x - r D(s1) - (r^2/2) E2(x)``,
+``y = x - r D(s2) - (r^2/2) E2(s1) - (r^3/6) E3(x)``, D1 with 23 taps). Both
+forms leave a residue of fourth order in ``r``, but its size depends on the
+skew pattern, because ``r`` changes from sample to sample and does not
+commute with the filters. With the three-step form the split pattern (0 to 7
+at +0.1 Ts, 8 to 15 at -0.1 Ts) leaves -56.0 dBc, and the period-4 and
+period-8 patterns are slightly worse. None of the filter lengths moves this
+figure, so the requirement of -60 dBc at +-0.1 Ts up to 0.85 of Nyquist
+cannot be met by that form.
+
+We compared cascades in float and bit-accurate models over 12 skew pattern
+groups (including 32 random draws for the chosen form) in 16-way mode. The
+figures are the worst over tones up to 0.85 of Nyquist at +-0.1 Ts, and the
+corner is +-0.15 Ts at 0.9 of Nyquist. "Products" counts the skew multiplies
+per sample.
+
+.. list-table:: Cascade comparison, worst spur in dBc (16-way)
+   :header-rows: 1
+
+   * - Cascade
+     - Products
+     - Split
+     - Period 4
+     - Period 8
+     - Worst pattern
+     - Corner
+   * - Three steps (D1 half 11, D, D)
+     - 6
+     - -56.0
+     - -54.5
+     - -54.8
+     - -54.5
+     - -40.2
+   * - Four steps, D in steps 2 to 4
+     - 9
+     - -68.4
+     - -67.8
+     - -67.7
+     - -67.7
+     - -49.6
+   * - Four steps, D1 to D3 half 8, 12, 16
+     - 8
+     - -67.5
+     - -68.4
+     - -69.6
+     - -67.5
+     - -53.6
+   * - As above, E3 also in step 3
+     - 9
+     - -74.2
+     - -77.6
+     - -77.5
+     - -74.2
+     - -53.1
+
+We chose the third form. It meets the requirement with 7 dB of margin using
+two more products than the three-step form and 66 taps of look-ahead, 5 fewer
+than before. Adding E3 to step 3 buys another 7 dB at +-0.1 Ts for one more
+product and does nothing for the corner.
 
 Design
 ------
 
-We design every filter by least squares against its ideal response over
-0 to 0.9 of Nyquist, on a 4096-point frequency grid with uniform weight. The
-band above 0.9 of Nyquist is left free. The targets are ``w`` for D1 and D,
-``-w^2/4`` for E2 and ``-w^3/32`` for E3, with ``w`` in radians per sample.
-Uniform weight is used because a response error ``e(w)`` turns into an image
-spur of about ``|r| e(w)`` relative to the tone, whatever the tone frequency.
+Every filter is designed by least squares against its ideal response over 0
+to 0.9 of Nyquist, on a 4096-point frequency grid with uniform weight. The
+band above 0.9 of Nyquist is left free. The targets are ``w`` for D1, D2, D3
+and D, ``-w^2/4`` for E2 and ``-w^3/32`` for E3, with ``w`` in radians per
+sample. Uniform weight is used because a response error ``e(w)`` turns into
+an image spur of about ``|r| e(w)`` relative to the tone, whatever the tone
+frequency.
 
 The coefficients are rounded to integers with 16 fraction bits. The centre
 tap of E2 is then recomputed from the rounded outer taps so that E2 has
 exactly zero gain at DC. Otherwise a residual offset would leave a small
 skew-dependent offset after correction.
 
-``scripts/design_filters.py`` writes ``rtl/tic_filter_pkg.sv``. With
-``--check`` it regenerates the package in memory and fails when the
-committed file differs. With ``--sweep`` it runs the length sweep below.
+``scripts/design_filters.py`` writes ``rtl/tic_filter_pkg.sv`` and fails
+when any peak gain up to Nyquist is 4 or more. With ``--check`` it
+regenerates the package in memory and fails when the committed file differs.
+With ``--sweep`` it runs the E2 and E3 length sweep below.
 
-.. list-table:: Chosen filters
+.. list-table:: Filters
    :header-rows: 1
 
    * - Filter
@@ -48,10 +117,20 @@ committed file differs. With ``--sweep`` it runs the length sweep below.
      - Largest error to 0.9 Nyquist
      - Peak gain to Nyquist
    * - D1
-     - 11
-     - 23
-     - 1.1e-1
+     - 8
+     - 17
+     - 2.9e-1
+     - 2.77
+   * - D2
+     - 12
+     - 25
+     - 8.3e-2
      - 2.78
+   * - D3
+     - 16
+     - 33
+     - 2.3e-2
+     - 2.81
    * - D
      - 30
      - 61
@@ -68,99 +147,70 @@ committed file differs. With ``--sweep`` it runs the length sweep below.
      - 1.4e-2
      - 0.70
 
-Every peak gain is below 4, so the 20-bit filter outputs (2 fraction bits)
-cannot saturate for a full-scale sine at any frequency up to Nyquist.
+The largest peak gain is 2.87 (D), below the limit of 4 set by the 20-bit
+filter output with 2 fraction bits, so no filter output saturates for a
+full-scale sine at any frequency up to Nyquist.
 
 Length sizing
 -------------
 
-D1, E2 and E3 were sized against the spur sweep rather than against their
-response error, because the cascade's own fourth-order residue sets the
-floor. Each filter is swept alone from half length 4 to 16 with the other two
-at 16, using the float model below in 16-way mode. The chosen half length is
-the shortest from which every longer one costs at most 0.5 dB on each
-+-0.1 Ts figure and at most 1 dB on the +-0.15 Ts corner, compared with all
-three at 16. The figures do not fall monotonically with length, because a
-short filter's error can partly cancel the cascade residue.
+The half lengths 8, 12 and 16 of D1 to D3 come from the cascade comparison.
+Shorter filters (6, 10, 14) gave the same +-0.1 Ts figure within 0.2 dB but
+lost 3 dB at the corner, both designed over 0.85 of Nyquist. Designing over 0.9 rather than 0.85 of Nyquist moved
+the worst +-0.1 Ts figure from -68.2 to -67.5 dBc and the corner from -46.3
+to -53.6 dBc, so 0.9 is used for every filter.
 
-.. list-table:: Worst spur in dBc against half length (float model, 16-way)
+E2 and E3 keep the half lengths 7 and 14 of the three-step design. The sweep
+(``--sweep``) varies each from 4 to 16 with the other at 16, using the float
+model in 16-way mode. Its rule takes the shortest length from which every
+longer one costs at most 0.5 dB on each +-0.1 Ts pattern figure and 1 dB on
+each corner figure, against both at 16.
+
+.. list-table:: Worst spur in dBc against E2 and E3 half length (float, 16-way)
    :header-rows: 1
 
-   * - Filter, half length
-     - Alternating 0.1 Ts
-     - Split 0.1 Ts
-     - Random 0.1 Ts
-     - Alternating 0.15 Ts
-     - Split 0.15 Ts
-     - Random 0.15 Ts
-   * - all at 16
-     - -71.5
-     - -55.5
-     - -70.5
-     - -52.6
-     - -45.9
-     - -55.9
-   * - D1 at 8
-     - -73.8
-     - -56.1
-     - -70.8
-     - -50.1
-     - -46.9
-     - -56.1
-   * - D1 at 10
-     - -71.2
-     - -55.9
-     - -71.1
-     - -51.3
-     - -46.6
-     - -56.0
-   * - D1 at 11
-     - -71.2
-     - -55.7
-     - -71.1
-     - -51.7
-     - -46.5
-     - -56.0
-   * - E2 at 6
-     - -72.4
-     - -55.9
-     - -70.7
-     - -51.2
-     - -46.0
-     - -55.7
-   * - E2 at 7
-     - -72.7
-     - -55.8
-     - -70.6
-     - -51.9
-     - -46.0
-     - -55.9
-   * - E3 at 12
-     - -70.5
-     - -55.3
-     - -70.4
+   * - Half lengths
+     - Worst at 0.1 Ts
+     - Alternating corner
+     - Worst corner
+   * - both 16
+     - -67.3
+     - -62.5
+     - -53.4
+   * - E2 at 4
+     - -67.2
+     - -54.0
      - -53.8
-     - -45.8
-     - -55.8
+   * - E2 at 7
+     - -67.3
+     - -60.2
+     - -53.6
+   * - E2 at 10
+     - -67.3
+     - -61.7
+     - -53.5
+   * - E3 at 8
+     - -67.3
+     - -63.1
+     - -53.2
+   * - E3 at 12
+     - -67.3
+     - -67.3
+     - -53.4
    * - E3 at 14
-     - -71.3
-     - -55.4
-     - -70.5
-     - -53.0
-     - -45.8
-     - -55.9
-   * - chosen (11, 7, 14)
-     - -71.6
-     - -56.0
-     - -71.2
-     - -51.3
-     - -46.6
-     - -55.9
+     - -67.3
+     - -63.9
+     - -53.4
+   * - E2 at 10, E3 at 12
+     - -67.3
+     - -66.0
+     - -53.5
 
-The 0.1 Ts columns cover tones up to 0.85 of Nyquist and the 0.15 Ts
-columns a tone at 0.9 of Nyquist. The split column hardly moves with any
-length, which shows that its level is set by the cascade and not by the
-short filters.
+The rule picks E2 at 10 and E3 at 12, and the only figure behind that choice
+is the alternating corner. The worst +-0.1 Ts figure is -67.2 or -67.3 dBc
+at every length in the table, and the worst corner figure (split pattern)
+stays between -53.2 and -53.8 dBc, so we keep 7 and 14. E2 is used in three steps, so each extra tap costs
+three times.
 
 Spur model
 ----------
@@ -189,157 +239,170 @@ folded into the first Nyquist zone, where ``M`` is 16 or 8 channels. Each
 figure is the largest of them in dBc. The noise floor of this measurement is
 near -95 dBc.
 
-The skew patterns are given in store units (fractions of the 16-way period):
+The skew patterns are given in store units (fractions of the 16-way period),
+with amplitude ``a``:
 
 * alternating, ``+a, -a, +a, ...``
 * split, ``+a`` on the first half of the channels and ``-a`` on the second
-* random, four draws uniform in ``[-1, 1]`` scaled so that the largest
+* period 4, ``+a, +a, -a, -a, ...``
+* period 8, ``+a`` on four channels and ``-a`` on the next four (16-way only,
+  because in 8-way mode it is the split pattern)
+* random, eight draws uniform in ``[-1, 1]`` scaled so that the largest
   magnitude is ``a``
 
-The tones are at 0.05, 0.15, 0.30, 0.45, 0.60, 0.70, 0.80 and 0.85 of
-Nyquist for ``a = 0.1`` in both modes, and at 0.9 of Nyquist for
-``a = 0.15`` in 16-way mode. In 8-way mode the patterns apply to the eight
-channels in use, and the corrector sees ``r = (rs + 1) >>> 1`` in 8-way
-periods, so a store value of 0.1 Ts is 0.05 of an 8-way period.
+For ``a = 0.1`` the tones are at 0.05, 0.15, 0.30, 0.45, 0.60, 0.65, 0.70,
+0.75, 0.775, 0.80, 0.825 and 0.85 of Nyquist. For ``a = 0.15`` a single tone
+is placed at 0.9 of Nyquist. Both modes are run. In 8-way mode the patterns
+apply to the eight channels in use, and the corrector sees
+``r = (rs + 1) >>> 1`` in 8-way periods, so a store value of 0.1 Ts is 0.05
+of an 8-way period.
 
 The model fails when any +-0.1 Ts figure up to 0.85 of Nyquist, float or
-bit-accurate, is not below -60 dBc. It runs in about 6 s.
+bit-accurate, is not below -60 dBc. The corner figures are printed only. It
+runs in about 13 s.
 
 Results
 -------
 
-Measured with ``make spur``. The figures are the worst over the tones of the
-band and, for random, over the four draws. "None" is the converter output
-without correction.
+``make spur`` runs ``scripts/cascade_model.py``. The figures are the worst
+over the tones of each band and, for random, over the eight draws. "None" is
+the converter output without correction, worst over both bands.
 
-.. list-table:: Worst interleaving spur in dBc
+.. list-table:: Worst interleaving spur in dBc at +-0.1 Ts
    :header-rows: 1
 
    * - Mode
      - Pattern
-     - Skew (Ts)
-     - Band (Nyquist)
+     - None
+     - Float, 0 to 0.5
+     - Fixed, 0 to 0.5
+     - Float, 0.5 to 0.85
+     - Fixed, 0.5 to 0.85
+   * - 16-way
+     - alternating
+     - -11.3
+     - -83.1
+     - -82.9
+     - -75.9
+     - -75.6
+   * - 16-way
+     - split
+     - -15.1
+     - -83.7
+     - -83.5
+     - -67.3
+     - -67.3
+   * - 16-way
+     - period 4
+     - -14.3
+     - -82.3
+     - -82.4
+     - -68.2
+     - -68.2
+   * - 16-way
+     - period 8
+     - -15.0
+     - -81.3
+     - -81.3
+     - -69.5
+     - -69.5
+   * - 16-way
+     - random
+     - -20.8
+     - -90.7
+     - -90.5
+     - -79.7
+     - -79.7
+   * - 8-way
+     - alternating
+     - -17.4
+     - -93.8
+     - -93.8
+     - -93.2
+     - -93.1
+   * - 8-way
+     - split
+     - -21.1
+     - -93.6
+     - -93.5
+     - -88.1
+     - -88.2
+   * - 8-way
+     - period 4
+     - -20.4
+     - -94.9
+     - -94.8
+     - -88.4
+     - -88.4
+   * - 8-way
+     - random
+     - -22.7
+     - -92.3
+     - -92.1
+     - -91.1
+     - -91.0
+
+The worst figure is -67.3 dBc (16-way split, above 0.5 of Nyquist), 7.3 dB
+below the -60 dBc requirement, and ``make spur`` passes. The bit-accurate
+figures stay within 0.3 dB of the float figures, so the fixed-point formats
+cost nothing visible at this level.
+
+.. list-table:: Worst interleaving spur in dBc at +-0.15 Ts, 0.9 of Nyquist
+   :header-rows: 1
+
+   * - Mode
+     - Pattern
      - None
      - Float
-     - Bit-accurate
+     - Fixed
    * - 16-way
      - alternating
-     - 0.10
-     - 0 to 0.5
-     - -16.9
-     - -82.3
-     - -82.0
-   * - 16-way
-     - alternating
-     - 0.10
-     - 0.5 to 0.85
-     - -11.3
-     - -71.6
-     - -71.5
-   * - 16-way
-     - split
-     - 0.10
-     - 0 to 0.5
-     - -20.8
-     - -60.3
-     - -60.3
-   * - 16-way
-     - split
-     - 0.10
-     - 0.5 to 0.85
-     - -15.1
-     - -56.0
-     - -56.0
-   * - 16-way
-     - random
-     - 0.10
-     - 0 to 0.5
-     - -26.4
-     - -74.4
-     - -74.3
-   * - 16-way
-     - random
-     - 0.10
-     - 0.5 to 0.85
-     - -20.8
-     - -71.2
-     - -71.2
-   * - 8-way
-     - alternating
-     - 0.10
-     - 0 to 0.5
-     - -23.0
-     - -92.3
-     - -92.3
-   * - 8-way
-     - alternating
-     - 0.10
-     - 0.5 to 0.85
-     - -17.4
-     - -93.5
-     - -93.6
-   * - 8-way
-     - split
-     - 0.10
-     - 0 to 0.5
-     - -26.7
-     - -83.6
-     - -83.6
-   * - 8-way
-     - split
-     - 0.10
-     - 0.5 to 0.85
-     - -21.1
-     - -78.3
-     - -78.3
-   * - 8-way
-     - random
-     - 0.10
-     - 0 to 0.5
-     - -27.5
-     - -91.2
-     - -91.3
-   * - 8-way
-     - random
-     - 0.10
-     - 0.5 to 0.85
-     - -21.9
-     - -88.0
-     - -88.0
-   * - 16-way
-     - alternating
-     - 0.15
-     - 0.9
      - -6.9
-     - -51.3
-     - -51.4
+     - -61.2
+     - -61.3
    * - 16-way
      - split
-     - 0.15
-     - 0.9
      - -10.8
-     - -46.6
-     - -46.6
+     - -53.5
+     - -53.5
+   * - 16-way
+     - period 4
+     - -9.9
+     - -63.1
+     - -63.1
+   * - 16-way
+     - period 8
+     - -10.6
+     - -55.1
+     - -55.2
    * - 16-way
      - random
-     - 0.15
-     - 0.9
      - -16.6
-     - -55.9
-     - -55.9
+     - -66.3
+     - -66.4
+   * - 8-way
+     - alternating
+     - -13.3
+     - -84.5
+     - -84.6
+   * - 8-way
+     - split
+     - -17.0
+     - -78.8
+     - -78.8
+   * - 8-way
+     - period 4
+     - -16.3
+     - -83.6
+     - -83.7
+   * - 8-way
+     - random
+     - -20.3
+     - -85.9
+     - -85.5
 
-The bit-accurate figures stay within 0.3 dB of the float figures, so the
-fixed-point formats cost nothing visible at this level.
-
-In 16-way mode the alternating and random patterns meet the -60 dBc
-requirement at +-0.1 Ts up to 0.85 of Nyquist with about 11 dB of margin.
-The split pattern does not. Its worst spur is -56.0 dBc (at 0.8 of
-Nyquist), and at 0.45 of Nyquist it is only 0.3 dB below the limit, so
-``make spur`` fails. This residue belongs to the three-step cascade and not
-to the filter lengths (see the split column of the sizing table). In the
-float model it grows as the fourth power of the skew, by about 24 dB from
-0.05 to 0.1 Ts and again from 0.1 to 0.2 Ts.
-
-At the +-0.15 Ts corner at 0.9 of Nyquist the worst spur is -51.3 dBc for
-alternating skew, -55.9 dBc for the random draws and -46.6 dBc for the split
-pattern. None of them reaches -60 dBc.
+At the +-0.15 Ts corner the 16-way split pattern reaches -53.5 dBc and the
+period-8 pattern -55.2 dBc, so the corner does not meet -60 dBc for these
+patterns. Alternating, period-4 and random skew stay below -60 dBc, and
+8-way mode stays below -78 dBc. The requirement's target covers +-0.1 Ts,
+so the corner is reported and not checked.

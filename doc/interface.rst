@@ -145,34 +145,39 @@ Channel m samples at ``(n + r_m) Ts``, so a positive skew is late.
 Samples are numbered in stream order, ``n = 16 b + j`` for lane j of beat b,
 where beats (including bubbles) are counted in beat slots. Sample n uses
 ``r``, ``q`` and ``c`` (18-bit signed, 17 fraction bits of Ts) from lane j of
-the bank stamped on beat b. With ``u`` the input of a filter, the filters are
+the bank stamped on beat b. With ``u`` the input of a filter, the
+differentiators ``D1``, ``D2``, ``D3`` and ``D`` have the form
 
-* ``D1(u)[n] = sum_{k=1..H1} d1[k] (u[n+k] - u[n-k])``
-* ``D(u)[n] = sum_{k=1..30} d[k] (u[n+k] - u[n-k])``
+``Dk(u)[n] = sum_{k=1..H} d[k] (u[n+k] - u[n-k])``
+
+with half lengths 8, 12, 16 and 30, and the derivative branches are
+
 * ``E2(u)[n] = e2[0] u[n] + sum_{k=1..H2} e2[k] (u[n+k] + u[n-k])``
 * ``E3(u)[n] = sum_{k=1..H3} e3[k] (u[n+k] - u[n-k])``
 
 with the integer coefficients and half lengths of ``rtl/tic_filter_pkg.sv``
 (``COEF_FRAC = 16`` fraction bits, E2 scaled by 1/4 and E3 by 1/32, every
-half length at most 16 except D's 30). A filter's sum is kept exact, then rounded
-to the filter output format of 20 bits with 2 fraction bits:
+half length at most 16 except D's 30). A filter's sum is kept exact, then
+rounded to the filter output format of 20 bits with 2 fraction bits:
 
 ``F = sat20((sum + 2^(s-1)) >>> s)`` with ``s = 14`` on ``x`` and ``s = 16``
-on ``s1`` or ``s2``.
+on ``s1``, ``s2`` or ``s3``.
 
-The three steps are formed with 19 product fraction bits, exact sums and one
-rounding each:
+The cascade has four fixed-point steps. Every filter of a step reads the
+previous step's output, and the last step alone carries the 61-tap D:
 
 * ``a1 = x * 2^19 - r * D1(x)``, ``s1 = sat19((a1 + 2^16) >>> 17)``
-* ``a2 = x * 2^19 - r * D(s1) - q * E2(x)``, ``s2 = sat19((a2 + 2^16) >>> 17)``
-* ``a3 = x * 2^19 - r * D(s2) - q * E2(s1) - c * E3(x)``,
-  ``y = sat16((a3 + 2^18) >>> 19)``
+* ``a2 = x * 2^19 - r * D2(s1) - q * E2(s1)``, ``s2 = sat19((a2 + 2^16) >>> 17)``
+* ``a3 = x * 2^19 - r * D3(s2) - q * E2(s2)``, ``s3 = sat19((a3 + 2^16) >>> 17)``
+* ``a4 = x * 2^19 - r * D(s3) - q * E2(s3) - c * E3(s3)``,
+  ``y = sat16((a4 + 2^18) >>> 19)``
 
-``x`` here is the gain and offset output ``g``, ``s1`` and ``s2`` have 2
-fraction bits, and ``D``, ``E2`` and ``E3`` stand for their rounded outputs
-``F``. In a bubble ``x``, ``s1`` and ``s2`` are zero. Every saturation of
-``y`` in a valid beat is counted by ``CNT_SAT``. With ``r = q = c = 0`` the
-output equals ``g`` exactly.
+The sums ``a`` are exact, with 19 product fraction bits. ``x`` here is the
+gain and offset output ``g``, ``s1`` to ``s3`` have 2 fraction bits, and the
+filter names stand for their rounded outputs ``F``. In a bubble ``x`` and
+``s1`` to ``s3`` are zero. Every saturation of ``y`` in a valid beat is
+counted by ``CNT_SAT``. With ``r = q = c = 0`` the output equals ``g``
+exactly.
 
 Qualification flag
 ~~~~~~~~~~~~~~~~~~

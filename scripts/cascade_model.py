@@ -17,9 +17,9 @@ SEED = 2022
 
 SKEW = 0.10
 CORNER_SKEW = 0.15
-TONES = [0.05, 0.15, 0.30, 0.45, 0.60, 0.70, 0.80, 0.85]  # fractions of Nyquist
+TONES = [0.05, 0.15, 0.30, 0.45, 0.60, 0.65, 0.70, 0.75, 0.775, 0.80, 0.825, 0.85]  # of Nyquist
 CORNER_TONE = 0.90
-RANDOM_DRAWS = 4
+RANDOM_DRAWS = 8
 
 
 # COEFFICIENTS
@@ -31,38 +31,41 @@ def load_package(path=PACKAGE):
     arrays = {name: np.array([int(v) for v in re.findall(r"-?\d+", body)], dtype=np.int64)
               for name, body in re.findall(r"localparam int (\w+)\[\w+\] = '\{(.*?)\}", text, re.S)}
     e2 = np.concatenate([[scalars["E2_CENTER"]], arrays["E2_COEF"]])
-    return {"d1": arrays["D1_COEF"], "d": arrays["D_COEF"], "e2": e2, "e3": arrays["E3_COEF"],
-            "frac": scalars["COEF_FRAC"]}
+    filters = {name: arrays[f"{name.upper()}_COEF"] for name in ("d1", "d2", "d3", "d", "e3")}
+    return {**filters, "e2": e2, "frac": scalars["COEF_FRAC"]}
 
 
 # FILTERS
 # The record holds a whole number of tone periods and skew patterns, so the
 # filters run circularly and the record behaves as one period of a steady state.
 
+def circular(u, kernel):
+    half = len(kernel) // 2
+    padded = np.concatenate([u[-half:], u, u[:half]])
+    return np.convolve(padded, kernel, mode="valid")
+
+
 def odd_filter(u, h):
-    out = np.zeros_like(u)
-    for k, tap in enumerate(h, start=1):
-        out += tap * (np.roll(u, -k) - np.roll(u, k))
-    return out
+    kernel = np.concatenate([h[::-1], [0], -h])
+    return circular(u, kernel)
 
 
 def even_filter(u, h):
-    out = h[0] * u
-    for k, tap in enumerate(h[1:], start=1):
-        out = out + tap * (np.roll(u, -k) + np.roll(u, k))
-    return out
+    kernel = np.concatenate([h[:0:-1], h])
+    return circular(u, kernel)
 
 
 # CASCADE
 
 def cascade_float(x, r, filters):
     scale = 2.0 ** -filters["frac"]
-    d1, d, e2, e3 = (filters[name] * scale for name in ("d1", "d", "e2", "e3"))
+    d1, d2, d3, d, e2, e3 = (filters[name] * scale for name in ("d1", "d2", "d3", "d", "e2", "e3"))
     q = 2 * r**2
     c = 16 * r**3 / 3
     s1 = x - r * odd_filter(x, d1)
-    s2 = x - r * odd_filter(s1, d) - q * even_filter(x, e2)
-    return x - r * odd_filter(s2, d) - q * even_filter(s1, e2) - c * odd_filter(x, e3)
+    s2 = x - r * odd_filter(s1, d2) - q * even_filter(s1, e2)
+    s3 = x - r * odd_filter(s2, d3) - q * even_filter(s2, e2)
+    return x - r * odd_filter(s3, d) - q * even_filter(s3, e2) - c * odd_filter(s3, e3)
 
 
 def saturate(value, width):
@@ -87,14 +90,16 @@ def cascade_fixed(x, r, q, c, filters):
         total = odd_filter(u, h) if odd else even_filter(u, h)
         return saturate(round_shift(total, shift), 20)
 
-    d1, d, e2, e3 = filters["d1"], filters["d"], filters["e2"], filters["e3"]
+    d1, d2, d3, d, e2, e3 = (filters[name] for name in ("d1", "d2", "d3", "d", "e2", "e3"))
     base = x << 19
     a1 = base - r * filt(x, d1, True, 14)
     s1 = saturate(round_shift(a1, 17), 19)
-    a2 = base - r * filt(s1, d, True, 16) - q * filt(x, e2, False, 14)
+    a2 = base - r * filt(s1, d2, True, 16) - q * filt(s1, e2, False, 16)
     s2 = saturate(round_shift(a2, 17), 19)
-    a3 = base - r * filt(s2, d, True, 16) - q * filt(s1, e2, False, 16) - c * filt(x, e3, True, 14)
-    return saturate(round_shift(a3, 19), 16)
+    a3 = base - r * filt(s2, d3, True, 16) - q * filt(s2, e2, False, 16)
+    s3 = saturate(round_shift(a3, 17), 19)
+    a4 = base - r * filt(s3, d, True, 16) - q * filt(s3, e2, False, 16) - c * filt(s3, e3, True, 16)
+    return saturate(round_shift(a4, 19), 16)
 
 
 # CONVERTER
@@ -146,14 +151,19 @@ def worst_spur(y, b, channels):
 # SWEEP
 
 def patterns(channels, amplitude, rng):
+    lane = np.arange(channels)
     result = {
-        "alternating": amplitude * np.where(np.arange(channels) % 2 == 0, 1.0, -1.0),
-        "split": amplitude * np.where(np.arange(channels) < channels // 2, 1.0, -1.0),
+        "alternating": np.where(lane % 2 == 0, 1.0, -1.0),
+        "split": np.where(lane < channels // 2, 1.0, -1.0),
+        "period 4": np.where(lane % 4 < 2, 1.0, -1.0),
     }
+    # In 8-way mode the period-8 pattern is the split pattern.
+    if channels > 8:
+        result["period 8"] = np.where(lane % 8 < 4, 1.0, -1.0)
     for draw in range(RANDOM_DRAWS):
         values = rng.uniform(-1, 1, channels)
-        result[f"random {draw + 1}"] = amplitude * values / np.abs(values).max()
-    return result
+        result[f"random {draw + 1}"] = values / np.abs(values).max()
+    return {name: amplitude * values for name, values in result.items()}
 
 
 def measure(filters, fraction, store_skew, eight_way, rng, fixed=True):
@@ -182,7 +192,8 @@ def sweep(filters, tones=TONES, amplitude=SKEW, modes=(False, True), seed=SEED, 
             for fraction in tones:
                 figures = measure(filters, fraction, store_skew, eight_way, rng, fixed)
                 rows.append({"mode": "8-way" if eight_way else "16-way",
-                             "pattern": name.split()[0], "draw": name,
+                             "pattern": "random" if name.startswith("random") else name,
+                             "draw": name,
                              "tone": fraction, **figures})
     return rows
 
@@ -206,7 +217,7 @@ def main():
 
     filters = load_package(args.package)
     main_rows = sweep(filters)
-    corner_rows = sweep(filters, tones=[CORNER_TONE], amplitude=CORNER_SKEW, modes=(False,))
+    corner_rows = sweep(filters, tones=[CORNER_TONE], amplitude=CORNER_SKEW)
 
     print(f"worst interleaving spur (dBc), {POINTS}-point FFT, 12-bit codes, "
           f"{NOISE_LSB} LSB rms noise, skew in 16-way Ts")
