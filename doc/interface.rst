@@ -193,7 +193,7 @@ same for the 16 samples of a beat.
 Latency
 ~~~~~~~
 
-The latency is 52 clocks in both modes and after either reset. The inputs
+The latency is 53 clocks in both modes and after either reset. The inputs
 present in clock cycle c (sampled at the rising edge that ends it) leave as
 the output beat present in cycle c + 52. In 8-way mode c is the cycle of the
 second clock of the pair, and ``m_axis_tvalid_o`` is high every other clock.

@@ -38,7 +38,7 @@ package tic_pkg;
   localparam int E3_SCALE_LOG2 = 5;
 
   // CASCADE FORMATS
-  localparam int SIG_W = 19;  // s1 and s2
+  localparam int SIG_W = 19;  // s1 to s3
   localparam int SIG_FRAC = 2;
   localparam int FILT_W = 20;  // every filter output
   localparam int FILT_FRAC = 2;
@@ -48,7 +48,7 @@ package tic_pkg;
   // LATENCY (clocks from the input clock that completes a beat to the output beat)
   localparam int INGEST_LATENCY = 3;
   localparam int GOCORR_LATENCY = 5;
-  localparam int SKEWCORR_LATENCY = 38;
+  localparam int SKEWCORR_LATENCY = 45;
   localparam int LATENCY = INGEST_LATENCY + GOCORR_LATENCY + SKEWCORR_LATENCY;
   localparam int LATENCY_MAX = 64;
 

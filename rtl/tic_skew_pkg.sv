@@ -1,10 +1,13 @@
 // Signed-digit terms, adder tree depths and sum widths of the skew-correction filters.
 package tic_skew_pkg;
 
+  import tic_pkg::NUM_LANES;
   import tic_filter_pkg::*;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FILTER_D1,
+    FILTER_D2,
+    FILTER_D3,
     FILTER_D,
     FILTER_E2,
     FILTER_E3
@@ -21,6 +24,8 @@ package tic_skew_pkg;
   function automatic int filter_half(filter_e kind);
     case (kind)
       FILTER_D1: return D1_HALF;
+      FILTER_D2: return D2_HALF;
+      FILTER_D3: return D3_HALF;
       FILTER_D:  return D_HALF;
       FILTER_E2: return E2_HALF;
       default:   return E3_HALF;
@@ -32,10 +37,17 @@ package tic_skew_pkg;
     if (k == 0) return (kind == FILTER_E2) ? E2_CENTER : 0;
     case (kind)
       FILTER_D1: return D1_COEF[k-1];
+      FILTER_D2: return D2_COEF[k-1];
+      FILTER_D3: return D3_COEF[k-1];
       FILTER_D:  return D_COEF[k-1];
       FILTER_E2: return E2_COEF[k-1];
       default:   return E3_COEF[k-1];
     endcase
+  endfunction
+
+  // whole beats of look-ahead, the same on the look-back side
+  function automatic int filter_reach(filter_e kind);
+    return (filter_half(kind) + NUM_LANES - 1) / NUM_LANES;
   endfunction
 
   // pairs are added for the even filter and subtracted for the odd ones

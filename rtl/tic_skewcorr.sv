@@ -1,4 +1,4 @@
-// Three-step polyphase skew correction of the gain and offset corrected beats.
+// Four-step polyphase skew correction of the gain and offset corrected beats.
 `include "tic_assert.svh"
 
 module tic_skewcorr
@@ -21,46 +21,58 @@ module tic_skewcorr
   // Ages count clocks from beat_i, and the delay line tap of age a holds the beat from a clocks
   // ago. Every step takes its window around a center age, then spends two clocks on the pair
   // register and the filter output around its adder tree, and three on the product, the sum and
-  // the saturated result.
-  localparam int REACH_SHORT = 1;  // beats, half lengths up to 16
-  localparam int REACH_LONG = 2;  // beats, D with 30 taps
-  localparam int WINDOW_SHORT = 4 * REACH_SHORT + 1;  // delay line entries
-  localparam int WINDOW_LONG = 4 * REACH_LONG + 1;
+  // the saturated result. A step reaches as many beats ahead as its longest filter needs.
+  localparam int REACH_1 = filter_reach(FILTER_D1);
+  localparam int REACH_2 = larger(filter_reach(FILTER_D2), filter_reach(FILTER_E2));
+  localparam int REACH_3 = larger(filter_reach(FILTER_D3), filter_reach(FILTER_E2));
+  localparam int REACH_4 = larger(
+      filter_reach(FILTER_D), larger(filter_reach(FILTER_E2), filter_reach(FILTER_E3))
+  );
   localparam int STEP_CLOCKS = 5;
 
   localparam int LEVELS_1_MIN = filter_depth(FILTER_D1);
-  localparam int LEVELS_2 = larger(filter_depth(FILTER_D), filter_depth(FILTER_E2));
-  localparam int LEVELS_3 = larger(LEVELS_2, filter_depth(FILTER_E3));
-  localparam int NATURAL_LATENCY = 1 + 2 * REACH_SHORT + 4 * REACH_LONG + 3 * STEP_CLOCKS +
-      LEVELS_1_MIN + LEVELS_2 + LEVELS_3;
+  localparam int LEVELS_2 = larger(filter_depth(FILTER_D2), filter_depth(FILTER_E2));
+  localparam int LEVELS_3 = larger(filter_depth(FILTER_D3), filter_depth(FILTER_E2));
+  localparam int LEVELS_4 = larger(
+      filter_depth(FILTER_D), larger(filter_depth(FILTER_E2), filter_depth(FILTER_E3))
+  );
+  localparam int NATURAL_LATENCY = 1 + 2 * (REACH_1 + REACH_2 + REACH_3 + REACH_4) +
+      4 * STEP_CLOCKS + LEVELS_1_MIN + LEVELS_2 + LEVELS_3 + LEVELS_4;
 
   // The first tree absorbs any slack, so the pipeline always matches SKEWCORR_LATENCY.
   localparam int LEVELS_1 = LEVELS_1_MIN + SKEWCORR_LATENCY - NATURAL_LATENCY;
 
-  localparam int CENTER_1 = 1 + 2 * REACH_SHORT;
+  localparam int CENTER_1 = 1 + 2 * REACH_1;
   localparam int FILT_1 = CENTER_1 + LEVELS_1 + 2;
   localparam int OUT_1 = FILT_1 + 3;
-  localparam int CENTER_2 = OUT_1 + 2 * REACH_LONG;
+  localparam int CENTER_2 = OUT_1 + 2 * REACH_2;
   localparam int FILT_2 = CENTER_2 + LEVELS_2 + 2;
   localparam int OUT_2 = FILT_2 + 3;
-  localparam int CENTER_3 = OUT_2 + 2 * REACH_LONG;
+  localparam int CENTER_3 = OUT_2 + 2 * REACH_3;
   localparam int FILT_3 = CENTER_3 + LEVELS_3 + 2;
   localparam int OUT_3 = FILT_3 + 3;
-  localparam int PIPE_LATENCY = OUT_3;
+  localparam int CENTER_4 = OUT_3 + 2 * REACH_4;
+  localparam int FILT_4 = CENTER_4 + LEVELS_4 + 2;
+  localparam int OUT_4 = FILT_4 + 3;
+  localparam int PIPE_LATENCY = OUT_4;
 
-  localparam int X_DEPTH = FILT_3 + 2;
-  localparam int S1_DEPTH = CENTER_3 - OUT_1 + 2 * REACH_SHORT + 1;
-  localparam int S2_DEPTH = WINDOW_LONG;
+  localparam int X_DEPTH = FILT_4 + 2;
+  localparam int S1_DEPTH = 4 * REACH_2 + 1;
+  localparam int S2_DEPTH = 4 * REACH_3 + 1;
+  localparam int S3_DEPTH = 4 * REACH_4 + 1;
   localparam int SIDE_DEPTH = PIPE_LATENCY + 1;
 
-  localparam int SHORT_SAMPLES = (2 * REACH_SHORT + 1) * NUM_LANES;
-  localparam int LONG_SAMPLES = (2 * REACH_LONG + 1) * NUM_LANES;
+  localparam int X_SAMPLES = (2 * REACH_1 + 1) * NUM_LANES;
+  localparam int S1_SAMPLES = (2 * REACH_2 + 1) * NUM_LANES;
+  localparam int S2_SAMPLES = (2 * REACH_3 + 1) * NUM_LANES;
+  localparam int S3_SAMPLES = (2 * REACH_4 + 1) * NUM_LANES;
 
   typedef logic [NUM_LANES-1:0][SIG_W-1:0] sig_lanes_t;
 
   lanes_t x_in;
   sig_lanes_t s1;
   sig_lanes_t s2;
+  sig_lanes_t s3;
   lanes_t y;
   lane_mask_t y_sat;
   logic [4:0] sat_count_d;
@@ -69,17 +81,16 @@ module tic_skewcorr
   /* verilator lint_off UNUSEDSIGNAL */  // only window, center and control taps are read
   beat_side_t [SIDE_DEPTH-1:0] side_taps;
   lanes_t [X_DEPTH-1:0] x_taps;
-  sig_lanes_t [S1_DEPTH-1:0] s1_taps;
   /* verilator lint_on UNUSEDSIGNAL */
+  sig_lanes_t [S1_DEPTH-1:0] s1_taps;
   sig_lanes_t [S2_DEPTH-1:0] s2_taps;
+  sig_lanes_t [S3_DEPTH-1:0] s3_taps;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the outer samples lie beyond the filter reach
-  logic [SHORT_SAMPLES-1:0][SAMPLE_W-1:0] window_d1_x;
-  logic [LONG_SAMPLES-1:0][SIG_W-1:0] window_d_s1;
-  logic [SHORT_SAMPLES-1:0][SAMPLE_W-1:0] window_e2_x;
-  logic [LONG_SAMPLES-1:0][SIG_W-1:0] window_d_s2;
-  logic [SHORT_SAMPLES-1:0][SIG_W-1:0] window_e2_s1;
-  logic [SHORT_SAMPLES-1:0][SAMPLE_W-1:0] window_e3_x;
+  logic [X_SAMPLES-1:0][SAMPLE_W-1:0] window_x;
+  logic [S1_SAMPLES-1:0][SIG_W-1:0] window_s1;
+  logic [S2_SAMPLES-1:0][SIG_W-1:0] window_s2;
+  logic [S3_SAMPLES-1:0][SIG_W-1:0] window_s3;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DELAY LINES
@@ -128,86 +139,85 @@ module tic_skewcorr
     .taps_o(s2_taps)
   );
 
+  tic_skew_line #(
+    .T    (sig_lanes_t),
+    .DEPTH(S3_DEPTH)
+  ) u_s3_line (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .data_i(s3),
+    .taps_o(s3_taps)
+  );
+
   // WINDOWS
   tic_skew_window #(
     .WIDTH(SAMPLE_W),
-    .REACH(REACH_SHORT)
-  ) u_window_d1_x (
+    .REACH(REACH_1)
+  ) u_window_x (
     .mode_i  (side_taps[CENTER_1].mode),
-    .line_i  (x_taps[CENTER_1-2*REACH_SHORT+:WINDOW_SHORT]),
-    .window_o(window_d1_x)
+    .line_i  (x_taps[CENTER_1-2*REACH_1+:4*REACH_1+1]),
+    .window_o(window_x)
   );
 
   tic_skew_window #(
     .WIDTH(SIG_W),
-    .REACH(REACH_LONG)
-  ) u_window_d_s1 (
+    .REACH(REACH_2)
+  ) u_window_s1 (
     .mode_i  (side_taps[CENTER_2].mode),
-    .line_i  (s1_taps[CENTER_2-OUT_1-2*REACH_LONG+:WINDOW_LONG]),
-    .window_o(window_d_s1)
-  );
-
-  tic_skew_window #(
-    .WIDTH(SAMPLE_W),
-    .REACH(REACH_SHORT)
-  ) u_window_e2_x (
-    .mode_i  (side_taps[CENTER_2].mode),
-    .line_i  (x_taps[CENTER_2-2*REACH_SHORT+:WINDOW_SHORT]),
-    .window_o(window_e2_x)
+    .line_i  (s1_taps),
+    .window_o(window_s1)
   );
 
   tic_skew_window #(
     .WIDTH(SIG_W),
-    .REACH(REACH_LONG)
-  ) u_window_d_s2 (
+    .REACH(REACH_3)
+  ) u_window_s2 (
     .mode_i  (side_taps[CENTER_3].mode),
-    .line_i  (s2_taps[CENTER_3-OUT_2-2*REACH_LONG+:WINDOW_LONG]),
-    .window_o(window_d_s2)
+    .line_i  (s2_taps),
+    .window_o(window_s2)
   );
 
   tic_skew_window #(
     .WIDTH(SIG_W),
-    .REACH(REACH_SHORT)
-  ) u_window_e2_s1 (
-    .mode_i  (side_taps[CENTER_3].mode),
-    .line_i  (s1_taps[CENTER_3-OUT_1-2*REACH_SHORT+:WINDOW_SHORT]),
-    .window_o(window_e2_s1)
-  );
-
-  tic_skew_window #(
-    .WIDTH(SAMPLE_W),
-    .REACH(REACH_SHORT)
-  ) u_window_e3_x (
-    .mode_i  (side_taps[CENTER_3].mode),
-    .line_i  (x_taps[CENTER_3-2*REACH_SHORT+:WINDOW_SHORT]),
-    .window_o(window_e3_x)
+    .REACH(REACH_4)
+  ) u_window_s3 (
+    .mode_i  (side_taps[CENTER_4].mode),
+    .line_i  (s3_taps),
+    .window_o(window_s3)
   );
 
   // LANES
   for (genvar j = 0; j < NUM_LANES; j++) begin : g_lane
-    localparam int SHORT_BASE = REACH_SHORT * NUM_LANES + j;  // window index of sample n
-    localparam int LONG_BASE = REACH_LONG * NUM_LANES + j;
+    localparam int BASE_1 = REACH_1 * NUM_LANES + j;  // window index of sample n
+    localparam int BASE_2 = REACH_2 * NUM_LANES + j;
+    localparam int BASE_3 = REACH_3 * NUM_LANES + j;
+    localparam int BASE_4 = REACH_4 * NUM_LANES + j;
 
     /* verilator lint_off UNUSEDSIGNAL */  // each step reads only its own skew terms
     lane_coef_t coef_1;
     lane_coef_t coef_2;
     lane_coef_t coef_3;
+    lane_coef_t coef_4;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [FILT_W-1:0] d1_x;
-    logic [FILT_W-1:0] d_s1;
-    logic [FILT_W-1:0] e2_x;
-    logic [FILT_W-1:0] d_s2;
+    logic [FILT_W-1:0] d2_s1;
     logic [FILT_W-1:0] e2_s1;
-    logic [FILT_W-1:0] e3_x;
+    logic [FILT_W-1:0] d3_s2;
+    logic [FILT_W-1:0] e2_s2;
+    logic [FILT_W-1:0] d_s3;
+    logic [FILT_W-1:0] e2_s3;
+    logic [FILT_W-1:0] e3_s3;
     /* verilator lint_off UNUSEDSIGNAL */  // only saturation of y is counted
     logic s1_sat;
     logic s2_sat;
+    logic s3_sat;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // coefficients of the beat at each multiplier input register
     assign coef_1 = side_taps[FILT_1-1].bank_sel ? bank_b_i[j] : bank_a_i[j];
     assign coef_2 = side_taps[FILT_2-1].bank_sel ? bank_b_i[j] : bank_a_i[j];
     assign coef_3 = side_taps[FILT_3-1].bank_sel ? bank_b_i[j] : bank_a_i[j];
+    assign coef_4 = side_taps[FILT_4-1].bank_sel ? bank_b_i[j] : bank_a_i[j];
 
     // STEP 1
     tic_skew_filter #(
@@ -217,7 +227,7 @@ module tic_skewcorr
       .LEVELS (LEVELS_1)
     ) u_d1_x (
       .clk_i (clk_i),
-      .taps_i(window_d1_x[SHORT_BASE-D1_HALF+:2*D1_HALF+1]),
+      .taps_i(window_x[BASE_1-D1_HALF+:2*D1_HALF+1]),
       .filt_o(d1_x)
     );
 
@@ -238,25 +248,25 @@ module tic_skewcorr
 
     // STEP 2
     tic_skew_filter #(
-      .KIND   (FILTER_D),
+      .KIND   (FILTER_D2),
       .IN_W   (SIG_W),
       .IN_FRAC(SIG_FRAC),
       .LEVELS (LEVELS_2)
-    ) u_d_s1 (
+    ) u_d2_s1 (
       .clk_i (clk_i),
-      .taps_i(window_d_s1[LONG_BASE-D_HALF+:2*D_HALF+1]),
-      .filt_o(d_s1)
+      .taps_i(window_s1[BASE_2-D2_HALF+:2*D2_HALF+1]),
+      .filt_o(d2_s1)
     );
 
     tic_skew_filter #(
       .KIND   (FILTER_E2),
-      .IN_W   (SAMPLE_W),
-      .IN_FRAC(0),
+      .IN_W   (SIG_W),
+      .IN_FRAC(SIG_FRAC),
       .LEVELS (LEVELS_2)
-    ) u_e2_x (
+    ) u_e2_s1 (
       .clk_i (clk_i),
-      .taps_i(window_e2_x[SHORT_BASE-E2_HALF+:2*E2_HALF+1]),
-      .filt_o(e2_x)
+      .taps_i(window_s1[BASE_2-E2_HALF+:2*E2_HALF+1]),
+      .filt_o(e2_s1)
     );
 
     tic_skew_stage #(
@@ -266,7 +276,7 @@ module tic_skewcorr
     ) u_step_2 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .filt_i  ({e2_x, d_s1}),
+      .filt_i  ({e2_s1, d2_s1}),
       .coef_i  ({coef_2.q, coef_2.r}),
       .sample_i(x_taps[FILT_2+1][j]),
       .valid_i (side_taps[FILT_2+2].valid),
@@ -276,14 +286,14 @@ module tic_skewcorr
 
     // STEP 3
     tic_skew_filter #(
-      .KIND   (FILTER_D),
+      .KIND   (FILTER_D3),
       .IN_W   (SIG_W),
       .IN_FRAC(SIG_FRAC),
       .LEVELS (LEVELS_3)
-    ) u_d_s2 (
+    ) u_d3_s2 (
       .clk_i (clk_i),
-      .taps_i(window_d_s2[LONG_BASE-D_HALF+:2*D_HALF+1]),
-      .filt_o(d_s2)
+      .taps_i(window_s2[BASE_3-D3_HALF+:2*D3_HALF+1]),
+      .filt_o(d3_s2)
     );
 
     tic_skew_filter #(
@@ -291,34 +301,72 @@ module tic_skewcorr
       .IN_W   (SIG_W),
       .IN_FRAC(SIG_FRAC),
       .LEVELS (LEVELS_3)
-    ) u_e2_s1 (
+    ) u_e2_s2 (
       .clk_i (clk_i),
-      .taps_i(window_e2_s1[SHORT_BASE-E2_HALF+:2*E2_HALF+1]),
-      .filt_o(e2_s1)
+      .taps_i(window_s2[BASE_3-E2_HALF+:2*E2_HALF+1]),
+      .filt_o(e2_s2)
+    );
+
+    tic_skew_stage #(
+      .PRODUCTS (2),
+      .OUT_W    (SIG_W),
+      .OUT_SHIFT(PROD_FRAC - SIG_FRAC)
+    ) u_step_3 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .filt_i  ({e2_s2, d3_s2}),
+      .coef_i  ({coef_3.q, coef_3.r}),
+      .sample_i(x_taps[FILT_3+1][j]),
+      .valid_i (side_taps[FILT_3+2].valid),
+      .out_o   (s3[j]),
+      .sat_o   (s3_sat)
+    );
+
+    // STEP 4
+    tic_skew_filter #(
+      .KIND   (FILTER_D),
+      .IN_W   (SIG_W),
+      .IN_FRAC(SIG_FRAC),
+      .LEVELS (LEVELS_4)
+    ) u_d_s3 (
+      .clk_i (clk_i),
+      .taps_i(window_s3[BASE_4-D_HALF+:2*D_HALF+1]),
+      .filt_o(d_s3)
+    );
+
+    tic_skew_filter #(
+      .KIND   (FILTER_E2),
+      .IN_W   (SIG_W),
+      .IN_FRAC(SIG_FRAC),
+      .LEVELS (LEVELS_4)
+    ) u_e2_s3 (
+      .clk_i (clk_i),
+      .taps_i(window_s3[BASE_4-E2_HALF+:2*E2_HALF+1]),
+      .filt_o(e2_s3)
     );
 
     tic_skew_filter #(
       .KIND   (FILTER_E3),
-      .IN_W   (SAMPLE_W),
-      .IN_FRAC(0),
-      .LEVELS (LEVELS_3)
-    ) u_e3_x (
+      .IN_W   (SIG_W),
+      .IN_FRAC(SIG_FRAC),
+      .LEVELS (LEVELS_4)
+    ) u_e3_s3 (
       .clk_i (clk_i),
-      .taps_i(window_e3_x[SHORT_BASE-E3_HALF+:2*E3_HALF+1]),
-      .filt_o(e3_x)
+      .taps_i(window_s3[BASE_4-E3_HALF+:2*E3_HALF+1]),
+      .filt_o(e3_s3)
     );
 
     tic_skew_stage #(
       .PRODUCTS (3),
       .OUT_W    (SAMPLE_W),
       .OUT_SHIFT(PROD_FRAC)
-    ) u_step_3 (
+    ) u_step_4 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .filt_i  ({e3_x, e2_s1, d_s2}),
-      .coef_i  ({coef_3.c, coef_3.q, coef_3.r}),
-      .sample_i(x_taps[FILT_3+1][j]),
-      .valid_i (side_taps[FILT_3+2].valid),
+      .filt_i  ({e3_s3, e2_s3, d_s3}),
+      .coef_i  ({coef_4.c, coef_4.q, coef_4.r}),
+      .sample_i(x_taps[FILT_4+1][j]),
+      .valid_i (side_taps[FILT_4+2].valid),
       .out_o   (y[j]),
       .sat_o   (y_sat[j])
     );
@@ -354,17 +402,23 @@ module tic_skewcorr
 
   `TIC_ASSERT_INIT(latency_matches, PIPE_LATENCY == SKEWCORR_LATENCY)
   `TIC_ASSERT_INIT(latency_reachable, LEVELS_1 >= LEVELS_1_MIN)
-  `TIC_ASSERT_INIT(d1_within_reach, D1_HALF <= REACH_SHORT * NUM_LANES)
-  `TIC_ASSERT_INIT(e2_within_reach, E2_HALF <= REACH_SHORT * NUM_LANES)
-  `TIC_ASSERT_INIT(e3_within_reach, E3_HALF <= REACH_SHORT * NUM_LANES)
-  `TIC_ASSERT_INIT(d_within_reach, D_HALF <= REACH_LONG * NUM_LANES)
-  `TIC_ASSERT_INIT(s1_line_covers, S1_DEPTH >= WINDOW_LONG)
 
 `ifndef SYNTHESIS
   logic slot_8way;
+  logic slots_started_q;
   logic in_flight;
 
   assign slot_8way = beat_i.side.slot && beat_i.side.mode == MODE_8WAY;
+
+  // Ingest holds slot low for a few clocks after a core reset, so the 16-way rule starts with
+  // the first slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_started_q <= 1'b0;
+    end else if (beat_i.side.slot) begin
+      slots_started_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     in_flight = 1'b0;
@@ -377,7 +431,7 @@ module tic_skewcorr
   /* verilator lint_off SYNCASYNCNET */
   `TIC_ASSERT(valid_has_slot, clk_i, rst_ni, beat_i.side.valid |-> beat_i.side.slot)
   `TIC_ASSERT(slot_every_clock_16way, clk_i, rst_ni,
-              beat_i.side.mode == MODE_16WAY |-> beat_i.side.slot)
+              slots_started_q && beat_i.side.mode == MODE_16WAY |-> beat_i.side.slot)
   `TIC_ASSERT(slot_every_other_clock_8way, clk_i, rst_ni, slot_8way |=> !slot_8way)
   `TIC_ASSERT(mode_changes_drained, clk_i, rst_ni, beat_i.side.mode != $past(beat_i.side.mode)
                                                    |-> !in_flight)

@@ -11,18 +11,36 @@ module tb_skewcorr;
   localparam int DRAIN_CLOCKS = LATENCY_CLOCKS + 12;
   localparam int RESET_PAD_SLOTS = 8;  // bubbles that separate the stream across a reset
   localparam int RESET_CLOCKS = 6;
+  localparam int RESET_IDLE_CLOCKS = 3;  // slotless clocks after a reset, as ingest sends
   localparam int RESET_AT = 17001;
   localparam int MODE_PERIOD = 9000;  // clocks between forced mode changes
 
-  // filter kinds of the model
+  function automatic int max_of(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int beats_for(int half);
+    return (half + NUM_LANES - 1) / NUM_LANES;
+  endfunction
+
+  // odd filters of the model
   localparam int KIND_D1 = 0;
-  localparam int KIND_D = 1;
-  localparam int KIND_E3 = 2;
+  localparam int KIND_D2 = 1;
+  localparam int KIND_D3 = 2;
+  localparam int KIND_D = 3;
+  localparam int KIND_E3 = 4;
 
   // signals of the model
   localparam int SIGNAL_X = 0;
   localparam int SIGNAL_S1 = 1;
   localparam int SIGNAL_S2 = 2;
+  localparam int SIGNAL_S3 = 3;
+
+  // beats a step output lags the newest input, from the half lengths of its filters
+  localparam int LAG_1 = beats_for(D1_HALF);
+  localparam int LAG_2 = LAG_1 + beats_for(max_of(D2_HALF, E2_HALF));
+  localparam int LAG_3 = LAG_2 + beats_for(max_of(D3_HALF, E2_HALF));
+  localparam int LAG_4 = LAG_3 + beats_for(max_of(D_HALF, max_of(E2_HALF, E3_HALF)));
 
   typedef enum int {
     DATA_RANDOM,
@@ -71,6 +89,7 @@ module tb_skewcorr;
   int x_s[SAMPLES];
   int s1_s[SAMPLES];
   int s2_s[SAMPLES];
+  int s3_s[SAMPLES];
   int y_s[SAMPLES];
   logic y_sat_s[SAMPLES];
   int r_s[SAMPLES];
@@ -79,6 +98,7 @@ module tb_skewcorr;
   int slots = 0;
   int s1_done = 0;  // samples with s1 known
   int s2_done = 0;
+  int s3_done = 0;
   int y_done = 0;
 
   // COVERAGE AND ERRORS
@@ -124,9 +144,13 @@ module tb_skewcorr;
         if (n >= s1_done) $fatal(1, "model reads s1[%0d] ahead of its step", n);
         return longint'(s1_s[n]);
       end
-      default: begin
+      SIGNAL_S2: begin
         if (n >= s2_done) $fatal(1, "model reads s2[%0d] ahead of its step", n);
         return longint'(s2_s[n]);
+      end
+      default: begin
+        if (n >= s3_done) $fatal(1, "model reads s3[%0d] ahead of its step", n);
+        return longint'(s3_s[n]);
       end
     endcase
   endfunction
@@ -135,16 +159,32 @@ module tb_skewcorr;
     return (which == SIGNAL_X) ? 14 : 16;
   endfunction
 
-  // D1, D and E3: sum of d[k] (u[n+k] - u[n-k])
+  function automatic int odd_half(int kind);
+    case (kind)
+      KIND_D1: return D1_HALF;
+      KIND_D2: return D2_HALF;
+      KIND_D3: return D3_HALF;
+      KIND_D:  return D_HALF;
+      default: return E3_HALF;
+    endcase
+  endfunction
+
+  function automatic int odd_coef(int kind, int k);
+    case (kind)
+      KIND_D1: return D1_COEF[k-1];
+      KIND_D2: return D2_COEF[k-1];
+      KIND_D3: return D3_COEF[k-1];
+      KIND_D:  return D_COEF[k-1];
+      default: return E3_COEF[k-1];
+    endcase
+  endfunction
+
+  // D1, D2, D3, D and E3: sum of d[k] (u[n+k] - u[n-k])
   function automatic longint odd_filter(int kind, int which, int n);
     longint sum;
-    int half;
-    int coef;
-    half = (kind == KIND_D1) ? D1_HALF : (kind == KIND_D) ? D_HALF : E3_HALF;
-    sum  = 0;
-    for (int k = 1; k <= half; k++) begin
-      coef = (kind == KIND_D1) ? D1_COEF[k-1] : (kind == KIND_D) ? D_COEF[k-1] : E3_COEF[k-1];
-      sum += longint'(coef) * (signal_at(which, n + k) - signal_at(which, n - k));
+    sum = 0;
+    for (int k = 1; k <= odd_half(kind); k++) begin
+      sum += longint'(odd_coef(kind, k)) * (signal_at(which, n + k) - signal_at(which, n - k));
     end
     return filter_round(sum, input_shift(which));
   endfunction
@@ -187,8 +227,8 @@ module tb_skewcorr;
     logic   sat;
     for (int n = b * NUM_LANES; n < (b + 1) * NUM_LANES; n++) begin
       x = signal_at(SIGNAL_X, n);
-      a2 = (x <<< 19) - longint'(r_s[n]) * odd_filter(KIND_D, SIGNAL_S1, n) -
-          longint'(q_s[n]) * even_filter(SIGNAL_X, n);
+      a2 = (x <<< 19) - longint'(r_s[n]) * odd_filter(KIND_D2, SIGNAL_S1, n) -
+          longint'(q_s[n]) * even_filter(SIGNAL_S1, n);
       s2_s[n] = slot_valid[b] ? int'(step_round(a2, 17, SIG_W, sat)) : 0;
       if (slot_valid[b] && sat) saturated_s++;
     end
@@ -201,15 +241,29 @@ module tb_skewcorr;
     logic   sat;
     for (int n = b * NUM_LANES; n < (b + 1) * NUM_LANES; n++) begin
       x = signal_at(SIGNAL_X, n);
-      a3 = (x <<< 19) - longint'(r_s[n]) * odd_filter(KIND_D, SIGNAL_S2, n) - longint'(q_s[n]) *
-          even_filter(SIGNAL_S1, n) - longint'(c_s[n]) * odd_filter(KIND_E3, SIGNAL_X, n);
-      y_s[n] = slot_valid[b] ? int'(step_round(a3, 19, SAMPLE_W, sat)) : 0;
+      a3 = (x <<< 19) - longint'(r_s[n]) * odd_filter(KIND_D3, SIGNAL_S2, n) -
+          longint'(q_s[n]) * even_filter(SIGNAL_S2, n);
+      s3_s[n] = slot_valid[b] ? int'(step_round(a3, 17, SIG_W, sat)) : 0;
+      if (slot_valid[b] && sat) saturated_s++;
+    end
+    s3_done = (b + 1) * NUM_LANES;
+  endfunction
+
+  function automatic void step_4(int b);
+    longint x;
+    longint a4;
+    logic   sat;
+    for (int n = b * NUM_LANES; n < (b + 1) * NUM_LANES; n++) begin
+      x = signal_at(SIGNAL_X, n);
+      a4 = (x <<< 19) - longint'(r_s[n]) * odd_filter(KIND_D, SIGNAL_S3, n) - longint'(q_s[n]) *
+          even_filter(SIGNAL_S3, n) - longint'(c_s[n]) * odd_filter(KIND_E3, SIGNAL_S3, n);
+      y_s[n] = slot_valid[b] ? int'(step_round(a4, 19, SAMPLE_W, sat)) : 0;
       y_sat_s[n] = slot_valid[b] && sat;
     end
     y_done = (b + 1) * NUM_LANES;
   endfunction
 
-  // A new slot beat completes s1 one beat back, s2 three and y five.
+  // A new slot beat lets each step finish the beat that lies its lag behind.
   function automatic int append_slot(logic valid, lanes_t data, bank_t bank);
     int b;
     b = slots;
@@ -222,9 +276,10 @@ module tb_skewcorr;
       c_s[b*NUM_LANES+j] = int'(bank[j].c);
     end
     slots = b + 1;
-    if (b >= 1) step_1(b - 1);
-    if (b >= 3) step_2(b - 3);
-    if (b >= 5) step_3(b - 5);
+    if (b >= LAG_1) step_1(b - LAG_1);
+    if (b >= LAG_2) step_2(b - LAG_2);
+    if (b >= LAG_3) step_3(b - LAG_3);
+    if (b >= LAG_4) step_4(b - LAG_4);
     return b;
   endfunction
 
@@ -371,6 +426,7 @@ module tb_skewcorr;
   logic forced_change = 1'b0;
   logic ending = 1'b0;  // final drain
   int reset_left = 0;
+  int idle_left = RESET_IDLE_CLOCKS;
   int valid_per_mille = 1000;
   logic garbage_bubbles = 1'b0;
   data_profile_e data_profile = DATA_RANDOM;
@@ -437,10 +493,21 @@ module tb_skewcorr;
       if (reset_left == 0) begin
         pad_stream();
         pair_second = 1'b0;
+        idle_left   = RESET_IDLE_CLOCKS;
       end
       return;
     end
     rst_n = 1'b1;
+
+    // SLOTLESS CLOCKS AFTER A RESET
+    if (idle_left > 0) begin
+      idle_left--;
+      beat_in = '0;
+      side_log[t] = '0;
+      lost_log[t] = 1'b0;
+      slot_log[t] = -1;
+      return;
+    end
 
     // DRAINS AND MODE CHANGES
     if (drain_left == 0 && (t % MODE_PERIOD == 0 || ($urandom % 5000) == 0)) begin
@@ -510,6 +577,7 @@ module tb_skewcorr;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("tb_skewcorr: seed %0d, latency %0d clocks", seed, LATENCY_CLOCKS);
+    if (RESET_PAD_SLOTS < LAG_4) $fatal(1, "reset padding shorter than the cascade look-back");
 
     new_segment(0);
     bank_a = random_bank(BANK_NEUTRAL, mode);
@@ -537,7 +605,7 @@ module tb_skewcorr;
     count_16way = int'(checked_beats - checked_8way);
     $display("checked %0d beats (%0d 16-way, %0d 8-way, %0d on bank B), %0d samples",
              checked_beats, count_16way, checked_8way, checked_bank_b, checked_samples);
-    $display("saturated y %0d, s1 or s2 %0d, filter outputs %0d, neutral samples %0d", saturated_y,
+    $display("saturated y %0d, s1 to s3 %0d, filter outputs %0d, neutral samples %0d", saturated_y,
              saturated_s, saturated_f, identity_samples);
     $display("swaps %0d, mode changes %0d, resets %0d", swaps, mode_changes, resets);
 
