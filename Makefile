@@ -5,7 +5,7 @@ FILE_LIST := rtl/tic_top.f
 BUILD     := build/top
 WAIVERS   := syn/verilator_waivers.vlt
 
-.PHONY: lint lint-verilator lint-slang elab synth clean
+.PHONY: lint lint-verilator lint-slang elab test test-units test-top spur filters mutants synth clean
 
 # LINT
 lint: lint-verilator lint-slang
@@ -23,6 +23,34 @@ lint-slang:
 elab:
 	mkdir -p $(BUILD)
 	FILE_LIST=$(FILE_LIST) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+
+# TESTS
+# Unit testbenches and generated-file checks, then the top-level tests. Each script prints
+# its own summary line, and the target fails when either has a failure.
+test:
+	@status=0; dv/run_units.sh || status=1; dv/run_tests.sh || status=1; exit $$status
+
+test-units:
+	dv/run_units.sh
+
+test-top:
+	dv/run_tests.sh
+
+# Float and bit-accurate spur sweep of the skew cascade
+spur:
+	python3 scripts/cascade_model.py
+
+# Regenerates rtl/tic_filter_pkg.sv
+filters:
+	python3 scripts/design_filters.py
+
+# MUTANTS
+# Deliberate one-line faults from dv/mutants/mutants.tsv, each run on a copy of the RTL
+# against its unit test. Only units whose own tests pass are listed.
+MUTANT_UNITS := ingest framer gocorr coef skewcorr regs qual lib
+
+mutants:
+	python3 scripts/mutants.py run $(MUTANT_UNITS)
 
 # SYNTHESIS
 # Runs only the synthesis step of the OpenROAD flow, results in $(BUILD)/orfs.

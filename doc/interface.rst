@@ -195,7 +195,7 @@ Latency
 
 The latency is 53 clocks in both modes and after either reset. The inputs
 present in clock cycle c (sampled at the rising edge that ends it) leave as
-the output beat present in cycle c + 52. In 8-way mode c is the cycle of the
+the output beat present in cycle c + 53. In 8-way mode c is the cycle of the
 second clock of the pair, and ``m_axis_tvalid_o`` is high every other clock.
 A unit's latency in ``tic_pkg`` counts the same way, so it equals its number
 of registers in series, and the top-level latency is the sum over ingest,

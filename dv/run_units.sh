@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Runs every unit testbench and the generated-file checks, in parallel, and prints a summary.
+set -u
+
+ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+LOGS="${ROOT}/build/units"
+JOBS="${JOBS:-4}"
+
+# NAME AND COMMAND
+CHECKS=(
+  "ingest|bash dv/unit/ingest/run.sh"
+  "gocorr|bash dv/unit/gocorr/run.sh"
+  "coef|bash dv/unit/coef/run.sh"
+  "skewcorr|bash dv/unit/skewcorr/run.sh"
+  "regs|bash dv/unit/regs/run.sh"
+  "qual|bash dv/unit/qual/run.sh"
+  "lib|bash dv/unit/lib/run.sh"
+  "ref_model|bash dv/ref/selftest/run.sh"
+  "filter_package|python3 scripts/design_filters.py --check"
+  "register_header|python3 scripts/check_header.py"
+  "spur_sweep|python3 scripts/cascade_model.py"
+)
+
+rm -rf "${LOGS}"
+mkdir -p "${LOGS}"
+cd "${ROOT}"
+
+run_one() {
+  local name="${1%%|*}" command="${1#*|}"
+  local start
+  start=$(date +%s)
+  bash -c "${command}" > "${LOGS}/${name}.log" 2>&1
+  echo "$? $(( $(date +%s) - start ))" > "${LOGS}/${name}.result"
+}
+export -f run_one
+export LOGS
+
+printf '%s\n' "${CHECKS[@]}" | xargs -P "${JOBS}" -I{} bash -c 'run_one "$1"' _ {}
+
+passed=0
+failed=0
+for entry in "${CHECKS[@]}"; do
+  name="${entry%%|*}"
+  read -r status seconds < "${LOGS}/${name}.result" 2>/dev/null || { status=255; seconds=0; }
+  if [[ ${status} -eq 0 ]]; then
+    passed=$((passed + 1))
+    printf 'PASS   %-16s %4s s\n' "${name}" "${seconds}"
+  else
+    failed=$((failed + 1))
+    printf 'FAIL   %-16s %4s s   exit %s, log in build/units/%s.log\n' "${name}" "${seconds}" \
+      "${status}" "${name}"
+  fi
+done
+echo "${passed} passed, ${failed} failed"
+[[ ${failed} -eq 0 ]]
