@@ -192,6 +192,7 @@ module tic_reg_file
   data_t                 count_q       [NUM_COUNTERS];
 
   // SETUP PHASE DECODE
+  logic                  access_q;  // decode of the present transfer is registered
   logic                  setup;
   word_t                 word;
   page_t                 page;
@@ -204,7 +205,9 @@ module tic_reg_file
   data_t                 status_word;
   logic                  error;
 
-  assign setup = psel_i & ~penable_i;
+  // A transfer whose setup phase fell in the register file's reset is decoded in its first
+  // access clock instead, which then becomes a wait state.
+  assign setup = psel_i && (!penable_i || !access_q);
   assign word  = word_of(paddr_i);
   assign page  = page_of(paddr_i);
   assign chan  = word[CHAN_W-1:0];
@@ -334,7 +337,6 @@ module tic_reg_file
   word_t                  word_q;
   data_t                  wdata_q;
   logic      [STRB_W-1:0] strb_q;
-  logic                   access_q;
   host_cmd_t              cmd_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -370,7 +372,7 @@ module tic_reg_file
   end
 
   assign prdata_o  = rdata_q;
-  assign pready_o  = pready_q;
+  assign pready_o  = pready_q && access_q;
   assign pslverr_o = error_q;
   assign cmd_o     = cmd_q;
 
@@ -588,7 +590,7 @@ module tic_reg_file
   // disable iff reads the asynchronous reset as a plain signal
   /* verilator lint_off SYNCASYNCNET */
   `TIC_ASSERT(access_follows_setup, clk_i, rst_ni, access_q |-> psel_i && penable_i)
-  `TIC_ASSERT(access_has_setup, clk_i, rst_ni, psel_i && penable_i |-> access_q)
+  `TIC_ASSERT(access_has_setup, clk_i, rst_ni, psel_i && penable_i && !access_q |=> access_q)
   `TIC_ASSERT(error_only_in_access, clk_i, rst_ni, pslverr_o |-> access_q)
   `TIC_ASSERT(write_only_in_access, clk_i, rst_ni, write_q |-> access_q && !error_q)
   `TIC_ASSERT(depth_in_range, clk_i, rst_ni, depth_valid(batch_q[DEPTH_LOG2_W-1:0]))

@@ -353,7 +353,6 @@ module tb_regs;
     core_rst_n = 1'b1;
     core_iso   = 1'b0;
     @(negedge clk);
-    check(pready, "PREADY low after reset");
     check(cmd.apply, "no automatic apply in the first clock after reset");
     check(applied == req, "applied differs from requested after core reset");
     @(negedge clk);
@@ -603,9 +602,15 @@ module tb_regs;
     write_reg(12'h04C, 32'd16384);
     write_reg(12'h050, 32'd1, 4'b1111, 1'b1);
     check_unchanged(12'h050, -32'sd32768, "SKEW_MIN");
+    write_reg(12'h050, 32'd0);
+    expect_reg(12'h050, 32'd0, "SKEW_MIN at neutral");
+    write_reg(12'h050, -32'sd32768);
     write_reg(12'h054, 32'h0003_FFFF, 4'b1111, 1'b1);
     write_reg(12'h054, 32'h0002_0000, 4'b0100, 1'b1);  // merges to a negative value
     check_unchanged(12'h054, 32'd32768, "SKEW_MAX");
+    write_reg(12'h054, 32'd0);
+    expect_reg(12'h054, 32'd0, "SKEW_MAX at neutral");
+    write_reg(12'h054, 32'd32768);
 
     // slews must not be negative
     write_reg(12'h058, 32'h0002_0000, 4'b1111, 1'b1);
