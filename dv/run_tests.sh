@@ -1,0 +1,101 @@
+#!/usr/bin/env bash
+set -u
+
+ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+BUILD="${ROOT}/build/tb"
+JOBS="${JOBS:-8}"
+TIMEOUT="${TIMEOUT:-600}"
+
+# TESTS AND SEEDS
+TESTS=(
+  "reg_map 11"
+  "host_banks 23"
+  "test_mode 29"
+  "bounds 37"
+  "bypass 41"
+  "cal_commit 53"
+  "latency 61"
+  "reset_core 71"
+  "reset_apb 83"
+  "valid_drop 97"
+  "flags 101"
+  "mode_8way 113"
+  "soak 127"
+  "soak 227"
+  "sb_selfcheck 131"
+)
+
+# BUILD
+rm -rf "${BUILD}"
+mkdir -p "${BUILD}/logs"
+cd "${ROOT}"
+build_start=$(date +%s)
+# The generated C++ is large, so it is split into many files and built with -O1 to keep the
+# build short.
+if ! verilator --binary --timing --assert -j "${JOBS}" --build-jobs "${JOBS}" \
+    --top-module tic_tb --Mdir "${BUILD}/obj" -o tic_tb \
+    --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 300 \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+    -f rtl/tic_top.f \
+    +incdir+dv/tb +incdir+dv/tests \
+    dv/ref/tic_ref_pkg.sv dv/ref/tic_src_pkg.sv \
+    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
+    > "${BUILD}/build.log" 2>&1; then
+  tail -n 40 "${BUILD}/build.log"
+  echo "build failed, log in ${BUILD}/build.log"
+  echo "0 passed, ${#TESTS[@]} failed"
+  exit 1
+fi
+echo "build: $(( $(date +%s) - build_start )) s"
+
+# RUN
+run_one() {
+  local name="$1" seed="$2"
+  local log="${BUILD}/logs/${name}_${seed}.log"
+  local start status
+  start=$(date +%s)
+  # design assertions must not stop the run, they are counted from the log
+  timeout "${TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
+    +verilator+seed+"${seed}" +verilator+error+limit+100000 > "${log}" 2>&1
+  status=$?
+  echo "${name} ${status} $(( $(date +%s) - start ))" > "${BUILD}/logs/${name}_${seed}.result"
+}
+export -f run_one
+export BUILD TIMEOUT
+
+printf '%s\n' "${TESTS[@]}" | xargs -P "${JOBS}" -L 1 bash -c 'run_one "$0" "$1"'
+
+# REPORT
+passed=0
+failed=0
+known=0
+for entry in "${TESTS[@]}"; do
+  read -r name seed <<< "${entry}"
+  log="${BUILD}/logs/${name}_${seed}.log"
+  read -r _ status seconds < "${BUILD}/logs/${name}_${seed}.result" 2>/dev/null || { status=255; seconds=0; }
+  design_asserts=$(grep -c "Assertion failed in tic_tb.u_dut" "${log}" 2>/dev/null)
+  design_asserts=${design_asserts:-0}
+  reason=""
+  if [[ -f "${ROOT}/dv/tests/known_issues.txt" ]]; then
+    reason=$(awk -v n="${name}" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' \
+      "${ROOT}/dv/tests/known_issues.txt")
+  fi
+  if [[ ${status} -eq 0 && ${design_asserts} -eq 0 ]] && grep -q "^PASS ${name}\$" "${log}"; then
+    passed=$((passed + 1))
+    printf 'PASS   %-12s seed %-4s %4s s%s\n' "${name}" "${seed}" "${seconds}" \
+      "${reason:+   (listed as known issue, now passes)}"
+  elif [[ -n "${reason}" ]]; then
+    known=$((known + 1))
+    printf 'KNOWN  %-12s seed %-4s %4s s   %s\n' "${name}" "${seed}" "${seconds}" "${reason}"
+  else
+    failed=$((failed + 1))
+    why="exit ${status}"
+    [[ ${status} -eq 124 ]] && why="timeout"
+    [[ ${design_asserts} -gt 0 ]] && why="${why}, ${design_asserts} design assertion failures"
+    first=$(grep -v "u_dut\|ignored due" "${log}" | grep -m1 -E '%Error|%Fatal' | cut -c1-150)
+    printf 'FAIL   %-12s seed %-4s %4s s   %s %s\n' "${name}" "${seed}" "${seconds}" "${why}" "${first}"
+  fi
+done
+[[ ${known} -gt 0 ]] && echo "${known} known issues, not counted"
+echo "${passed} passed, ${failed} failed"
+[[ ${failed} -eq 0 ]]

@@ -1,0 +1,366 @@
+class tic_env;
+
+  virtual tic_dut_if vif;
+  tic_apb_agent apb;
+  tic_adc_driver drv;
+  tic_scoreboard sb;
+  tic_stream_monitor mon;
+
+  // REGISTER IMAGE (host view of the RW registers)
+  logic [31:0] image[int];
+
+  // COMMITTED STATE (what the core should hold after the last expected swap)
+  applied_t applied;
+  store_t store;
+  int unsigned commits_expected;
+  int last_clamp_count;  // values clamped by the last expected commit
+  bit test_mode;
+
+  function new(virtual tic_dut_if vif, longint unsigned seed);
+    this.vif = vif;
+    apb = new(vif);
+    drv = new(vif, seed);
+    sb = new();
+    mon = new(vif, sb);
+    reset_image();
+    store   = ref_neutral_store();
+    applied = requested();
+  endfunction
+
+  // REGISTER MAP KNOWLEDGE
+  static function int coef_width(int addr);
+    case (addr)
+      ADDR_GAIN_MIN, ADDR_GAIN_MAX, ADDR_SKEW_MIN, ADDR_SKEW_MAX, ADDR_SLEW_GAIN, ADDR_SLEW_SKEW:
+      return 18;
+      ADDR_OFFSET_MIN, ADDR_OFFSET_MAX, ADDR_SLEW_OFFSET: return 20;
+      default: ;
+    endcase
+    if (addr >= ADDR_OVR_GAIN && addr < ADDR_OVR_GAIN + 64) return 18;
+    if (addr >= ADDR_OVR_OFFSET && addr < ADDR_OVR_OFFSET + 64) return 20;
+    if (addr >= ADDR_OVR_SKEW && addr < ADDR_OVR_SKEW + 64) return 18;
+    return 0;
+  endfunction
+
+  // defined bits of a plain RW register
+  static function logic [31:0] field_mask(int addr);
+    case (addr)
+      ADDR_CTRL: return 32'h0000_0007;
+      ADDR_STAGE: return 32'h0000_003F;
+      ADDR_BATCH: return 32'h0000_0F1F;
+      ADDR_MU: return 32'h0FFF_0FFF;
+      ADDR_CONV: return 32'h0000_FFFF;
+      ADDR_NOMINAL: return 32'hFFFF_FFFF;
+      ADDR_QUAL_CLIP, ADDR_QUAL_IMPULSE, ADDR_QUAL_TONE, ADDR_QUAL_FLOOR, ADDR_QUAL_SPREAD:
+      return 32'h0000_00FF;  // width not given, only the low byte is checked
+      ADDR_IRQ_ENABLE: return 32'h0000_03FF;
+      default: ;
+    endcase
+    if (coef_width(addr) > 0) return 32'hFFFF_FFFF;
+    return 32'h0;
+  endfunction
+
+  static function logic [31:0] sign_extend(logic [31:0] value, int width);
+    logic [31:0] mask = (32'h1 << width) - 1;
+    return value[width-1] ? (value | ~mask) : (value & mask);
+  endfunction
+
+  function void reset_image();
+    image.delete();
+    image[ADDR_CTRL] = 32'h1;
+    image[ADDR_STAGE] = 32'h0;
+    image[ADDR_BATCH] = 32'hE;
+    image[ADDR_MU] = 32'h111;
+    image[ADDR_CONV] = 32'h100;
+    image[ADDR_NOMINAL] = 32'h0;
+    for (int a = ADDR_QUAL_CLIP; a <= ADDR_QUAL_SPREAD; a += 4) image[a] = 32'h0;
+    image[ADDR_GAIN_MIN] = 32'(57344);
+    image[ADDR_GAIN_MAX] = 32'(73728);
+    image[ADDR_OFFSET_MIN] = 32'(-16384);
+    image[ADDR_OFFSET_MAX] = 32'(16384);
+    image[ADDR_SKEW_MIN] = 32'(-32768);
+    image[ADDR_SKEW_MAX] = 32'(32768);
+    image[ADDR_SLEW_GAIN] = 32'(4096);
+    image[ADDR_SLEW_OFFSET] = 32'(16384);
+    image[ADDR_SLEW_SKEW] = 32'(32768);
+    image[ADDR_IRQ_ENABLE] = 32'h0;
+    for (int m = 0; m < 16; m++) begin
+      image[ADDR_OVR_GAIN+4*m]   = 32'(65536);
+      image[ADDR_OVR_OFFSET+4*m] = 32'h0;
+      image[ADDR_OVR_SKEW+4*m]   = 32'h0;
+    end
+  endfunction
+
+  // Predicts a write of an RW register: the merged value and whether it is refused.
+  function bit predict_write(int addr, logic [31:0] data, logic [3:0] strb,
+                             output logic [31:0] value);
+    logic [31:0] bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    logic [31:0] merged = (image[addr] & ~bytes) | (data & bytes);
+    int width = coef_width(addr);
+    longint signed_value;
+    value = (width > 0) ? sign_extend(merged, width) : (merged & field_mask(addr));
+    signed_value = longint'($signed(value));
+    case (addr)
+      ADDR_BATCH: return value[4:0] < DEPTH_LOG2_MIN || value[4:0] > DEPTH_LOG2_MAX;
+      ADDR_GAIN_MIN: return signed_value > 65536;
+      ADDR_GAIN_MAX: return signed_value < 65536;
+      ADDR_OFFSET_MIN, ADDR_SKEW_MIN: return signed_value > 0;
+      ADDR_OFFSET_MAX, ADDR_SKEW_MAX: return signed_value < 0;
+      ADDR_SLEW_GAIN, ADDR_SLEW_OFFSET, ADDR_SLEW_SKEW: return signed_value < 0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // checked write of an RW register, keeps the image in step
+  task automatic write_reg(int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [31:0] value;
+    bit refused;
+    if (!image.exists(addr)) $fatal(1, "write_reg: 0x%03h is not a plain RW register", addr);
+    refused = predict_write(addr, data, strb, value);
+    apb.write(12'(addr), data, strb, refused);
+    if (!refused) image[addr] = value;
+  endtask
+
+  task automatic restore_bounds();
+    write_reg(ADDR_GAIN_MIN, 32'(57344));
+    write_reg(ADDR_GAIN_MAX, 32'(73728));
+    write_reg(ADDR_OFFSET_MIN, 32'(-16384));
+    write_reg(ADDR_OFFSET_MAX, 32'(16384));
+    write_reg(ADDR_SKEW_MIN, 32'(-32768));
+    write_reg(ADDR_SKEW_MAX, 32'(32768));
+  endtask
+
+  // SETTINGS
+  function applied_t requested();
+    applied_t req;
+    req.cal_en = image[ADDR_CTRL][CTRL_CAL_EN];
+    req.mode = mode_e'(image[ADDR_CTRL][CTRL_MODE]);
+    req.rollback_auto = image[ADDR_CTRL][CTRL_ROLLBACK_AUTO];
+    req.stages = stage_ctrls_t'(image[ADDR_STAGE][5:0]);
+    req.bounds.gain_min = gain_t'(image[ADDR_GAIN_MIN]);
+    req.bounds.gain_max = gain_t'(image[ADDR_GAIN_MAX]);
+    req.bounds.offset_min = offset_t'(image[ADDR_OFFSET_MIN]);
+    req.bounds.offset_max = offset_t'(image[ADDR_OFFSET_MAX]);
+    req.bounds.skew_min = skew_t'(image[ADDR_SKEW_MIN]);
+    req.bounds.skew_max = skew_t'(image[ADDR_SKEW_MAX]);
+    req.slew.gain = gain_t'(image[ADDR_SLEW_GAIN]);
+    req.slew.offset = offset_t'(image[ADDR_SLEW_OFFSET]);
+    req.slew.skew = skew_t'(image[ADDR_SLEW_SKEW]);
+    return req;
+  endfunction
+
+  function store_t ovr_values();
+    store_t ovr;
+    for (int m = 0; m < 16; m++) begin
+      ovr[m].gain   = gain_t'(image[ADDR_OVR_GAIN+4*m]);
+      ovr[m].offset = offset_t'(image[ADDR_OVR_OFFSET+4*m]);
+      ovr[m].skew   = skew_t'(image[ADDR_OVR_SKEW+4*m]);
+    end
+    return ovr;
+  endfunction
+
+  static function int fitness(applied_t a);
+    if (a.cal_en) return -1;
+    return int'(a.stages.gain == STAGE_OVERRIDE && a.stages.offset == STAGE_OVERRIDE &&
+                a.stages.skew == STAGE_OVERRIDE);
+  endfunction
+
+  task automatic set_ctrl(bit cal_en, mode_e mode, bit rollback_auto = 1'b0);
+    write_reg(ADDR_CTRL, {29'h0, rollback_auto, mode, cal_en});
+  endtask
+
+  task automatic set_stages(stage_ctrl_e gain, stage_ctrl_e offset, stage_ctrl_e skew);
+    write_reg(ADDR_STAGE, {26'h0, skew, offset, gain});
+  endtask
+
+  task automatic set_ovr(int m, chan_param_t value);
+    write_reg(ADDR_OVR_GAIN + 4 * m, 32'($signed(value.gain)));
+    write_reg(ADDR_OVR_OFFSET + 4 * m, 32'($signed(value.offset)));
+    write_reg(ADDR_OVR_SKEW + 4 * m, 32'($signed(value.skew)));
+  endtask
+
+  task automatic set_bounds(bounds_t b);
+    write_reg(ADDR_GAIN_MIN, 32'($signed(b.gain_min)));
+    write_reg(ADDR_GAIN_MAX, 32'($signed(b.gain_max)));
+    write_reg(ADDR_OFFSET_MIN, 32'($signed(b.offset_min)));
+    write_reg(ADDR_OFFSET_MAX, 32'($signed(b.offset_max)));
+    write_reg(ADDR_SKEW_MIN, 32'($signed(b.skew_min)));
+    write_reg(ADDR_SKEW_MAX, 32'($signed(b.skew_max)));
+  endtask
+
+  // random override values, mostly inside the bounds in force
+  function chan_param_t random_param(bounds_t b, int outside_percent = 0);
+    chan_param_t value;
+    value.gain   = gain_t'(random_in(b.gain_min, b.gain_max, outside_percent, 18));
+    value.offset = offset_t'(random_in(b.offset_min, b.offset_max, outside_percent, 20));
+    value.skew   = skew_t'(random_in(b.skew_min, b.skew_max, outside_percent, 18));
+    return value;
+  endfunction
+
+  static function longint random_in(longint lo, longint hi, int outside_percent, int width);
+    longint full_lo = -(longint'(1) << (width - 1));
+    longint full_hi = (longint'(1) << (width - 1)) - 1;
+    if ($urandom_range(0, 99) < outside_percent) begin
+      if ($urandom_range(0, 1)) return full_lo + longint'($urandom_range(0, 32'(lo - full_lo)));
+      return hi + longint'($urandom_range(0, 32'(full_hi - hi)));
+    end
+    return lo + longint'($urandom_range(0, 32'(hi - lo)));
+  endfunction
+
+  // COMMITS
+  // Writes COMMIT.APPLY and registers the swap it must produce from the register image. The
+  // settings must not change again until the swap has been seen.
+  task automatic commit(string what, bit check_status = 1'b1);
+    logic [31:0] status;
+    int epoch_before;
+    int unsigned write_cycle;
+    if (check_status) begin
+      apb.read(ADDR_STATUS, status);
+      epoch_before = int'(status[15:8]);
+      tb_check(!status[3], $sformatf("%s: COMMIT_PENDING set before the write", what));
+    end
+    commit_write(write_cycle);
+    commit_expect(what, write_cycle);
+    if (check_status) begin
+      apb.read(ADDR_STATUS, status);
+      // either still pending with the old epoch, or already swapped
+      if (status[3])
+        tb_check(int'(status[15:8]) == epoch_before, $sformatf(
+                 "%s: epoch moved to %0d while COMMIT_PENDING is set", what, status[15:8]));
+      else
+        tb_check(
+            int'(status[15:8]) == (epoch_before + 1) % 256, $sformatf(
+            "%s: COMMIT_PENDING clear but epoch %0d after %0d", what, status[15:8], epoch_before));
+    end
+  endtask
+
+  // returns the cycle that completed the write
+  task automatic commit_write(output int unsigned write_cycle);
+    apb.write(ADDR_COMMIT, 32'h1 << COMMIT_APPLY);
+    write_cycle = apb.last_end_cycle;
+  endtask
+
+  // the swap of a commit written earlier, with the register image as it is now
+  function void commit_expect(string what, int unsigned write_cycle);
+    applied_t next_applied = requested();
+    store_t   next_store = ref_apply_commit(store, next_applied, ovr_values());
+    sb.expect_commit(ref_build_bank(next_store, next_applied), fitness(next_applied), write_cycle,
+                     applied.cal_en, what, next_applied.mode != applied.mode);
+    if (next_applied.mode != applied.mode) begin
+      sb.next_mode = next_applied.mode;
+      sb.allow_gap(write_cycle + 1000);
+    end
+    last_clamp_count = ref_commit_clamp_count(store, next_applied, ovr_values());
+    applied = next_applied;
+    store = next_store;
+    commits_expected++;
+  endfunction
+
+  // polls STATUS until the commit has swapped, then checks the epoch step
+  task automatic wait_commit_done(string what, int unsigned max_cycles, int epoch_expected = -1);
+    logic [31:0] status;
+    int unsigned start = vif.cycle;
+    do begin
+      apb.read(ADDR_STATUS, status);
+      if (vif.cycle - start > max_cycles) begin
+        tb_fail($sformatf("%s: COMMIT_PENDING still set after %0d clocks", what, max_cycles));
+        break;
+      end
+    end while (status[3]);
+    if (epoch_expected >= 0)
+      tb_check(int'(status[15:8]) == epoch_expected, $sformatf(
+               "%s: STATUS epoch %0d, expected %0d", what, status[15:8], epoch_expected));
+  endtask
+
+  // waits until the scoreboard has seen every expected swap on the output
+  task automatic wait_swaps_seen(int unsigned max_cycles);
+    int unsigned start = vif.cycle;
+    while (sb.pending.size() != 0 || sb.after_reset.size() != 0) begin
+      vif.wait_cycles(1);
+      if (vif.cycle - start > max_cycles) begin
+        tb_fail($sformatf("swap not seen on the output within %0d clocks", max_cycles));
+        break;
+      end
+    end
+  endtask
+
+  task automatic check_live(string what);
+    for (int m = 0; m < 16; m++) begin
+      apb.read_check(12'(ADDR_LIVE_GAIN + 4 * m), 32'($signed(store[m].gain)), '1, $sformatf(
+                     "%s LIVE_GAIN[%0d]", what, m));
+      apb.read_check(12'(ADDR_LIVE_OFFSET + 4 * m), 32'($signed(store[m].offset)), '1, $sformatf(
+                     "%s LIVE_OFFSET[%0d]", what, m));
+      apb.read_check(12'(ADDR_LIVE_SKEW + 4 * m), 32'($signed(store[m].skew)), '1, $sformatf(
+                     "%s LIVE_SKEW[%0d]", what, m));
+    end
+  endtask
+
+  task automatic read_counter(counter_e index, output logic [31:0] value);
+    apb.read(12'(ADDR_CNT_BASE + 4 * int'(index)), value);
+  endtask
+
+  // RESETS
+  // Both resets low, then the register file out of reset while the core stays in reset, so
+  // the test can program the registers that the core will take when it leaves reset.
+  task automatic start();
+    vif.rst_n = 1'b0;
+    vif.presetn = 1'b0;
+    vif.test_mode = test_mode;
+    apb.idle();
+    drv.idle();
+    fork
+      drv.run();
+      mon.run();
+    join_none
+    vif.wait_cycles(8);
+    vif.drive_point();
+    vif.presetn = 1'b1;
+    vif.wait_cycles(6);
+    sb.core_reset(0);
+  endtask
+
+  // releases rst_ni, the core applies the requested settings in one commit
+  task automatic release_core(string what = "core reset release");
+    applied_t next_applied = requested();
+    store_t   next_store;
+    vif.drive_point();
+    vif.rst_n = 1'b1;
+    sb.next_mode = next_applied.mode;
+    // the reset commit is pending, so the neutral banks are unfit unless calibration decides
+    sb.reset_fitness = next_applied.cal_en ? -1 : 0;
+    applied = next_applied;
+    store = ref_neutral_store();
+    next_store = ref_apply_commit(store, next_applied, ovr_values());
+    sb.expect_commit(ref_build_bank(next_store, next_applied), fitness(next_applied), vif.cycle,
+                     next_applied.cal_en, what);
+    store = next_store;
+    commits_expected++;
+  endtask
+
+  task automatic core_reset_pulse(int unsigned low_cycles, string what = "core reset");
+    vif.drive_point();
+    vif.rst_n = 1'b0;
+    sb.core_reset(vif.cycle);
+    vif.wait_cycles(low_cycles - 1);
+    release_core(what);
+  endtask
+
+  // presetn low for a while; on release the register file commits its reset values
+  task automatic apb_reset_pulse(int unsigned low_cycles);
+    vif.drive_point();
+    vif.presetn = 1'b0;
+    vif.wait_cycles(low_cycles - 1);
+    vif.drive_point();
+    vif.presetn = 1'b1;
+    reset_image();
+    begin
+      applied_t next_applied = requested();
+      store_t   next_store = ref_apply_commit(store, next_applied, ovr_values());
+      sb.expect_commit(ref_build_bank(next_store, next_applied), fitness(next_applied),
+                       vif.cycle + 3, applied.cal_en, "register file reset release");
+      applied = next_applied;
+      store   = next_store;
+      commits_expected++;
+    end
+  endtask
+
+endclass

@@ -1,0 +1,110 @@
+package tic_tests_pkg;
+
+  import tic_pkg::*;
+  import tic_reg_pkg::*;
+  import tic_ref_pkg::*;
+  import tic_src_pkg::*;
+  import tic_tb_pkg::*;
+
+  // SHARED STEPS
+  // calibration off, every stage in override with random values, core released
+  task automatic host_setup(tic_env env, mode_e mode = MODE_16WAY, int outside_percent = 0);
+    env.start();
+    env.set_ctrl(1'b0, mode);
+    env.set_stages(STAGE_OVERRIDE, STAGE_OVERRIDE, STAGE_OVERRIDE);
+    randomize_ovr(env, 16, outside_percent);
+    env.release_core();
+    env.wait_swaps_seen(1000);
+  endtask
+
+  task automatic randomize_ovr(tic_env env, int channels, int outside_percent = 0);
+    bounds_t bounds = env.requested().bounds;
+    int first = $urandom_range(0, 15);
+    for (int k = 0; k < channels; k++)
+      env.set_ovr((first + k) % 16, env.random_param(bounds, outside_percent));
+  endtask
+
+  function automatic void use_tone(tic_env env, real amplitude, int cycles, int record = 4096);
+    tic_src_tone tone = new(
+        amplitude, tic_src_tone::coherent_freq(cycles, record), $urandom_range(0, 628) / 100.0
+    );
+    env.drv.kind = tic_adc_driver::SRC_MODEL;
+    env.drv.set_source(tone);
+  endfunction
+
+  function automatic void use_noise(tic_env env, real rms);
+    tic_src_band_noise noise = new(env.drv.conv.generator(), rms, 0.001, 0.49, 64);
+    env.drv.kind = tic_adc_driver::SRC_MODEL;
+    env.drv.set_source(noise);
+  endfunction
+
+  // commit with random override values, then wait for the swap on the output
+  task automatic random_commit(tic_env env, string what, int outside_percent = 0,
+                               int unsigned wait_max = 1000);
+    randomize_ovr(env, $urandom_range(1, 16), outside_percent);
+    env.commit(what);
+    env.wait_commit_done(what, wait_max, (env.sb.last_epoch + env.sb.pending.size()) % 256);
+    env.wait_swaps_seen(wait_max);
+  endtask
+
+  // qualified bits of the output beat of an input cycle, 16-way
+  function automatic logic [15:0] qual_of_input(tic_env env, int unsigned cycle);
+    int unsigned at = cycle + LATENCY;
+    if (!env.mon.tvalid_at.exists(at) || !env.mon.tvalid_at[at]) return 16'hxxxx;
+    return env.mon.tuser_at[at][15:0];
+  endfunction
+
+  // The flag of input cycle c must clear exactly the beats c - 6 to c + 6 (16-way, clean data).
+  function automatic void check_qual_window(tic_env env, int unsigned cycle, string what);
+    for (int d = -QUAL_REACH_BEATS - 1; d <= QUAL_REACH_BEATS + 1; d++) begin
+      logic [15:0] q = qual_of_input(env, cycle + d);
+      logic [15:0] expected = (d < -QUAL_REACH_BEATS || d > QUAL_REACH_BEATS) ? 16'hFFFF : 16'h0;
+      tb_check(q === expected, $sformatf(
+               "%s at input cycle %0d: beat %0d has qualified 0x%04h, expected 0x%04h",
+               what,
+               cycle,
+               d,
+               q,
+               expected
+               ));
+    end
+  endfunction
+
+  `include "test_reg_map.svh"
+  `include "test_host_banks.svh"
+  `include "test_bounds.svh"
+  `include "test_bypass.svh"
+  `include "test_cal_commit.svh"
+  `include "test_latency.svh"
+  `include "test_reset_core.svh"
+  `include "test_reset_apb.svh"
+  `include "test_valid_drop.svh"
+  `include "test_flags.svh"
+  `include "test_mode_8way.svh"
+  `include "test_soak.svh"
+  `include "test_sb_selfcheck.svh"
+
+  task automatic run_test(string name, tic_env env);
+    case (name)
+      "reg_map": test_reg_map(env);
+      "host_banks": test_host_banks(env);
+      "test_mode": begin
+        env.test_mode = 1'b1;
+        test_host_banks(env);
+      end
+      "bounds": test_bounds(env);
+      "bypass": test_bypass(env);
+      "cal_commit": test_cal_commit(env);
+      "latency": test_latency(env);
+      "reset_core": test_reset_core(env);
+      "reset_apb": test_reset_apb(env);
+      "valid_drop": test_valid_drop(env);
+      "flags": test_flags(env);
+      "mode_8way": test_mode_8way(env);
+      "soak": test_soak(env);
+      "sb_selfcheck": test_sb_selfcheck(env);
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+
+endpackage
