@@ -1,0 +1,201 @@
+// Per-channel sample sums over each batch for the offset estimate.
+`include "tic_assert.svh"
+
+module tic_off_est
+  import tic_pkg::*;
+#(
+    localparam int OFFSET_SUM_W = 34
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  beat_t                                            beat_i,
+    output logic                                             sums_valid_o,
+    output logic signed [NUM_CHANNELS-1:0][OFFSET_SUM_W-1:0] offset_sum_o
+);
+
+  localparam int HALF_LANES = NUM_LANES / 2;
+  localparam int PAIR_W = SAMPLE_W + 1;
+  localparam int COUNT_W = DEPTH_LOG2_MAX + 1;
+
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [OFFSET_SUM_W-1:0] sum_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  typedef struct packed {
+    logic  valid;
+    mode_e mode;
+    logic  accum;
+    logic  first;
+    logic  last;
+  } ctrl_t;
+
+  localparam count_t SAMPLES_MAX = count_t'(1) << DEPTH_LOG2_MAX;
+
+  // BATCH CONTROL
+  // Accumulation stops after the largest depth, so a batch abandoned without batch_last
+  // cannot run its sums over before the next guard arrives.
+  logic   open_q;
+  logic   open_d;
+  count_t count_q;
+  count_t count_d;
+  count_t count_step;
+  ctrl_t  in_ctrl;
+
+  assign count_step = (beat_i.side.mode == MODE_8WAY) ? count_t'(2) : count_t'(1);
+
+  always_comb begin
+    in_ctrl.valid = beat_i.side.valid;
+    in_ctrl.mode = beat_i.side.mode;
+    in_ctrl.accum = beat_i.side.valid &&
+        (beat_i.side.batch_first || (open_q && !beat_i.side.guard));
+    in_ctrl.first = beat_i.side.batch_first;
+    in_ctrl.last = beat_i.side.batch_last;
+
+    count_d = count_q;
+    if (in_ctrl.accum) begin
+      count_d = (beat_i.side.batch_first ? '0 : count_q) + count_step;
+    end
+
+    open_d = open_q;
+    if (beat_i.side.valid) begin
+      open_d = in_ctrl.accum && !beat_i.side.batch_last && count_d != SAMPLES_MAX;
+    end else if (beat_i.side.slot) begin
+      open_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q  <= 1'b0;
+      count_q <= '0;
+    end else begin
+      open_q  <= open_d;
+      count_q <= count_d;
+    end
+  end
+
+  // INPUT STAGE
+  ctrl_t  in_ctrl_q;
+  lanes_t in_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ctrl_q <= '0;
+    end else begin
+      in_ctrl_q <= in_ctrl;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q <= beat_i.data;
+  end
+
+  // CHANNEL ADDENDS
+  // In 8-way mode lanes j and j + 8 both belong to channel 2 j.
+  ctrl_t add_ctrl_q;
+  pair_t [NUM_CHANNELS-1:0] add_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_ctrl_q <= '0;
+    end else begin
+      add_ctrl_q <= in_ctrl_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (in_ctrl_q.mode == MODE_8WAY) begin
+        if (channel % 2 == 0) begin
+          add_q[channel] <= PAIR_W'(in_data_q[channel/2]) +
+              PAIR_W'(in_data_q[channel/2+HALF_LANES]);
+        end else begin
+          add_q[channel] <= '0;
+        end
+      end else begin
+        add_q[channel] <= PAIR_W'(in_data_q[channel]);
+      end
+    end
+  end
+
+  // ACCUMULATORS
+  sum_t [NUM_CHANNELS-1:0] acc_q;
+  logic acc_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_last_q <= 1'b0;
+    end else begin
+      acc_last_q <= add_ctrl_q.accum && add_ctrl_q.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (add_ctrl_q.accum) begin
+        acc_q[channel] <= (add_ctrl_q.first ? '0 : acc_q[channel]) + OFFSET_SUM_W'(add_q[channel]);
+      end
+    end
+  end
+
+  // RESULTS
+  logic sums_valid_q;
+  sum_t [NUM_CHANNELS-1:0] offset_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sums_valid_q <= 1'b0;
+      offset_sum_q <= '0;
+    end else begin
+      sums_valid_q <= acc_last_q;
+      if (acc_last_q) begin
+        offset_sum_q <= acc_q;
+      end
+    end
+  end
+
+  assign sums_valid_o = sums_valid_q;
+  assign offset_sum_o = offset_sum_q;
+
+  // CHECKS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
+  localparam int WIDE_W = OFFSET_SUM_W + 1;
+  localparam count_t SAMPLES_MIN = count_t'(1) << DEPTH_LOG2_MIN;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  logic [NUM_CHANNELS-1:0] acc_overflow;
+  logic [NUM_CHANNELS-1:0] over_bound;
+  logic [NUM_CHANNELS-1:0] odd_busy;
+  wide_t wide_sum;
+  wide_t bound;
+
+  assign bound = wide_t'(count_q) <<< (SAMPLE_W - 1);
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      wide_sum = (add_ctrl_q.first ? '0 : wide_t'(acc_q[channel])) + wide_t'(add_q[channel]);
+      acc_overflow[channel] = add_ctrl_q.accum && (wide_sum[WIDE_W-1] != wide_sum[OFFSET_SUM_W-1]);
+      over_bound[channel] = wide_t'(acc_q[channel]) > bound || wide_t'(acc_q[channel]) < -bound;
+      odd_busy[channel] = (channel % 2 == 1) && add_q[channel] != '0;
+    end
+  end
+
+  `TIC_ASSERT_INIT(SumsHoldLargestBatch, DEPTH_LOG2_MAX + SAMPLE_W <= OFFSET_SUM_W)
+  `TIC_ASSERT(NoAccumulatorOverflow, clk_i, rst_ni, acc_overflow == '0)
+  `TIC_ASSERT(SumsWithinBound, clk_i, rst_ni, acc_last_q |-> over_bound == '0)
+  `TIC_ASSERT(BatchLengthIsDepth, clk_i, rst_ni,
+              in_ctrl.accum && in_ctrl.last |-> $onehot(count_d)
+              && count_d >= SAMPLES_MIN && count_d <= SAMPLES_MAX)
+  `TIC_ASSERT(CountWithinDepth, clk_i, rst_ni, count_q <= SAMPLES_MAX)
+  `TIC_ASSERT(MarkersOnValidBeats, clk_i, rst_ni,
+              beat_i.side.batch_first || beat_i.side.batch_last |-> beat_i.side.valid)
+  `TIC_ASSERT(SumsPulse, clk_i, rst_ni, sums_valid_o |=> !sums_valid_o)
+  `TIC_ASSERT(SumsHoldBetweenPulses, clk_i, rst_ni, !sums_valid_o |-> $stable(offset_sum_o))
+  `TIC_ASSERT(OddChannelsIdleIn8Way, clk_i, rst_ni,
+              add_ctrl_q.valid && add_ctrl_q.mode == MODE_8WAY |-> odd_busy == '0)
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
