@@ -469,6 +469,7 @@ Where requests meet
   that commit.
 * ``COMMIT.APPLY`` and ``COMMIT.ROLLBACK`` in one write roll back first, then
   apply.
-* ``CNT_CLAMP`` counts every store value changed by the bound clamp or the
-  slew limit, at a commit's override load and re-clamp as well as in automatic
-  updates. A clamp and a slew limit on one value count once.
+* ``CNT_CLAMP`` counts every value that the bound clamp or the slew limit
+  changes on its way into the store, at a commit's override load and re-clamp
+  as well as in automatic updates, even where the store already held the
+  clamped value. A clamp and a slew limit on one value count once.

@@ -13,6 +13,7 @@ package tic_ref_pkg;
   localparam int SHIFT_ON_SIG = COEF_FRAC + SIG_FRAC - FILT_FRAC;
   localparam int STAGE_SHIFT = PROD_FRAC - SIG_FRAC;
   localparam int OUT_SHIFT = PROD_FRAC;
+  localparam int CASCADE_STEPS = 4;
 
   typedef struct packed {
     logic adc_valid;
@@ -229,8 +230,25 @@ package tic_ref_pkg;
   endfunction
 
   // FILTERS
+  typedef enum int {
+    FILTER_D1,
+    FILTER_D2,
+    FILTER_D3,
+    FILTER_D,
+    FILTER_E2,
+    FILTER_E3
+  } ref_filter_e;
+
   function automatic int ref_d1_coef(int k);
     return D1_COEF[k-1];
+  endfunction
+
+  function automatic int ref_d2_coef(int k);
+    return D2_COEF[k-1];
+  endfunction
+
+  function automatic int ref_d3_coef(int k);
+    return D3_COEF[k-1];
   endfunction
 
   function automatic int ref_d_coef(int k);
@@ -245,24 +263,63 @@ package tic_ref_pkg;
     return E3_COEF[k-1];
   endfunction
 
-  // stream samples before the first slot read as zero
+  function automatic int ref_filter_half(ref_filter_e filter);
+    case (filter)
+      FILTER_D1: return D1_HALF;
+      FILTER_D2: return D2_HALF;
+      FILTER_D3: return D3_HALF;
+      FILTER_D:  return D_HALF;
+      FILTER_E2: return E2_HALF;
+      default:   return E3_HALF;
+    endcase
+  endfunction
+
+  // tap k of a filter, k = 0 is the centre tap (nonzero for E2 only)
+  function automatic int ref_filter_coef(ref_filter_e filter, int k);
+    if (k == 0) return (filter == FILTER_E2) ? E2_CENTER : 0;
+    case (filter)
+      FILTER_D1: return ref_d1_coef(k);
+      FILTER_D2: return ref_d2_coef(k);
+      FILTER_D3: return ref_d3_coef(k);
+      FILTER_D:  return ref_d_coef(k);
+      FILTER_E2: return ref_e2_coef(k);
+      default:   return ref_e3_coef(k);
+    endcase
+  endfunction
+
+  // differentiator of cascade step 1 to 4
+  function automatic ref_filter_e ref_step_diff(int step);
+    case (step)
+      1: return FILTER_D1;
+      2: return FILTER_D2;
+      3: return FILTER_D3;
+      default: return FILTER_D;
+    endcase
+  endfunction
+
+  // samples after n that step needs from the previous step's output
+  function automatic int ref_step_reach(int step);
+    int reach = ref_filter_half(ref_step_diff(step));
+    if (step >= 2 && E2_HALF > reach) reach = E2_HALF;
+    if (step == CASCADE_STEPS && E3_HALF > reach) reach = E3_HALF;
+    return reach;
+  endfunction
+
+  // CASCADE
+  // Level 0 holds x and levels 1 to 3 hold s1 to s3. Samples before the first slot read as zero.
   class tic_ref_stream;
 
     localparam int RING = 1024;
     localparam int KEEP_SLOTS = 8192;
 
-    protected longint x_ring[RING];
-    protected longint s1_ring[RING];
-    protected longint s2_ring[RING];
+    protected longint sig_ring[CASCADE_STEPS][RING];
     protected longint r_ring[RING];
     protected longint q_ring[RING];
     protected longint c_ring[RING];
     protected bit valid_ring[RING];
 
     protected longint top;  // samples pushed
-    protected longint next_s1;
-    protected longint next_s2;
-    protected longint next_y;
+    protected longint next_out[1:CASCADE_STEPS];  // next sample of each step
     protected lanes_t y_slot;
     protected int sat_slot;
 
@@ -276,17 +333,13 @@ package tic_ref_pkg;
 
     function void reset();
       top = 0;
-      next_s1 = 0;
-      next_s2 = 0;
-      next_y = 0;
+      for (int step = 1; step <= CASCADE_STEPS; step++) next_out[step] = 0;
       sat_slot = 0;
       out_y.delete();
       out_sat.delete();
       out_valid.delete();
       for (int i = 0; i < RING; i++) begin
-        x_ring[i] = 0;
-        s1_ring[i] = 0;
-        s2_ring[i] = 0;
+        for (int level = 0; level < CASCADE_STEPS; level++) sig_ring[level][i] = 0;
         valid_ring[i] = 0;
       end
     endfunction
@@ -294,7 +347,7 @@ package tic_ref_pkg;
     function void push_slot(bit valid, lanes_t g, bank_t bank);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         int at = int'(top % RING);
-        x_ring[at] = valid ? longint'(g[lane]) : 0;
+        sig_ring[0][at] = valid ? longint'(g[lane]) : 0;
         r_ring[at] = bank[lane].r;
         q_ring[at] = bank[lane].q;
         c_ring[at] = bank[lane].c;
@@ -307,7 +360,7 @@ package tic_ref_pkg;
     // append bubbles until every slot pushed so far has its output
     function void flush();
       longint target = top;
-      while (next_y < target) push_slot(1'b0, '0, ref_neutral_bank());
+      while (next_out[CASCADE_STEPS] < target) push_slot(1'b0, '0, ref_neutral_bank());
     endfunction
 
     function longint slots_pushed();
@@ -315,7 +368,7 @@ package tic_ref_pkg;
     endfunction
 
     function longint slots_done();
-      return next_y / NUM_LANES;
+      return next_out[CASCADE_STEPS] / NUM_LANES;
     endfunction
 
     function bit slot_ready(longint slot);
@@ -339,107 +392,64 @@ package tic_ref_pkg;
     // slots that must follow a slot before its output is known
     static function int lag_slots();
       int reach = 0;
-      reach = (D_HALF + D_HALF + D1_HALF > reach) ? D_HALF + D_HALF + D1_HALF : reach;
-      reach = (D_HALF + E2_HALF > reach) ? D_HALF + E2_HALF : reach;
-      reach = (E2_HALF + D1_HALF > reach) ? E2_HALF + D1_HALF : reach;
-      reach = (E3_HALF > reach) ? E3_HALF : reach;
+      for (int step = 1; step <= CASCADE_STEPS; step++) reach += ref_step_reach(step);
       return (NUM_LANES - 1 + reach) / NUM_LANES;
     endfunction
 
-    protected function longint x_at(longint n);
-      return (n < 0) ? 0 : x_ring[int'(n%RING)];
+    protected function longint sig_at(int level, longint n);
+      return (n < 0) ? 0 : sig_ring[level][int'(n%RING)];
     endfunction
 
-    protected function longint s1_at(longint n);
-      return (n < 0) ? 0 : s1_ring[int'(n%RING)];
+    // rounded output of a filter on level 0 (x) or on s1 to s3
+    protected function longint filter_out(ref_filter_e filter, int level, longint n);
+      bit even = filter == FILTER_E2;
+      longint sum = longint'(ref_filter_coef(filter, 0)) * sig_at(level, n);
+      for (int k = 1; k <= ref_filter_half(filter); k++) begin
+        longint ahead = sig_at(level, n + k);
+        longint behind = sig_at(level, n - k);
+        sum += longint'(ref_filter_coef(filter, k)) * (even ? ahead + behind : ahead - behind);
+      end
+      return ref_sat(ref_round_shift(sum, (level == 0) ? SHIFT_ON_X : SHIFT_ON_SIG), FILT_W);
     endfunction
 
-    protected function longint s2_at(longint n);
-      return (n < 0) ? 0 : s2_ring[int'(n%RING)];
-    endfunction
-
-    protected function longint filt_out(longint sum, int shift);
-      return ref_sat(ref_round_shift(sum, shift), FILT_W);
-    endfunction
-
-    protected function longint d1_x(longint n);
-      longint sum = 0;
-      for (int k = 1; k <= D1_HALF; k++)
-      sum += longint'(ref_d1_coef(k)) * (x_at(n + k) - x_at(n - k));
-      return filt_out(sum, SHIFT_ON_X);
-    endfunction
-
-    protected function longint d_s1(longint n);
-      longint sum = 0;
-      for (int k = 1; k <= D_HALF; k++)
-      sum += longint'(ref_d_coef(k)) * (s1_at(n + k) - s1_at(n - k));
-      return filt_out(sum, SHIFT_ON_SIG);
-    endfunction
-
-    protected function longint d_s2(longint n);
-      longint sum = 0;
-      for (int k = 1; k <= D_HALF; k++)
-      sum += longint'(ref_d_coef(k)) * (s2_at(n + k) - s2_at(n - k));
-      return filt_out(sum, SHIFT_ON_SIG);
-    endfunction
-
-    protected function longint e2_x(longint n);
-      longint sum = longint'(ref_e2_coef(0)) * x_at(n);
-      for (int k = 1; k <= E2_HALF; k++)
-      sum += longint'(ref_e2_coef(k)) * (x_at(n + k) + x_at(n - k));
-      return filt_out(sum, SHIFT_ON_X);
-    endfunction
-
-    protected function longint e2_s1(longint n);
-      longint sum = longint'(ref_e2_coef(0)) * s1_at(n);
-      for (int k = 1; k <= E2_HALF; k++)
-      sum += longint'(ref_e2_coef(k)) * (s1_at(n + k) + s1_at(n - k));
-      return filt_out(sum, SHIFT_ON_SIG);
-    endfunction
-
-    protected function longint e3_x(longint n);
-      longint sum = 0;
-      for (int k = 1; k <= E3_HALF; k++)
-      sum += longint'(ref_e3_coef(k)) * (x_at(n + k) - x_at(n - k));
-      return filt_out(sum, SHIFT_ON_X);
+    // exact sum a of a step, every filter on the previous step's output
+    protected function longint step_sum(int step, longint n);
+      int at = int'(n % RING);
+      int level = step - 1;
+      longint acc = (sig_ring[0][at] <<< PROD_FRAC) - r_ring[at] * filter_out(
+          ref_step_diff(step), level, n
+      );
+      if (step >= 2) acc -= q_ring[at] * filter_out(FILTER_E2, level, n);
+      if (step == CASCADE_STEPS) acc -= c_ring[at] * filter_out(FILTER_E3, level, n);
+      return acc;
     endfunction
 
     // CASCADE STEPS
     protected function void advance();
-      while (next_s1 + D1_HALF < top) begin
-        int at = int'(next_s1 % RING);
-        longint a1 = (x_ring[at] <<< PROD_FRAC) - r_ring[at] * d1_x(next_s1);
-        s1_ring[at] = valid_ring[at] ? ref_sat(ref_round_shift(a1, STAGE_SHIFT), SIG_W) : 0;
-        next_s1++;
+      for (int step = 1; step < CASCADE_STEPS; step++) begin
+        longint ready = (step == 1) ? top : next_out[step-1];
+        while (next_out[step] + ref_step_reach(
+            step
+        ) < ready) begin
+          longint n = next_out[step];
+          int at = int'(n % RING);
+          longint s = ref_sat(ref_round_shift(step_sum(step, n), STAGE_SHIFT), SIG_W);
+          sig_ring[step][at] = valid_ring[at] ? s : 0;
+          next_out[step]++;
+        end
       end
 
-      while (next_s2 + D_HALF < next_s1 && next_s2 + E2_HALF < top) begin
-        int at = int'(next_s2 % RING);
-        longint a2 = (x_ring[at] <<< PROD_FRAC) - r_ring[at] * d_s1(
-            next_s2
-        ) - q_ring[at] * e2_x(
-            next_s2
-        );
-        s2_ring[at] = valid_ring[at] ? ref_sat(ref_round_shift(a2, STAGE_SHIFT), SIG_W) : 0;
-        next_s2++;
-      end
-
-      while (next_y + D_HALF < next_s2 && next_y + E2_HALF < next_s1 && next_y + E3_HALF < top)
-      begin
-        int at = int'(next_y % RING);
-        int lane = int'(next_y % NUM_LANES);
-        longint a3 = (x_ring[at] <<< PROD_FRAC) - r_ring[at] * d_s2(
-            next_y
-        ) - q_ring[at] * e2_s1(
-            next_y
-        ) - c_ring[at] * e3_x(
-            next_y
-        );
-        longint y = ref_round_shift(a3, OUT_SHIFT);
+      while (next_out[CASCADE_STEPS] + ref_step_reach(
+          CASCADE_STEPS
+      ) < next_out[CASCADE_STEPS-1]) begin
+        longint n = next_out[CASCADE_STEPS];
+        int at = int'(n % RING);
+        int lane = int'(n % NUM_LANES);
+        longint y = ref_round_shift(step_sum(CASCADE_STEPS, n), OUT_SHIFT);
         y_slot[lane] = sample_t'(ref_sat(y, SAMPLE_W));
         if (valid_ring[at] && ref_saturates(y, SAMPLE_W)) sat_slot++;
         if (lane == NUM_LANES - 1) begin
-          longint slot = next_y / NUM_LANES;
+          longint slot = n / NUM_LANES;
           out_y[slot] = y_slot;
           out_sat[slot] = sat_slot;
           out_valid[slot] = valid_ring[at];
@@ -450,7 +460,7 @@ package tic_ref_pkg;
           end
           sat_slot = 0;
         end
-        next_y++;
+        next_out[CASCADE_STEPS]++;
       end
     endfunction
 

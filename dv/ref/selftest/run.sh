@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
-# Builds and runs the reference model self-test in build/ref/selftest.
+# Builds and runs the reference model self-test in build/ref2/selftest, or in REF_BUILD if set.
 set -euo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
-build="${root}/build/ref/selftest"
+build="${REF_BUILD:-${root}/build/ref2/selftest}"
 mkdir -p "${build}"
 
 verilator --binary --timing -j 0 -Wno-fatal -Wno-lint -Wno-style \

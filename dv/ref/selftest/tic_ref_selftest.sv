@@ -281,20 +281,212 @@ module tic_ref_selftest;
     check_eq(total_sat, 0, "no saturation with a neutral bank");
   endtask
 
+  function automatic int larger(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
   task automatic test_lag();
     tic_ref_stream stream = new();
     int lag = tic_ref_stream::lag_slots();
+    int reach;
     lanes_t y;
     int sat_count;
-    // sample 16 i + 15 reaches x at 2 D_HALF + D1_HALF ahead
-    check_eq(lag, (15 + 2 * D_HALF + D1_HALF) / 16, "look-ahead in slots");
+
+    // sample 16 i + 15 waits for the look-ahead of all four steps
+    reach = D1_HALF + larger(D2_HALF, E2_HALF) + larger(D3_HALF, E2_HALF) +
+        larger(D_HALF, larger(E2_HALF, E3_HALF));
+    check_eq(lag, (15 + reach) / 16, "look-ahead in slots");
     for (int slot = 0; slot < 20; slot++) stream.push_slot(1'b1, '0, ref_neutral_bank());
     check_eq(stream.slots_done(), 20 - lag, "slots done after 20 pushes");
     check(stream.get_slot(20 - lag - 1, y, sat_count), "last finished slot ready");
     check(!stream.get_slot(20 - lag, y, sat_count), "next slot still waits");
   endtask
 
-  // only c is set, so y = x - c E3(x) and a single impulse shows every E3 tap with its sign
+  // SPARSE PROBES
+  localparam int PROBE_SLOTS = 24;
+  localparam longint PROBE_AT = 16 * 10 + 5;
+
+  int filter_sat_seen = 0;
+  int sig_sat_seen = 0;
+
+  function automatic longint tap(ref_filter_e filter, int k);
+    case (filter)
+      FILTER_D1: return (k == 0) ? 0 : D1_COEF[k-1];
+      FILTER_D2: return (k == 0) ? 0 : D2_COEF[k-1];
+      FILTER_D3: return (k == 0) ? 0 : D3_COEF[k-1];
+      FILTER_D:  return (k == 0) ? 0 : D_COEF[k-1];
+      FILTER_E2: return (k == 0) ? E2_CENTER : E2_COEF[k-1];
+      default:   return (k == 0) ? 0 : E3_COEF[k-1];
+    endcase
+  endfunction
+
+  function automatic int half_of(ref_filter_e filter);
+    case (filter)
+      FILTER_D1: return D1_HALF;
+      FILTER_D2: return D2_HALF;
+      FILTER_D3: return D3_HALF;
+      FILTER_D:  return D_HALF;
+      FILTER_E2: return E2_HALF;
+      default:   return E3_HALF;
+    endcase
+  endfunction
+
+  // Rounded filter output at n for an input that is zero except at the listed samples. A sample
+  // at n + j meets +tap(j) and one at n - j meets -tap(j), or +tap(j) on the even E2.
+  function automatic longint sparse_filter(ref_filter_e filter, bit on_x, longint n, longint at[$],
+                                           longint value[$]);
+    int shift = on_x ? 14 : 16;
+    longint sum = 0;
+    longint rounded;
+    foreach (at[i]) begin
+      longint j = at[i] - n;
+      longint distance = (j < 0) ? -j : j;
+      if (distance <= half_of(filter)) begin
+        longint sign = (j < 0 && filter != FILTER_E2) ? -1 : 1;
+        sum += sign * tap(filter, int'(distance)) * value[i];
+      end
+    end
+    rounded = (sum + (longint'(1) <<< (shift - 1))) >>> shift;
+    if (ref_saturates(rounded, 20)) filter_sat_seen++;
+    return ref_sat(rounded, 20);
+  endfunction
+
+  function automatic longint next_sig(longint x, longint terms);
+    longint rounded = ((x <<< 19) - terms + (1 << 16)) >>> 17;
+    if (ref_saturates(rounded, 19)) sig_sat_seen++;
+    return ref_sat(rounded, 19);
+  endfunction
+
+  function automatic longint final_y(longint x, longint terms);
+    return ref_sat(((x <<< 19) - terms + (1 << 18)) >>> 19, 16);
+  endfunction
+
+  // Input of a filter on neutral samples: x itself on step 1, s = 4x after it. One sample can be
+  // given its own value.
+  function automatic void neutral_input(longint x_all[longint], bit on_x, longint own_at,
+                                        longint own_value, output longint at[$],
+                                        output longint value[$]);
+    at = {};
+    value = {};
+    foreach (x_all[n])
+    if (n != own_at) begin
+      at.push_back(n);
+      value.push_back(on_x ? x_all[n] : 4 * x_all[n]);
+    end
+    at.push_back(own_at);
+    value.push_back(own_value);
+  endfunction
+
+  function automatic longint x_of(longint x_all[longint], longint n);
+    return x_all.exists(n) ? x_all[n] : 0;
+  endfunction
+
+  // Valid slots of x_all with r, q and c set only on the samples in active.
+  task automatic run_sparse(longint x_all[longint], longint active[$], longint r[$], longint q[$],
+                            longint c[$], output longint y_all[longint]);
+    tic_ref_stream stream = new();
+    y_all.delete();
+    for (int slot = 0; slot < PROBE_SLOTS; slot++) begin
+      lanes_t g;
+      bank_t  bank = ref_neutral_bank();
+      foreach (active[i])
+      if (active[i] / 16 == slot) begin
+        bank[active[i]%16].r = skew_t'(r[i]);
+        bank[active[i]%16].q = skew_t'(q[i]);
+        bank[active[i]%16].c = skew_t'(c[i]);
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++)
+      g[lane] = sample_t'(x_of(x_all, 16 * slot + lane));
+      stream.push_slot(1'b1, g, bank);
+    end
+    stream.flush();
+    for (int slot = 0; slot < PROBE_SLOTS; slot++) begin
+      lanes_t y;
+      int sat_count;
+      check(stream.get_slot(slot, y, sat_count), "probe slot ready");
+      for (int lane = 0; lane < NUM_LANES; lane++) y_all[16*slot+lane] = y[lane];
+    end
+  endtask
+
+  // samples with a neutral bank must come out as their input
+  function automatic bit others_pass(longint y_all[longint], longint x_all[longint],
+                                     longint active[$]);
+    foreach (y_all[n]) begin
+      bit is_active = 0;
+      foreach (active[i]) if (active[i] == n) is_active = 1;
+      if (!is_active && y_all[n] != x_of(x_all, n)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // r on one sample only: s1 to s3 stay 4x around it, so y there shows D alone
+  task automatic test_d_impulse();
+    longint height = 30000;
+    longint r = 131071;
+    longint active[$] = '{PROBE_AT};
+    bit passing = 1;
+    for (int k = -D_HALF - 2; k <= D_HALF + 2; k++) begin
+      longint x_all[longint];
+      longint y_all[longint];
+      longint filtered;
+      x_all[PROBE_AT+k] = height;
+      filtered = sparse_filter(FILTER_D, 0, PROBE_AT, '{PROBE_AT + k}, '{4 * height});
+      run_sparse(x_all, active, '{r}, '{0}, '{0}, y_all);
+      check_eq(y_all[PROBE_AT], final_y(x_of(x_all, PROBE_AT), r * filtered), $sformatf(
+               "D tap at offset %0d", k));
+      if (!others_pass(y_all, x_all, active)) passing = 0;
+    end
+    check(passing, "D probe leaves the other samples alone");
+  endtask
+
+  // D at its 20-bit limit, with neighbours of full scale signed like the taps
+  task automatic test_filter_limit();
+    longint active[$] = '{PROBE_AT};
+    longint r = 13107;
+    longint x_all[longint];
+    longint y_all[longint];
+    longint at[$], value[$];
+    int seen = filter_sat_seen;
+    for (int k = 1; k <= D_HALF; k++) begin
+      longint sign = (D_COEF[k-1] < 0) ? -1 : 1;
+      x_all[PROBE_AT+k] = sign * 32767;
+      x_all[PROBE_AT-k] = -sign * 32767;
+    end
+    neutral_input(x_all, 0, PROBE_AT, 0, at, value);
+    run_sparse(x_all, active, '{r}, '{0}, '{0}, y_all);
+    check_eq(y_all[PROBE_AT], final_y(0, r * sparse_filter(FILTER_D, 0, PROBE_AT, at, value)),
+             "D output held at its 20-bit limit");
+    check(filter_sat_seen > seen, "the D probe reaches the filter limit");
+    check(others_pass(y_all, x_all, active), "limit probe leaves the other samples alone");
+  endtask
+
+  // q on one sample only: the E2 centre tap feeds each step's s back into the next one
+  task automatic test_e2_impulse();
+    longint height = 8000;
+    longint q = 131071;
+    longint active[$] = '{PROBE_AT};
+    bit passing = 1;
+    for (int k = -E2_HALF - 2; k <= E2_HALF + 2; k++) begin
+      longint x_all[longint];
+      longint y_all[longint];
+      longint x = (k == 0) ? height : 0;
+      longint s = 4 * x;
+      x_all[PROBE_AT+k] = height;
+      for (int step = 2; step <= 4; step++) begin
+        longint at[$], value[$];
+        longint filtered;
+        neutral_input(x_all, 0, PROBE_AT, s, at, value);
+        filtered = sparse_filter(FILTER_E2, 0, PROBE_AT, at, value);
+        s = (step < 4) ? next_sig(x, q * filtered) : final_y(x, q * filtered);
+      end
+      run_sparse(x_all, active, '{0}, '{q}, '{0}, y_all);
+      check_eq(y_all[PROBE_AT], s, $sformatf("E2 tap at offset %0d", k));
+      if (!others_pass(y_all, x_all, active)) passing = 0;
+    end
+    check(passing, "E2 probe leaves the other samples alone");
+  endtask
+
+  // c on every lane: s3 = 4x, so y = x - c E3(s3) shows every E3 tap with its sign
   task automatic test_e3_impulse();
     tic_ref_stream stream = new();
     bank_t bank = ref_neutral_bank();
@@ -323,52 +515,156 @@ module tic_ref_selftest;
       else if (k < -E3_HALF || k > E3_HALF) expected = 0;
       else begin
         // at n0 - j the tap sees +height at u[n + j], at n0 + j it sees -height at u[n - j]
-        longint tap = (k < 0) ? E3_COEF[-k-1] * height : -E3_COEF[k-1] * height;
-        longint filtered = (tap + 8192) >>> 14;
+        longint filter_tap = (k < 0) ? E3_COEF[-k-1] * height : -E3_COEF[k-1] * height;
+        longint filtered = (filter_tap + 8192) >>> 14;
         expected = (-c * filtered + 262144) >>> 19;
       end
-      check_eq(y_all[n], expected, $sformatf("impulse response at offset %0d", k));
+      check_eq(y_all[n], expected, $sformatf("E3 tap at offset %0d", k));
     end
   endtask
 
+  // With r on two neighbouring samples a and b, y at b reads s3 at a, which reads s2 at b, which
+  // reads s1 at a. That chain carries D1 and D3 taps around a and D2 and D taps around b.
+  function automatic longint chain_y(longint a, longint b, longint x_all[longint], longint ra,
+                                     longint rb);
+    longint xa = x_of(x_all, a);
+    longint xb = x_of(x_all, b);
+    longint s1a, s2b, s3a;
+    longint at[$], value[$];
+
+    neutral_input(x_all, 1, a, xa, at, value);
+    s1a = next_sig(xa, ra * sparse_filter(FILTER_D1, 1, a, at, value));
+
+    neutral_input(x_all, 0, a, s1a, at, value);
+    s2b = next_sig(xb, rb * sparse_filter(FILTER_D2, 0, b, at, value));
+
+    neutral_input(x_all, 0, b, s2b, at, value);
+    s3a = next_sig(xa, ra * sparse_filter(FILTER_D3, 0, a, at, value));
+
+    neutral_input(x_all, 0, a, s3a, at, value);
+    return final_y(xb, rb * sparse_filter(FILTER_D, 0, b, at, value));
+  endfunction
+
+  task automatic test_diff_chain();
+    longint height = 4000;
+    longint r = 131071;
+    longint pair = PROBE_AT + 1;
+    longint active[$] = '{PROBE_AT, pair};
+    bit passing = 1;
+    for (int k = -D_HALF - 4; k <= D_HALF + 4; k++) begin
+      longint x_all[longint];
+      longint y_all[longint];
+      x_all[PROBE_AT+k] = height;
+      run_sparse(x_all, active, '{r, r}, '{0, 0}, '{0, 0}, y_all);
+      check_eq(y_all[pair], chain_y(PROBE_AT, pair, x_all, r, r), $sformatf(
+               "D1 to D chain at offset %0d, later sample", k));
+      check_eq(y_all[PROBE_AT], chain_y(pair, PROBE_AT, x_all, r, r), $sformatf(
+               "D1 to D chain at offset %0d, earlier sample", k));
+      if (!others_pass(y_all, x_all, active)) passing = 0;
+    end
+    check(passing, "chain probe leaves the other samples alone");
+  endtask
+
+  // full-scale random samples and large r drive s1 to s3 and the filters into their limits
+  task automatic test_chain_limits();
+    tic_rng rng = new(41);
+    int sig_seen = sig_sat_seen;
+    int filter_seen = filter_sat_seen;
+    int mismatches = 0;
+    bit passing = 1;
+    for (int trial = 0; trial < 40; trial++) begin
+      longint a = PROBE_AT + trial % 16;
+      longint b = a + 1;
+      longint active[$] = '{a, b};
+      longint ra = longint'(rng.below(262143)) - 131071;
+      longint rb = longint'(rng.below(262143)) - 131071;
+      longint x_all[longint];
+      longint y_all[longint];
+      for (longint n = a - 80; n <= a + 80; n++)
+      x_all[n] = (trial % 2) ?
+          longint'(rng.below(65535)) - 32767 : ((n % 2) ? 32767 : -32767) * ((n / 5 % 2) ? 1 : -1);
+      run_sparse(x_all, active, '{ra, rb}, '{0, 0}, '{0, 0}, y_all);
+      if (y_all[b] != chain_y(a, b, x_all, ra, rb)) mismatches++;
+      if (y_all[a] != chain_y(b, a, x_all, rb, ra)) mismatches++;
+      if (!others_pass(y_all, x_all, active)) passing = 0;
+    end
+    $display(
+        "INFO chain probes at full scale: %0d s limits and %0d filter limits in the expected path",
+        sig_sat_seen - sig_seen, filter_sat_seen - filter_seen);
+    check_eq(mismatches, 0, "chain outputs at full scale");
+    check(passing, "full-scale chain probe leaves the other samples alone");
+    check(sig_sat_seen > sig_seen, "s1 to s3 reach their 19-bit limit");
+    check(filter_sat_seen > filter_seen, "filters reach their 20-bit limit");
+  endtask
+
+  // A bubble's stale data must not reach its neighbours, so it gives the same outputs as zeros.
+  task automatic test_bubble_stale();
+    tic_ref_stream stale = new();
+    tic_ref_stream clean = new();
+    tic_rng rng = new(43);
+    bank_t bank = ref_neutral_bank();
+    bit same = 1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      bank[lane].r = skew_t'(longint'(rng.below(131071)) - 65535);
+      bank[lane].q = ref_q(bank[lane].r);
+      bank[lane].c = ref_c(bank[lane].r, bank[lane].q);
+    end
+    for (int slot = 0; slot < 40; slot++) begin
+      lanes_t g, junk;
+      bit valid = slot != 20;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        g[lane] = sample_t'(longint'(rng.below(40001)) - 20000);
+        junk[lane] = sample_t'(rng.next64());
+      end
+      stale.push_slot(valid, valid ? g : junk, bank);
+      clean.push_slot(valid, valid ? g : '0, bank);
+    end
+    stale.flush();
+    clean.flush();
+    for (int slot = 0; slot < 40; slot++) begin
+      lanes_t y_stale, y_clean;
+      int sat_stale, sat_clean;
+      void'(stale.get_slot(slot, y_stale, sat_stale));
+      void'(clean.get_slot(slot, y_clean, sat_clean));
+      if (slot != 20 && (y_stale != y_clean || sat_stale != sat_clean)) same = 0;
+    end
+    check(same, "bubble data does not reach valid samples");
+  endtask
+
   // Cascade in double precision on the same taps, without any rounding.
+  function automatic real float_filter(ref_filter_e filter, real u[], int n);
+    real sum = tap(filter, 0) * u[n];
+    for (int k = 1; k <= half_of(filter); k++) begin
+      real ahead = (n + k < u.size()) ? u[n+k] : 0.0;
+      real behind = (n - k >= 0) ? u[n-k] : 0.0;
+      sum += tap(filter, k) * ((filter == FILTER_E2) ? ahead + behind : ahead - behind);
+    end
+    return sum / 65536.0;
+  endfunction
+
   function automatic void float_cascade(input real x[], input bit valid[], input real r[],
                                         input real q[], input real c[], output real y[]);
     int count = x.size();
-    real s1[], s2[];
-    s1 = new[count];
-    s2 = new[count];
-    y  = new[count];
-    for (int n = 0; n < count; n++) begin
-      real d1 = 0.0;
-      for (int k = 1; k <= D1_HALF; k++)
-      if (n - k >= 0 && n + k < count) d1 += D1_COEF[k-1] * (x[n+k] - x[n-k]);
-      s1[n] = valid[n] ? x[n] - r[n] * d1 / 65536.0 : 0.0;
+    real previous[] = x;
+    ref_filter_e diff[4] = '{FILTER_D1, FILTER_D2, FILTER_D3, FILTER_D};
+    for (int step = 1; step <= 4; step++) begin
+      real next[] = new[count];
+      for (int n = 0; n < count; n++) begin
+        real value = x[n] - r[n] * float_filter(diff[step-1], previous, n);
+        if (step >= 2) value -= q[n] * float_filter(FILTER_E2, previous, n);
+        if (step == 4) value -= c[n] * float_filter(FILTER_E3, previous, n);
+        next[n] = (valid[n] || step == 4) ? value : 0.0;
+      end
+      previous = next;
     end
-    for (int n = 0; n < count; n++) begin
-      real d = 0.0, e2 = E2_CENTER * x[n];
-      for (int k = 1; k <= D_HALF; k++)
-      if (n - k >= 0 && n + k < count) d += D_COEF[k-1] * (s1[n+k] - s1[n-k]);
-      for (int k = 1; k <= E2_HALF; k++)
-      if (n - k >= 0 && n + k < count) e2 += E2_COEF[k-1] * (x[n+k] + x[n-k]);
-      s2[n] = valid[n] ? x[n] - r[n] * d / 65536.0 - q[n] * e2 / 65536.0 : 0.0;
-    end
-    for (int n = 0; n < count; n++) begin
-      real d = 0.0, e2 = E2_CENTER * s1[n], e3 = 0.0;
-      for (int k = 1; k <= D_HALF; k++)
-      if (n - k >= 0 && n + k < count) d += D_COEF[k-1] * (s2[n+k] - s2[n-k]);
-      for (int k = 1; k <= E2_HALF; k++)
-      if (n - k >= 0 && n + k < count) e2 += E2_COEF[k-1] * (s1[n+k] + s1[n-k]);
-      for (int k = 1; k <= E3_HALF; k++)
-      if (n - k >= 0 && n + k < count) e3 += E3_COEF[k-1] * (x[n+k] - x[n-k]);
-      y[n] = x[n] - r[n] * d / 65536.0 - q[n] * e2 / 65536.0 - c[n] * e3 / 65536.0;
-    end
+    y = previous;
   endfunction
 
-  task automatic test_float_agreement();
+  // skews drawn within +-skew_span, in units of 2^-17 Ts
+  task automatic test_float_agreement(longint skew_span, longint unsigned seed);
     localparam int SLOTS = 120;
     tic_ref_stream stream = new();
-    tic_rng rng = new(23);
+    tic_rng rng = new(seed);
     tic_src_sum source = new();
     store_t store = ref_neutral_store();
     bank_t bank;
@@ -380,7 +676,7 @@ module tic_ref_selftest;
       source.add(tone);
     end
     for (int m = 0; m < NUM_CHANNELS; m++)
-      store[m].skew = skew_t'(longint'(rng.below(26215)) - 13107);
+      store[m].skew = skew_t'(longint'(rng.below(2 * skew_span + 1)) - skew_span);
     bank = ref_build_bank(store, default_applied(MODE_16WAY));
     x = new[SLOTS * NUM_LANES];
     valid = new[SLOTS * NUM_LANES];
@@ -415,8 +711,10 @@ module tic_ref_selftest;
         if (diff > worst) worst = diff;
       end
     end
-    $display("INFO fixed-point cascade against double precision: worst %0.2f LSB", worst);
-    check(worst <= 2.0, $sformatf("fixed point within 2 LSB of double precision (%0.2f)", worst));
+    $display(
+        "INFO fixed-point cascade against double precision, skews within %0.3f Ts: worst %0.2f LSB",
+        real'(skew_span) / 131072.0, worst);
+    check(worst <= 1.0, $sformatf("fixed point within 1 LSB of double precision (%0.2f)", worst));
   endtask
 
   // run a converter through ingest and the path, and keep one record of y
@@ -580,7 +878,7 @@ module tic_ref_selftest;
         "INFO %s tone at bin %0d of %0d: SFDR %0.1f dB uncorrected (bin %0d), %0.1f dB corrected (bin %0d)",
         mode.name(), tone_bin, RECORD, sfdr_unc, bin_unc, sfdr_corr, bin_corr);
     check(sfdr_unc < 45.0, "skew mismatch shows as spurs without correction");
-    check(sfdr_corr > 75.0, "corrected spurs below -75 dBc");
+    check(sfdr_corr > 85.0, "corrected spurs below -85 dBc");
     check(sfdr_corr > sfdr_unc + 20.0, "correction gains at least 20 dB");
   endtask
 
@@ -603,13 +901,16 @@ module tic_ref_selftest;
       steep[lane].q = ref_q(steep[lane].r);
       steep[lane].c = ref_c(steep[lane].r, steep[lane].q);
     end
+    // The last 30 valid samples are signed against the D taps seen from the first sample after
+    // them. They pass a neutral bank, so s3 = 4x there and D(s3) reaches its limit.
     for (int slot = 0; slot < 30; slot++) begin
       lanes_t g = '0;
-      if (slot < 12)
-        for (int lane = 0; lane < NUM_LANES; lane++)
-        g[lane] = (lane % 2) ? -16'sd32767 : 16'sd32767;
-      zeros.push_slot(1'b1, g, steep);
-      bubbles.push_slot(slot < 12, g, steep);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int k = 16 * 12 - (16 * slot + lane);
+        if (k >= 1 && k <= D_HALF) g[lane] = (D_COEF[k-1] < 0) ? 16'sd32767 : -16'sd32767;
+      end
+      zeros.push_slot(1'b1, g, (slot < 12) ? ref_neutral_bank() : steep);
+      bubbles.push_slot(slot < 12, g, (slot < 12) ? ref_neutral_bank() : steep);
     end
     stream.flush();
     zeros.flush();
@@ -625,10 +926,10 @@ module tic_ref_selftest;
       if (slot >= 12) total_bubbles += sat_count;
     end
     $display(
-        "INFO saturated outputs: %0d on a full-scale step, %0d on zeros after a Nyquist pattern",
+        "INFO saturated outputs: %0d on a full-scale step, %0d on zeros after a tap-matched edge",
         total, total_zeros);
     check(total > 0, "overshoot on a full-scale step saturates");
-    check(total_zeros > 0, "steep skew saturates zero samples next to a Nyquist pattern");
+    check(total_zeros > 0, "steep skew saturates zero samples next to a tap-matched edge");
     check_eq(total_bubbles, 0, "bubbles count no saturation");
   endtask
 
@@ -673,6 +974,33 @@ module tic_ref_selftest;
 
     for (int t = 0; t < 6; t++) flags[t] = sync.step(t == 1);
     check_eq(flags, 6'b001000, "level at edge 1 marks the samples of edge 3");
+  endtask
+
+  // a clock with adc_valid_i low is still a valid beat, so its zeros pass gain and offset
+  task automatic test_invalid_beat();
+    tic_ref_path path = new();
+    tic_ref_ingest ingest = new();
+    ref_clock_t clock_in;
+    ref_beat_in_t beat;
+    bank_t bank = ref_neutral_bank();
+    for (int m = 0; m < NUM_CHANNELS; m++) clock_in.code[m] = code_t'(1000 + 100 * m);
+    clock_in.ovr = '1;
+    clock_in.adc_valid = 1'b0;
+    clock_in.interf = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) bank[lane].offset = offset_t'(16 * (lane + 1));
+    void'(ingest.push_clock(MODE_16WAY, clock_in, beat));
+    check(beat.x == '0 && beat.clip == '0 && beat.invalid == '1,
+          "invalid clock gives flagged zeros");
+    for (int slot = 0; slot < 4; slot++) path.push_beat(slot != 3, beat.x, bank);
+    path.flush();
+    for (int slot = 0; slot < 4; slot++) begin
+      logic [TDATA_W-1:0] tdata;
+      int sat_count;
+      check(path.get_tdata(slot, tdata, sat_count), "invalid-clock slot ready");
+      for (int lane = 0; lane < NUM_LANES; lane++)
+      check_eq($signed(tdata[lane*SAMPLE_W+:SAMPLE_W]), (slot == 3) ? 0 : lane + 1, $sformatf(
+               "slot %0d lane %0d of invalid clocks", slot, lane));
+    end
   endtask
 
   // QUALIFICATION
@@ -788,14 +1116,22 @@ module tic_ref_selftest;
     test_store();
     test_neutral_identity();
     test_lag();
+    test_d_impulse();
+    test_e2_impulse();
+    test_filter_limit();
     test_e3_impulse();
-    test_float_agreement();
+    test_diff_chain();
+    test_chain_limits();
+    test_bubble_stale();
+    test_float_agreement(13107, 23);
+    test_float_agreement(SKEW_MAX_DEFAULT, 29);
     test_delay_tone();
     test_skewed_tone(MODE_16WAY, 1503);
     test_skewed_tone(MODE_8WAY, 1401);
     test_skewed_tone(MODE_16WAY, 1841);
     test_saturation();
     test_ingest();
+    test_invalid_beat();
     test_qual();
     test_converter();
     if (errors == 0) $display("PASS %0d checks", checks);
