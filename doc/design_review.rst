@@ -21,13 +21,17 @@ into ``doc/calibration.rst``.
    * - 1
      - A two-step cascade leaves spurs near -40 dBc for alternating
        +-0.1 Ts skews at 0.85 of Nyquist, even with ideal filters, because the
-       third-order terms act on the images.
+       third-order terms act on the images. Our float check of the planned
+       three steps still gave -56 dBc for the split pattern and -54.5 dBc for
+       a period-4 pattern.
      - serious
-     - Three fixed-point steps with a short pre-stage and short second- and
-       third-derivative branches, lengths set by the SciPy design.
-     - ``make spur`` (float and bit-accurate sweep), ``dv/unit/skewcorr``
-       bit-exact against the formulas. The split pattern still misses the
-       target, see the known issues.
+     - Four fixed-point steps, short differentiators in the first three and
+       the 61-tap differentiator in the last, with second- and
+       third-derivative branches. Lengths are set by the SciPy design.
+     - ``make spur`` (float and bit-accurate sweep over alternating, split,
+       period-4, period-8 and random patterns, both modes, and the corner),
+       ``dv/unit/skewcorr`` and every top-level test bit-exact against the
+       formulas
    * - 2
      - A leading-one shift as gain normalization makes the loop gain vary by
        up to two with input level, so the loop can diverge near a power of

@@ -279,6 +279,18 @@ skewcorr. A build takes at most 64 clocks from ``build_i`` to ``swap_o``.
      - out (core)
      - ``cal_state_e``, logic
      - calibration state, coefficient fitness
+   * - ``guard_start_i``
+     - in (core)
+     - logic
+     - first guard beat from the framer, the commit point while calibrating
+   * - ``build_busy_i``, ``swap_i``, ``bank_sel_i``, ``epoch_i``
+     - in (core)
+     - logic, logic, logic, 8 bits
+     - coefficient unit state
+   * - ``commit_done_o``, ``mode_done_o``, ``status_o``
+     - out (core)
+     - logic, logic, ``core_status_t``
+     - events and status for the register file
 
 Library
 -------
