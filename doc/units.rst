@@ -318,35 +318,143 @@ Library
 Calibration units
 -----------------
 
-The calibration loop runs on the gocorr output and on the phase vector.
-These units are specified here ahead of their logic.
+The calibration loop runs on the gocorr output and on the phase vector. The
+estimators and the divider below are built and tested as units, and are not
+yet connected in tic_top. tic_lms and tic_capture are specified only by their
+role so far. Latencies count as in ``tic_pkg``.
 
-.. list-table::
+.. list-table:: tic_div (latency 27, one request per clock)
    :header-rows: 1
 
-   * - Unit
-     - Inputs
-     - Outputs
-   * - ``tic_skew_est``
-     - ``phase_vec_t``, batch markers, ``NOMINAL`` range, abort
-     - per-channel 48-bit interval sums at batch end, slip pulse, division
-       requests (numerator, denominator, channel, kind)
-   * - ``tic_div``
-     - one request per clock: 48-bit numerator and denominator, channel,
-       kind
-     - 18-bit signed fraction, overflow flag, channel and kind, after a fixed
-       number of clocks
-   * - ``tic_gain_est``
-     - gocorr beat
-     - per-channel 49-bit highpass and broadband power sums at batch end,
-       impulse mask
-   * - ``tic_off_est``
-     - gocorr beat
-     - per-channel sample sums at batch end
-   * - ``tic_lms``
-     - statistics, divider results, store, ``batch_cfg_t`` of the batch
-     - candidate stream to tic_coef, one channel per clock, update sizes for
-       the convergence test
-   * - ``tic_capture``
-     - raw beat, output beat, swap records, trigger
-     - RAM reads for the register file
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``req_valid_i``, ``req_num_i``, ``req_den_i``
+     - in
+     - 1, 49, 49
+     - request, signed numerator, unsigned denominator (zero overflows)
+   * - ``req_chan_i``, ``req_kind_i``
+     - in
+     - 4, 2
+     - tag
+   * - ``res_valid_o``, ``res_quot_o``, ``res_ovf_o``
+     - out
+     - 1, 18, 1
+     - ``round(num 2^17 / den)``, ties away from zero, saturated to 18 bits
+       with the overflow flag
+   * - ``res_chan_o``, ``res_kind_o``
+     - out
+     - 4, 2
+     - tag passed through
+
+.. list-table:: tic_gain_est (sums 6 clocks, impulse mask 3 clocks after the beat)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``beat_i``
+     - in
+     - ``beat_t``
+     - gocorr output
+   * - ``impulse_thresh_i``
+     - in
+     - 16
+     - impulse threshold T on the highpass, in sample LSBs
+   * - ``impulse_o``
+     - out
+     - 16
+     - lane j set when ``|x - x_prev| > 2 T`` and the previous sample is known
+   * - ``sums_valid_o``
+     - out
+     - 1
+     - pulse after ``batch_last``
+   * - ``highpass_sum_o``, ``broadband_sum_o``
+     - out
+     - 16 x 49
+     - ``floor(sum (x - x_prev)^2 / 4)`` and ``sum x^2`` per channel, unsigned
+
+The previous sample is the channel's own: lane j of the previous valid beat
+in 16-way mode, and in 8-way mode lane j + 8 of the previous beat for lane j
+and lane j of the same beat for lane j + 8. The first sample of a batch uses
+the guard's last sample. Accumulation stops after 2^18 samples per channel.
+
+.. list-table:: tic_off_est (sums 4 clocks after the beat)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``beat_i``
+     - in
+     - ``beat_t``
+     - gocorr output
+   * - ``sums_valid_o``, ``offset_sum_o``
+     - out
+     - 1, 16 x 34
+     - pulse after ``batch_last``, signed sum of x per channel
+
+.. list-table:: tic_skew_est
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``phase_i``
+     - in
+     - ``phase_vec_t``
+     - every clock, odd channels ignored in 8-way mode
+   * - ``accum_i``, ``batch_last_i``, ``abort_i``
+     - in
+     - 1 each
+     - accumulation clocks, last clock (included), abort (wins)
+   * - ``nominal_min_i``, ``nominal_max_i``
+     - in
+     - 16 each
+     - ``NOMINAL`` range per 16-way sample, a maximum of 0 turns it off
+   * - ``ref_clear_i``
+     - in
+     - 1
+     - forget the reference interval
+   * - ``slip_o``
+     - out
+     - 1
+     - 3 clocks after an accumulation clock with a difference outside the
+       window
+   * - ``result_sum_o``, ``result_total_o``
+     - out
+     - 16 x 48, 48
+     - per-channel interval sums and their total S
+   * - ``result_accepted_o``, ``result_skipped_o``, ``result_slips_o``
+     - out
+     - 23, 23, 19
+     - counts of differences and of slip clocks
+   * - ``result_valid_o``, ``result_ok_o``
+     - out
+     - 1 each
+     - results latched, and divisions follow
+   * - ``ref_interval_o``
+     - out
+     - 16
+     - reference interval per 16-way sample, 0 for none
+   * - ``div_req_valid_o``, ``div_num_o``, ``div_den_o``, ``div_tag_o``
+     - out
+     - 1, 49, 49, 6
+     - one division per active channel on consecutive clocks
+
+The phase difference of each active channel is taken from its predecessor
+modulo 2^16. A clock is skipped whole when it or the previous clock is invalid
+or it is the first after a reset or mode change, and rejected whole when any
+difference slips, so every channel's count stays equal. A difference passes
+when it lies within ``R +- R/4`` (edges included), with R the reference, or
+twice it in 8-way mode. The reference is the last accepted mean interval,
+updated only from a batch with nothing skipped, and cleared by a reset,
+``ref_clear_i``, a mode change, or two batches in a row that closed with a
+slip. The sequencer divides ``2 (P_m C - m S)`` less its mean over the active
+channels by ``2 S`` in 16-way mode and by ``S`` in 8-way mode, so the
+quotient is the skew in 16-way sample periods, positive late. The last
+request leaves at most 40 clocks after the batch's last clock.
