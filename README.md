@@ -70,14 +70,16 @@ Python packages, runs these four targets one by one and ends with one
 | Worst interleaving spur, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
 | Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist | -53.5 dBc | stated only | `make spur` |
-| Latency, both modes | see below | at most 64 clocks | `make test` (test_latency) |
+| Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (test_latency) |
 
 ## Known issues
 
-- The calibration loop is not built. tic_skew_est, tic_div, tic_gain_est,
-  tic_off_est, tic_lms, batch qualification, rollback and the track and hold
+- The calibration loop is not closed. tic_skew_est, tic_div, tic_gain_est and
+  tic_off_est are built and pass their own testbenches but are not connected
+  in tic_top. tic_lms, batch qualification, rollback and the track and hold
   states are missing, so the state stays in acquire while calibration is
-  enabled and output is qualified only with host-owned coefficients.
+  enabled, no coefficient is updated automatically, and output is qualified
+  only with host-owned coefficients.
 - Capture is not built. The `CAP_*` registers are plain storage and
   `CAP_DATA` reads 0.
 - `test_mode_i` has no clock gate to drive yet.
