@@ -47,7 +47,7 @@ filters:
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each run on a copy of the RTL
 # against its unit test. Only units whose own tests pass are listed.
-MUTANT_UNITS := ingest framer gocorr coef skewcorr regs qual lib
+MUTANT_UNITS := ingest framer gocorr coef skewcorr regs qual lib div gain_est off_est skew_est
 
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)
@@ -61,3 +61,23 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# UNIT SYNTHESIS
+# Every unit synthesized as its own top at the slow corner, then timed with OpenSTA on the
+# netlist. Three runs at a time, results in build/synth/<unit>, timing in doc/timing.rst.
+SYNTH_UNITS := tic_gocorr tic_coef tic_ingest tic_reg_file tic_core_ctrl tic_qual tic_div \
+  tic_gain_est tic_off_est tic_skew_est skew_filter_d skew_stage_4
+
+.PHONY: synth-units
+synth-units:
+	$(MAKE) -j3 -k $(addprefix synth-unit-,$(SYNTH_UNITS))
+	@cat $(foreach unit,$(SYNTH_UNITS),build/synth/$(unit)/summary.txt)
+
+synth-unit-%:
+	rm -f build/synth/$*/summary.txt
+	mkdir -p build/synth/$*
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
+	  WORK_HOME=$(CURDIR)/build/synth/$* synth > build/synth/$*/flow.log 2>&1
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
+	  WORK_HOME=$(CURDIR)/build/synth/$* RUN_SCRIPT=$(CURDIR)/syn/units/report.tcl \
+	  RUN_LOG_NAME_STEM=unit_timing run >> build/synth/$*/flow.log 2>&1

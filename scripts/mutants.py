@@ -12,6 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
+MAX_WAIVED = 2
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
 # unit: (control files, datapath files, test)
@@ -26,6 +27,10 @@ UNITS = {
     "regs": (["rtl/tic_reg_file.sv", "rtl/tic_core_ctrl.sv"], [], "dv/unit/regs/run.sh"),
     "qual": (["rtl/tic_qual.sv"], [], "dv/unit/qual/run.sh"),
     "lib": (["rtl/lib/tic_rst_sync.sv"], ["rtl/lib/tic_ram_sp.sv"], "dv/unit/lib/run.sh"),
+    "div": ([], ["rtl/tic_div.sv"], "dv/unit/div/run.sh"),
+    "gain_est": ([], ["rtl/tic_gain_est.sv"], "dv/unit/gain_est/run.sh"),
+    "off_est": ([], ["rtl/tic_off_est.sv"], "dv/unit/off_est/run.sh"),
+    "skew_est": (["rtl/tic_skew_est_seq.sv"], ["rtl/tic_skew_est.sv"], "dv/unit/skew_est/run.sh"),
 }
 
 # Fixed operator list, old text and its replacement.
@@ -130,7 +135,9 @@ def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     lines = ["# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the product,",
              "# and run against the named test. Rows are only added, except one that does not build",
-             "# or whose line is gone.",
+             "# or whose line is gone. A survivor's last column names its equivalence proof",
+             "# (eqy FILE: reason), which every run repeats, or waives it (waived: reason), at most",
+             "# two rows.",
              "\t".join(COLUMNS)]
     lines += ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
     TABLE.write_text("\n".join(lines) + "\n")
@@ -199,20 +206,37 @@ def run_one(row, timeout):
     return row, "killed"
 
 
+def prove(row):
+    """Runs the row's equivalence proof against its surviving copy."""
+    script = row["waiver"].split(":", 1)[0].split()[1]
+    result = subprocess.run(["eqy", "-f", "-d", str(WORK / f"eqy-{row['id']}"), script], cwd=ROOT,
+                            capture_output=True, text=True)
+    return result.returncode == 0
+
+
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
     if not rows:
         print("no mutant rows for the units asked for")
         return 1
+    waived_rows = [row for row in read_table() if row["waiver"].startswith("waived:")]
     failed = 0
     passed = 0
+    if len(waived_rows) > MAX_WAIVED:
+        print(f"FAIL more than {MAX_WAIVED} waived rows in the table")
+        failed += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda row: run_one(row, args.timeout), rows):
-            waived = outcome.startswith("survived") and row["waiver"]
-            good = outcome == "killed" or bool(waived)
+            note = ""
+            good = outcome == "killed"
+            if outcome.startswith("survived") and row["waiver"].startswith("eqy "):
+                good = prove(row)
+                note = " (equivalent, proof passed)" if good else " (equivalence proof failed)"
+            elif outcome.startswith("survived") and row["waiver"].startswith("waived:"):
+                good = True
+                note = f" ({row['waiver']})"
             passed += good
             failed += not good
-            note = f" (waived: {row['waiver']})" if waived else ""
             print(f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['unit']} "
                   f"{row['file']}:{row['line']} {outcome}{note}")
     print(f"{passed} passed, {failed} failed")
