@@ -80,3 +80,44 @@ Each reset pin is synchronized on assertion as well as on release (see
 "Resets" in ``doc/interface.rst``). The domain that keeps running ignores the
 other one from one clock before that one's internal reset asserts, so no
 flop of the running domain samples a signal while it is being cleared.
+
+Update arithmetic
+-----------------
+
+Every accepted batch gives one update of each enabled parameter of each
+active channel. The statistics come from the gocorr output, so they measure
+the corrected signal, and the update adds a correction to the stored value.
+``rnd(v, s)`` is ``(v + 2^(s-1)) >>> s`` for ``s > 0`` and ``v`` for ``s = 0``.
+The batch settings are the ones latched with the batch. C is the number of
+active channels (16, or 8 in 8-way mode, channels 0, 2, ..., 14) and k the
+batch depth.
+
+* Gain. With ``P_m`` the highpass sum of channel m and ``P_ref`` the floor of
+  the mean of ``P_m`` over the active channels, the divider returns
+  ``E_m = div(P_m - P_ref, P_ref)``, which is twice the relative gain error
+  in 17 fraction bits. The step is ``dG = -rnd(E_m, 2 + MU.gain)`` in gain
+  LSBs, so the loop gain is exactly ``2^-MU.gain``.
+* Offset. With ``S_m`` the sample sum of channel m and ``S_ref`` the floor of
+  their mean, the step is ``dO = -rnd(S_m - S_ref, k + MU.offset - 4)`` in
+  offset LSBs.
+* Skew. The target ``T_m`` is the divider's measurement of channel m. In
+  8-way mode the floor of the mean of the stored skews of the even channels is
+  added to it, so the odd channels keep their values and stay consistent. The
+  step is ``dr = rnd(T_m - r_m, MU.skew)``.
+* Leakage. With a leakage shift n above 0 the value after the step moves
+  toward its neutral value by ``rnd(v - neutral, n)``.
+* The candidate ``v + d`` is saturated to its format and sent to tic_coef,
+  which applies the slew limit and then the bound clamp. A parameter is sent
+  only for a stage in automatic mode, not frozen and not rejected.
+
+``div`` is the shared divider, ``round(num 2^17 / den)`` with ties away from
+zero, saturated to 18 bits with an overflow flag. A divider overflow rejects
+the parameter it belongs to for that batch.
+
+The state moves from acquire to track when, in two accepted batches in a row,
+every enabled step ``|d|`` stays at or below ``CONV`` in the parameter's own
+LSB. The update path handles one channel and parameter per clock. After the
+batch's last clock the skew estimator issues its C divisions first, then the
+gain divisions follow on consecutive clocks, and the candidate set reaches
+tic_coef in C clocks. The build and swap must land before the next batch's
+first accumulated beat, 256 clocks after its guard starts.
