@@ -356,13 +356,13 @@ above W-1.
    * - 0x014
      - ``MU``
      - RW
-     - 0x00000111
+     - 0x00000011
      - 3:0 gain, 7:4 offset, 11:8 skew step shifts, 19:16, 23:20, 27:24
        leakage shifts of gain, offset, skew
    * - 0x018
      - ``CONV``
      - RW
-     - 0x00000100
+     - 0x00000040
      - 15:0 convergence threshold
    * - 0x01C
      - ``NOMINAL``

@@ -104,8 +104,8 @@ module tic_reg_file
 
   localparam data_t CTRL_RESET = data_t'(1 << CTRL_CAL_EN);
   localparam data_t BATCH_RESET = data_t'(DEPTH_LOG2_DEFAULT);
-  localparam data_t MU_RESET = 32'h0000_0111;
-  localparam data_t CONV_RESET = 32'h0000_0100;
+  localparam data_t MU_RESET = 32'h0000_0011;
+  localparam data_t CONV_RESET = 32'h0000_0040;
 
   localparam int STAGE_GAIN_LSB = 0;
   localparam int STAGE_OFFSET_LSB = 2;

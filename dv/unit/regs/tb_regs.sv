@@ -12,8 +12,8 @@ module tb_regs;
   // SPECIFICATION VALUES
   localparam logic [31:0] RESET_CTRL = 32'h1;
   localparam logic [31:0] RESET_BATCH = 32'h0000_000E;
-  localparam logic [31:0] RESET_MU = 32'h0000_0111;
-  localparam logic [31:0] RESET_CONV = 32'h0000_0100;
+  localparam logic [31:0] RESET_MU = 32'h0000_0011;
+  localparam logic [31:0] RESET_CONV = 32'h0000_0040;
   localparam logic [31:0] STATUS_PENDING = 32'h8;
   localparam logic [31:0] STATUS_CORE_RESET = 32'h0001_0000;
   localparam int IRQ_BIT_CLAMP = 5;
