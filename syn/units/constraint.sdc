@@ -1,0 +1,38 @@
+current_design $::env(DESIGN_NAME)
+
+# CLOCK
+set clk_name core_clock
+set clk_period 2083
+create_clock -name $clk_name -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 25 [get_clocks $clk_name]
+
+# I/O BUDGET
+set input_delay_max [expr {0.30 * $clk_period}]
+set input_delay_min [expr {0.05 * $clk_period}]
+set output_delay_max [expr {0.30 * $clk_period}]
+set output_delay_min 0
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $input_delay_max -clock $clk_name $data_inputs
+set_input_delay -min $input_delay_min -clock $clk_name $data_inputs
+set_output_delay -max $output_delay_max -clock $clk_name [all_outputs]
+set_output_delay -min $output_delay_min -clock $clk_name [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Inputs that a flop drives directly in the parent get the minimum delay as their maximum,
+# because the 30 % budget would charge a whole multiplier input to the parent.
+if {[info exists ::env(UNIT_FLOP_INPUTS)] && $::env(UNIT_FLOP_INPUTS) ne ""} {
+  foreach port $::env(UNIT_FLOP_INPUTS) {
+    set_input_delay -max $input_delay_min -clock $clk_name [get_ports $port*]
+  }
+}
+
+# ASYNCHRONOUS INPUTS
+# Resets are not buffered before placement, and the interference flag enters through a
+# synchronizer, so neither is timed.
+set untimed [get_ports -quiet {rst_ni ext_interf_i}]
+if {[llength $untimed] > 0} {
+  set_false_path -from $untimed
+}
