@@ -61,7 +61,8 @@ Python packages, runs these four targets one by one and ends with one
 | `make test` | every unit testbench, the generated-file checks, the spur sweep and the top-level tests |
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
-| `make synth` | the OpenROAD flow's synthesis step for ASAP7 (not run in CI) |
+| `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
+| `make synth` | the OpenROAD flow's synthesis step for the whole design (not run in CI) |
 
 ## Measured results
 
@@ -71,6 +72,7 @@ Python packages, runs these four targets one by one and ends with one
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
 | Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist | -53.5 dBc | stated only | `make spur` |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (test_latency) |
+| Worst setup slack per unit after synthesis, slow corner, 2083 ps | +190 ps (tic_coef) | not negative | `make synth-units` |
 
 ## Known issues
 
@@ -86,4 +88,7 @@ Python packages, runs these four targets one by one and ends with one
 - `NOMINAL`, `QUAL_*`, `MU`, `CONV`, `BATCH.DUTY` and `CTRL.ROLLBACK_AUTO`
   are stored and passed to the core but have no effect yet.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches -53.5 dBc, not -60 dBc.
-- No synthesis or timing run has been made, so 480 MHz is not yet shown.
+- Timing is shown per unit after synthesis only (`make synth-units`, see
+  `doc/timing.rst`). The whole design has not been synthesized, placed or
+  routed, and the skew corrector was timed through its largest filter and
+  stage, not as a whole.
