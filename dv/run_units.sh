@@ -19,6 +19,7 @@ CHECKS=(
   "gain_est|bash dv/unit/gain_est/run.sh"
   "off_est|bash dv/unit/off_est/run.sh"
   "skew_est|bash dv/unit/skew_est/run.sh"
+  "lms|bash dv/unit/lms/run.sh"
   "ref_model|bash dv/ref/selftest/run.sh"
   "filter_package|python3 scripts/design_filters.py --check"
   "register_header|python3 scripts/check_header.py"
