@@ -5,7 +5,7 @@ FILE_LIST := rtl/tic_top.f
 BUILD     := build/top
 WAIVERS   := syn/verilator_waivers.vlt
 
-.PHONY: lint lint-verilator lint-slang elab test test-units test-top spur filters mutants synth clean
+.PHONY: lint lint-verilator lint-slang elab test test-units test-top spur calmodel filters mutants synth clean
 
 # LINT
 lint: lint-verilator lint-slang
@@ -39,6 +39,10 @@ test-top:
 # Float and bit-accurate spur sweep of the skew cascade
 spur:
 	python3 scripts/cascade_model.py
+
+# Float model of the whole calibration loop from reset, about a minute
+calmodel:
+	python3 scripts/calibration_model.py
 
 # Regenerates rtl/tic_filter_pkg.sv
 filters:

@@ -1,0 +1,190 @@
+Float model of the loop
+=======================
+
+``scripts/calibration_model.py`` runs the whole calibration loop together
+with a converter model, from reset, in floating point. It uses the default
+registers in 16-way mode: depth 2^14, step shifts of 1 for gain and offset
+and 0 for skew (mu = 1/2, 1/2 and 1), a convergence threshold of 64, no
+leakage and a guard of 256 clocks, so a batch period is 16,640 clocks. We use it to check the convergence budget before the RTL
+loop is connected. ``make calmodel`` runs it in about a minute. It prints
+the spur of every case after 0 to 7 updates with the defaults and a summary
+per mu schedule, and writes every figure to ``build/calmodel/results.csv``. It
+fails, naming the case, when any case with the default registers is at or
+above -60 dBc in the FFT window that ends at sample 131,072 per channel. It
+also fails when the skew estimate error of a channel exceeds 5e-4 Ts rms.
+
+Converter
+---------
+
+* 16 channels with gains within +-3 % and offsets within +-1 % of the
+  full-scale amplitude, drawn uniform and scaled so that the largest
+  magnitude is at the limit.
+* Skews of +-0.1 Ts in the patterns of ``make spur``: alternating, split,
+  period 4 and two random draws. Each draw has its own gains and offsets.
+* A sine at 0.89 of full scale on an odd bin of the 16,384-point window, at
+  0.05, 0.15, 0.30, 0.45, 0.60, 0.75 and 0.85 of Nyquist, thermal noise of
+  0.5 LSB rms, 12-bit codes and ``x = (code - 2048) * 16``.
+* A free-running ring oscillator whose phase is captured at each sub-ADC
+  start edge, floored to 16 bits and wrapped.
+
+.. list-table:: Oscillator model
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Resolution
+     - 300 LSB per 16-way sample period (0.43 ps at 7.68 GS/s)
+   * - Frequency error of the part
+     - uniform within +-2 %
+   * - Accumulated jitter
+     - 1.5 LSB rms per sample period (0.65 ps), a random walk of the phase
+   * - Capture jitter
+     - 1.0 LSB rms, white, on every phase word
+   * - Drift
+     - random walk of the frequency, 1e-4 rms per batch period
+
+Loop
+----
+
+Batch b accumulates clocks ``16640 b + 256`` to ``16640 (b + 1) - 1`` and is
+corrected with the bank built after b updates. The update is formed in the
+next guard and is in use from that guard on. Where exactly the swap lands in
+the guard makes no difference to the model, because guard samples are neither
+accumulated nor measured.
+
+* Gain and offset statistics are taken on the gain and offset corrected
+  samples, before the skew cascade: the ``(1 - z^-1) / 2`` highpass power of
+  each channel's own sequence, whose first sample uses the guard's last
+  sample, and the sample sum.
+* The skew target follows tic_skew_est in integer arithmetic. Differences
+  from the predecessor are taken modulo 2^16, a clock with a difference
+  outside ``R +- R/4`` of the previous batch's mean interval is rejected, and
+  the mean-removed position error is divided by ``2 S``. A batch with a slip
+  gives no skew update.
+* The store is kept in its own LSBs and updated as in "Update arithmetic"
+  (``doc/calibration.rst``), including the divider rounding, ``rnd``, the
+  slew limits and the bound clamps at their reset values.
+* The correction applies gain and offset in floating point and then
+  ``cascade_float`` of ``scripts/cascade_model.py`` with the package
+  coefficients. ``make spur`` shows the bit-accurate cascade within 0.3 dB of
+  the float one.
+
+8-way mode, qualification, leakage and disturbances are not modelled.
+
+Spur window
+-----------
+
+We read "16K points" as 16,384 points of the interleaved output, the window
+of ``make spur`` (four-term Blackman-Harris, seven bins per tone and spur),
+which is 1,024 samples per channel. Ending by sample 131,072 per channel, it
+covers samples 130,048 to 131,071 of each channel. These lie in the eighth
+batch period, which starts at 116,480, so the window is corrected by the bank
+after seven updates. This is the count of seven updates in the design review.
+A window of 16K samples per channel would start at 114,688, before the
+seventh update, and leave only six.
+
+Besides that window, the model measures the last 1,024 samples per channel of
+every batch period, which gives the spur after n updates for n = 0 to 11.
+"Needed" is the smallest n from which every later period is below -60 dBc.
+"Track" is the update after which the CONV rule (reset value 64) would move
+the state from acquire to track.
+
+Skew estimate error
+-------------------
+
+Over the 420 batches of a run (35 cases of 12 batches), the skew target of
+one default batch differs from the true skews less their mean by
+5.2e-5 Ts rms, and by 5.6e-5 Ts rms on the worst channel. The budget is
+5e-4 Ts rms per channel. No clock slipped.
+
+``scripts/calibration_model.py --jitter-sweep`` repeats the estimate over 24
+batches of the alternating pattern with other accumulated jitters. Without
+the slip window the estimate would still be within budget at 12 LSB
+(3.1e-4 Ts rms), but the window is much tighter. Alternating +-0.1 Ts skews
+give differences of 1.2 Ts against a window edge at 1.25 Ts, which leaves
+15 LSB. From 3 LSB of accumulated jitter clocks start to slip, and their
+rejection biases the estimate. We therefore chose 1.5 LSB, and the jitter of
+the oscillator is set by the slip window rather than by the estimate budget.
+
+.. list-table:: Skew estimate error against accumulated jitter (capture jitter 1 LSB)
+   :header-rows: 1
+
+   * - Accumulated jitter (LSB rms)
+     - Without slip window (Ts rms)
+     - With slip window (Ts rms)
+     - Worst channel, with window (Ts rms)
+     - Slipped clocks
+   * - 0.5
+     - 3.0e-5
+     - 3.0e-5
+     - 4.1e-5
+     - 0
+   * - 1.5
+     - 5.2e-5
+     - 5.2e-5
+     - 6.2e-5
+     - 0
+   * - 3.0
+     - 9.3e-5
+     - 9.3e-5
+     - 1.2e-4
+     - 35
+   * - 6.0
+     - 1.9e-4
+     - 3.0e-4
+     - 3.4e-4
+     - 45,566
+   * - 12.0
+     - 3.1e-4
+     - 4.3e-3
+     - 4.8e-3
+     - 331,188
+
+Results
+-------
+
+With the reset values every case is below -60 dBc after four updates, and the
+worst case in the window ending at sample 131,072 per channel is -67.5 dBc,
+where the cascade's own residue limits it. Per case figures are in
+``build/calmodel/results.csv`` after a run.
+
+The skew loop sets the pace. Its target is a direct measurement of the skew
+rather than a residual error, so a step of mu = 1 sets the store to one
+batch's estimate, within the 5e-5 Ts error above. With mu = 1/2 for skew, as
+first planned, the residual only halves at every update. That schedule leaves
+10 of the 35 cases at or above -60 dBc at sample 131,072, the worst at
+-53.1 dBc (alternating, 0.85 of Nyquist), so the reset value of ``MU.skew`` is
+0.
+
+.. list-table:: Worst interleaving spur in dBc over all 35 cases, by mu schedule
+   :header-rows: 1
+
+   * - Schedule (step shifts gain, offset, skew)
+     - After 6 updates
+     - At 131,072 (7 updates)
+     - Needed
+     - Track
+   * - Reset values, 1, 1, 0
+     - -67.4
+     - -67.5
+     - 4
+     - 8
+   * - 1, 1, 1
+     - -47.1
+     - -53.1
+     - 9
+     - 9
+   * - 1, 1, 0 for the first update, then 1, 1, 1
+     - -67.6
+     - -67.7
+     - 4
+     - 8
+   * - 0, 1, 0 for the first update, then 1, 1, 1
+     - -68.5
+     - -68.2
+     - 3
+     - 8
+
+With a threshold of 64 the state reaches track after update 8, when every
+case is already below -60 dBc. The earlier threshold of 256 skew LSB
+(2e-3 Ts) would have allowed track while a case was still at -53 dBc.
