@@ -24,6 +24,7 @@ CHECKS=(
   "filter_package|python3 scripts/design_filters.py --check"
   "register_header|python3 scripts/check_header.py"
   "spur_sweep|python3 scripts/cascade_model.py"
+  "loop_model|python3 scripts/calibration_model.py"
 )
 
 rm -rf "${LOGS}"

@@ -60,6 +60,7 @@ Python packages, runs these four targets one by one and ends with one
 | `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make test` | every unit testbench, the generated-file checks, the spur sweep and the top-level tests |
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
+| `make calmodel` | the float model of the whole calibration loop from reset |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
 | `make synth` | the OpenROAD flow's synthesis step for the whole design (not run in CI) |
@@ -71,6 +72,8 @@ Python packages, runs these four targets one by one and ends with one
 | Worst interleaving spur, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
 | Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist | -53.5 dBc | stated only | `make spur` |
+| Float loop model from reset, worst spur in the window ending at sample 131,072 per channel | -67.5 dBc | below -60 dBc | `make calmodel` |
+| Float loop model, skew estimate error of one default batch | 5.6e-5 Ts rms | at most 5e-4 Ts rms | `make calmodel` |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (test_latency) |
 | Worst setup slack per unit after synthesis, slow corner, 2083 ps | +190 ps (tic_coef) | not negative | `make synth-units` |
 
