@@ -31,6 +31,7 @@ UNITS = {
     "gain_est": ([], ["rtl/tic_gain_est.sv"], "dv/unit/gain_est/run.sh"),
     "off_est": ([], ["rtl/tic_off_est.sv"], "dv/unit/off_est/run.sh"),
     "skew_est": (["rtl/tic_skew_est_seq.sv"], ["rtl/tic_skew_est.sv"], "dv/unit/skew_est/run.sh"),
+    "lms": (["rtl/tic_lms.sv"], ["rtl/tic_lms_step.sv"], "dv/unit/lms/run.sh"),
 }
 
 # Fixed operator list, old text and its replacement.
