@@ -294,6 +294,179 @@ module tb_coef #(
     end
   endtask
 
+  // RESET IN MID-OPERATION
+  // Builds with negative skews in the store are cut by a core reset at every clock
+  // from their request to their swap. The reset must return the store and both banks
+  // to neutral and the epoch to 0, no swap may follow until a new build, and that
+  // build must swap in a bank equal to the model.
+  logic dir_sel;
+  logic [EPOCH_W-1:0] dir_epoch;
+  bank_t dir_active;
+  bank_t dir_shadow;
+  bank_t dir_expected;
+  logic dir_pending;
+  int dir_counts[$];
+  int mid_resets = 0;
+  int busy_resets = 0;
+  int post_reset_builds = 0;
+
+  function automatic bank_t neutral_bank_value();
+    bank_t bank;
+    for (int lane = 0; lane < NUM_LANES; lane++) bank[lane] = neutral_lane_coef();
+    return bank;
+  endfunction
+
+  function automatic applied_t negative_skew_applied(mode_e mode);
+    applied_t settings;
+    settings = draw_applied();
+    settings.mode = mode;
+    settings.stages.skew = STAGE_OVERRIDE;
+    settings.bounds.skew_min = -131072;
+    settings.bounds.skew_max = 131071;
+    return settings;
+  endfunction
+
+  function automatic store_t negative_skew_store();
+    store_t host;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      host[chan] = draw_param(model[chan]);
+      host[chan].skew = $urandom_range(3) == 0 ? skew_t'(-131072) :
+          skew_t'(-1 - longint'($urandom_range(131070)));
+    end
+    return host;
+  endfunction
+
+  task automatic check_reset_state(string where);
+    check_store();
+    check_bank(bank_a, neutral_bank_value(), {"bank A ", where});
+    check_bank(bank_b, neutral_bank_value(), {"bank B ", where});
+    if (bank_sel !== 1'b0 || epoch !== '0 || swap !== 1'b0 || build_busy !== 1'b0 ||
+        clamp_count !== '0) begin
+      fail({"control outputs not at their reset values ", where});
+    end
+  endtask
+
+  // One clock with the checks of the random phase, the pulses ended after the edge.
+  task automatic dir_clock();
+    @(posedge clk);
+    #1;
+    load  = 1'b0;
+    build = 1'b0;
+    check_store();
+    if (clamp_count != 6'(dir_counts[0])) begin
+      fail($sformatf("clamp count %0d, expected %0d", clamp_count, dir_counts[0]));
+    end
+    void'(dir_counts.pop_front());
+    dir_counts.push_back(0);
+    if (swap) begin
+      if (!dir_pending) fail("swap without a build since the reset");
+      dir_shadow = dir_active;
+      dir_active = dir_expected;
+      dir_sel = !dir_sel;
+      dir_epoch = dir_epoch + 1'b1;
+      dir_pending = 1'b0;
+    end
+    if (bank_sel !== dir_sel) fail("bank select");
+    if (epoch !== dir_epoch) fail("epoch");
+    if (build_busy !== dir_pending) fail($sformatf("build busy is %0b", build_busy));
+    check_bank(dir_sel ? bank_b : bank_a, dir_active, "active bank");
+    check_bank(dir_sel ? bank_a : bank_b, dir_shadow, "shadow bank");
+  endtask
+
+  // Load negative skews and request a build at the next edge.
+  task automatic dir_start(mode_e mode);
+    applied_t settings;
+    store_t host;
+    int count;
+    settings = negative_skew_applied(mode);
+    host = negative_skew_store();
+    applied = settings;
+    ovr = host;
+    load = 1'b1;
+    build = 1'b1;
+    cand_valid = 1'b0;
+    count = 0;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      params_t loaded;
+      loaded = split(host[chan]);
+      for (int param = 0; param < NUM_PARAMS; param++) begin
+        longint source;
+        source = stage_of(settings, param) == STAGE_OVERRIDE ? loaded[param] : model[chan][param];
+        model[chan][param] = clamp(source, low_bound(settings, param), high_bound(settings, param));
+        if (model[chan][param] != source) count++;
+      end
+    end
+    dir_counts[dir_counts.size()-1] = count;
+    dir_expected = build_bank(model, settings);
+    dir_pending = 1'b1;
+  endtask
+
+  // Clocks from the request to the swap of a build started by dir_start.
+  task automatic dir_finish(output int clocks);
+    clocks = 0;
+    do begin
+      dir_clock();
+      clocks++;
+    end while (dir_pending && clocks <= BUILD_CLOCKS_MAX);
+    if (dir_pending) begin
+      fail("no swap within the build bound");
+      dir_pending = 1'b0;
+    end
+  endtask
+
+  task automatic dir_reset(int clocks);
+    rst_n = 1'b0;
+    load = 1'b0;
+    build = 1'b0;
+    cand_valid = 1'b0;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) model[chan] = split(neutral_chan_param());
+    repeat (clocks) begin
+      @(posedge clk);
+      #1;
+      check_reset_state("in reset");
+    end
+    rst_n = 1'b1;
+    dir_sel = 1'b0;
+    dir_epoch = '0;
+    dir_active = neutral_bank_value();
+    dir_shadow = neutral_bank_value();
+    dir_expected = neutral_bank_value();
+    dir_pending = 1'b0;
+    dir_counts = '{0, 0};
+    check_reset_state("after reset");
+    // nothing may swap without a new build
+    repeat (BUILD_CLOCKS_MAX + 1) dir_clock();
+  endtask
+
+  task automatic reset_sweep();
+    for (int m = 0; m < 2; m++) begin
+      mode_e mode;
+      int span;
+      int clocks;
+      mode = mode_e'(m);
+      dir_reset(4);
+      dir_start(mode);
+      dir_finish(span);
+      // A reset pulse lasts at least four clocks, and each further clock moves the
+      // state that the datapath flops without reset hold at the release.
+      for (int len = 4; len <= 7; len++) begin
+        for (int offset = 1; offset <= span; offset++) begin
+          repeat (READ_ONLY_CLOCKS) dir_clock();
+          dir_start(mode);
+          repeat (offset) dir_clock();
+          if (offset < span && !dir_pending) fail("build ended before its reset");
+          if (build_busy) busy_resets++;
+          mid_resets++;
+          dir_reset(len);
+          dir_start(mode);
+          dir_finish(clocks);
+          if (dir_epoch != EPOCH_W'(1) || dir_sel != 1'b1) fail("first swap after reset");
+          post_reset_builds++;
+        end
+      end
+    end
+  endtask
+
   initial begin
     int seed;
     bank_t neutral_bank;
@@ -537,6 +710,8 @@ module tb_coef #(
       end
     end
 
+    reset_sweep();
+
     $display("%0d swaps (%0d paced by the read-only window), %0d restarts", swaps, window_limited,
              restarts);
     $display("%0d builds in 8-way mode, %0d with a bypassed stage", eight_way_builds,
@@ -546,12 +721,14 @@ module tb_coef #(
     $display("%0d lanes with q saturated, %0d with c saturated", q_saturated, c_saturated);
     $display("read-only window %0d clocks, shortest free build %0d clocks", READ_ONLY_CLOCKS,
              free_build);
+    $display("%0d resets in mid-operation (%0d during a build), %0d builds checked after them",
+             mid_resets, busy_resets, post_reset_builds);
     if (longint'(READ_ONLY_CLOCKS) > free_build && window_limited == 0) begin
       fail("no swap was held by the read-only window");
     end
     if (swaps < 300 || restarts == 0 || eight_way_builds == 0 ||
         bypass_builds == 0 || count_total == 0 || merged_loads == 0 || q_saturated == 0 ||
-        c_saturated == 0) begin
+        c_saturated == 0 || busy_resets == 0 || post_reset_builds != mid_resets) begin
       fail("stimulus did not reach every case");
     end
     if (errors == 0) $display("PASS");
