@@ -182,7 +182,7 @@ def run_one(row, timeout):
     copy = WORK / f"m{row['id']}"
     if copy.exists():
         shutil.rmtree(copy)
-    for part in ("rtl", "dv", "scripts"):
+    for part in ("rtl", "dv", "scripts", "syn"):
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("mutants"))
     target = copy / row["file"]
     lines = target.read_text().splitlines()
