@@ -21,6 +21,7 @@ CHECKS=(
   "skew_est|bash dv/unit/skew_est/run.sh"
   "lms|bash dv/unit/lms/run.sh"
   "ref_model|bash dv/ref/selftest/run.sh"
+  "ref_cal_model|bash dv/ref/selftest_cal/run.sh"
   "filter_package|python3 scripts/design_filters.py --check"
   "register_header|python3 scripts/check_header.py"
   "spur_sweep|python3 scripts/cascade_model.py"
