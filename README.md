@@ -91,6 +91,10 @@ Python packages, runs these four targets one by one and ends with one
 - `NOMINAL`, `QUAL_*`, `MU`, `CONV`, `BATCH.DUTY` and `CTRL.ROLLBACK_AUTO`
   are stored and passed to the core but have no effect yet.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches -53.5 dBc, not -60 dBc.
+- The reference model of the calibration loop (`dv/ref/tic_ref_cal_pkg.sv`)
+  passes its own self-test but is not yet used by a top-level test.
+- `.ci/run` takes about 35 minutes on 8 cores, against an aim of ten. The
+  tic_coef unit testbench and the mutant builds take most of it.
 - Timing is shown per unit after synthesis only (`make synth-units`, see
   `doc/timing.rst`). The whole design has not been synthesized, placed or
   routed, and the skew corrector was timed through its largest filter and
