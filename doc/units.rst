@@ -319,9 +319,9 @@ Calibration units
 -----------------
 
 The calibration loop runs on the gocorr output and on the phase vector. The
-estimators and the divider below are built and tested as units, and are not
-yet connected in tic_top. tic_lms and tic_capture are specified only by their
-role so far. Latencies count as in ``tic_pkg``.
+estimators, the divider and the update engine below are built and tested as
+units, and are not yet connected in tic_top. tic_capture is not built.
+Latencies count as in ``tic_pkg``.
 
 .. list-table:: tic_div (latency 27, one request per clock)
    :header-rows: 1
@@ -458,3 +458,62 @@ slip. The sequencer divides ``2 (P_m C - m S)`` less its mean over the active
 channels by ``2 S`` in 16-way mode and by ``S`` in 8-way mode, so the
 quotient is the skew in 16-way sample periods, positive late. The last
 request leaves at most 40 clocks after the batch's last clock.
+
+.. list-table:: tic_lms
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clear_i``
+     - in
+     - 1
+     - drop the update in flight (mode change, reset, rollback)
+   * - ``mode_i``, ``batch_cfg_i``
+     - in
+     - ``mode_e``, ``batch_cfg_t``
+     - latched when the update opens, at the first statistic pulse
+   * - ``stages_i``, ``reject_i``
+     - in
+     - ``stage_ctrls_t``, 3
+     - latched as the candidate stream starts
+   * - ``gain_valid_i``, ``highpass_sum_i``
+     - in
+     - 1, 16 x 49
+     - from tic_gain_est
+   * - ``offset_valid_i``, ``offset_sum_i``
+     - in
+     - 1, 16 x 34
+     - from tic_off_est
+   * - ``skew_valid_i``, ``skew_ok_i``, ``skew_req_i``
+     - in
+     - 1 each
+     - tic_skew_est's result pulse, its ok flag and its division requests
+   * - ``div_req_valid_o``, ``div_num_o``, ``div_den_o``, ``div_chan_o``,
+       ``div_kind_o``
+     - out
+     - 1, 49, 49, 4, 2
+     - gain divisions (kind 2), never in a clock with a skew request, zero
+       when idle
+   * - ``div_valid_i``, ``div_quot_i``, ``div_ovf_i``, ``div_chan_i``,
+       ``div_kind_i``
+     - in
+     - 1, 18, 1, 4, 2
+     - divider results, kind 1 skew and kind 2 gain
+   * - ``store_i``
+     - in
+     - ``store_t``
+     - the store from tic_coef
+   * - ``cand_valid_o``, ``cand_chan_o``, ``cand_o``, ``cand_en_o``
+     - out
+     - 1, 4, ``chan_param_t``, 3
+     - candidates on C consecutive clocks in channel order
+   * - ``update_done_o``, ``converged_o``, ``busy_o``
+     - out
+     - 1 each
+     - done 2 clocks after the last candidate, with the convergence result
+
+The divider requests of tic_skew_est and tic_lms are merged by an OR after
+each is gated by its own valid. The candidates reach tic_coef at most C + 12
+clocks after the last statistic or division result.
