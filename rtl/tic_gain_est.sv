@@ -44,55 +44,38 @@ module tic_gain_est
     logic  prev_ok;  // the previous slot held a valid beat of the same mode
   } ctrl_t;
 
-  localparam count_t SAMPLES_MAX = count_t'(1) << DEPTH_LOG2_MAX;
-
   // BATCH CONTROL
-  // Accumulation stops after the largest depth, so a batch abandoned without batch_last
-  // cannot run its sums over before the next guard arrives.
-  logic   open_q;
-  logic   open_d;
-  count_t count_q;
-  count_t count_d;
-  count_t count_step;
+  logic   accum;
+  count_t count;
   logic   history_q;
   mode_e  history_mode_q;
   logic   bubble;
   ctrl_t  in_ctrl;
 
+  tic_batch_window u_window (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .side_i (beat_i.side),
+      .accum_o(accum),
+      .count_o(count)
+  );
+
   assign bubble = beat_i.side.slot && !beat_i.side.valid;
-  assign count_step = (beat_i.side.mode == MODE_8WAY) ? count_t'(2) : count_t'(1);
 
   always_comb begin
     in_ctrl.valid = beat_i.side.valid;
     in_ctrl.mode = beat_i.side.mode;
-    in_ctrl.accum = beat_i.side.valid &&
-        (beat_i.side.batch_first || (open_q && !beat_i.side.guard));
+    in_ctrl.accum = accum;
     in_ctrl.first = beat_i.side.batch_first;
     in_ctrl.last = beat_i.side.batch_last;
     in_ctrl.prev_ok = history_q && history_mode_q == beat_i.side.mode;
-
-    count_d = count_q;
-    if (in_ctrl.accum) begin
-      count_d = (beat_i.side.batch_first ? '0 : count_q) + count_step;
-    end
-
-    open_d = open_q;
-    if (beat_i.side.valid) begin
-      open_d = in_ctrl.accum && !beat_i.side.batch_last && count_d != SAMPLES_MAX;
-    end else if (bubble) begin
-      open_d = 1'b0;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= 1'b0;
-      count_q <= '0;
       history_q <= 1'b0;
       history_mode_q <= MODE_16WAY;
     end else begin
-      open_q  <= open_d;
-      count_q <= count_d;
       if (beat_i.side.valid) begin
         history_q <= 1'b1;
         history_mode_q <= beat_i.side.mode;
@@ -332,7 +315,6 @@ module tic_gain_est
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
   localparam int DIFF_SQ_LOG2 = 2 * SAMPLE_W;  // bound of one (x - x_prev)^2
   localparam int SAMPLE_SQ_LOG2 = 2 * SAMPLE_W - 2;  // bound of one x^2
-  localparam count_t SAMPLES_MIN = count_t'(1) << DEPTH_LOG2_MIN;
 
   logic [NUM_CHANNELS-1:0] top_overflow;
   logic [NUM_CHANNELS-1:0] odd_busy;
@@ -340,8 +322,8 @@ module tic_gain_est
   logic [  DIFF_ACC_W-1:0] diff_bound;
   logic [  DIFF_ACC_W-1:0] power_bound;
 
-  assign diff_bound  = DIFF_ACC_W'(count_q) << DIFF_SQ_LOG2;
-  assign power_bound = DIFF_ACC_W'(count_q) << SAMPLE_SQ_LOG2;
+  assign diff_bound  = DIFF_ACC_W'(count) << DIFF_SQ_LOG2;
+  assign power_bound = DIFF_ACC_W'(count) << SAMPLE_SQ_LOG2;
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -359,12 +341,6 @@ module tic_gain_est
   `TIC_ASSERT(NoAccumulatorOverflow, clk_i, rst_ni, top_overflow == '0)
   `TIC_ASSERT(SumsWithinBound, clk_i, rst_ni, acc_last_q |-> over_bound == '0)
   `TIC_ASSERT(BatchHasPredecessor, clk_i, rst_ni, add_ctrl_q.accum |-> add_ctrl_q.prev_ok)
-  `TIC_ASSERT(BatchLengthIsDepth, clk_i, rst_ni,
-              in_ctrl.accum && in_ctrl.last |-> $onehot(count_d)
-              && count_d >= SAMPLES_MIN && count_d <= SAMPLES_MAX)
-  `TIC_ASSERT(CountWithinDepth, clk_i, rst_ni, count_q <= SAMPLES_MAX)
-  `TIC_ASSERT(MarkersOnValidBeats, clk_i, rst_ni,
-              beat_i.side.batch_first || beat_i.side.batch_last |-> beat_i.side.valid)
   `TIC_ASSERT(NoImpulseInBubble, clk_i, rst_ni, !square_ctrl_q.valid |-> impulse_o == '0)
   `TIC_ASSERT(SumsPulse, clk_i, rst_ni, sums_valid_o |=> !sums_valid_o)
   `TIC_ASSERT(SumsHoldBetweenPulses, clk_i, rst_ni, !sums_valid_o |-> $stable(highpass_sum_o)

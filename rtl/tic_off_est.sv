@@ -29,49 +29,25 @@ module tic_off_est
     logic  last;
   } ctrl_t;
 
-  localparam count_t SAMPLES_MAX = count_t'(1) << DEPTH_LOG2_MAX;
-
   // BATCH CONTROL
-  // Accumulation stops after the largest depth, so a batch abandoned without batch_last
-  // cannot run its sums over before the next guard arrives.
-  logic   open_q;
-  logic   open_d;
-  count_t count_q;
-  count_t count_d;
-  count_t count_step;
+  logic   accum;
+  count_t count;
   ctrl_t  in_ctrl;
 
-  assign count_step = (beat_i.side.mode == MODE_8WAY) ? count_t'(2) : count_t'(1);
+  tic_batch_window u_window (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .side_i (beat_i.side),
+      .accum_o(accum),
+      .count_o(count)
+  );
 
   always_comb begin
     in_ctrl.valid = beat_i.side.valid;
-    in_ctrl.mode = beat_i.side.mode;
-    in_ctrl.accum = beat_i.side.valid &&
-        (beat_i.side.batch_first || (open_q && !beat_i.side.guard));
+    in_ctrl.mode  = beat_i.side.mode;
+    in_ctrl.accum = accum;
     in_ctrl.first = beat_i.side.batch_first;
-    in_ctrl.last = beat_i.side.batch_last;
-
-    count_d = count_q;
-    if (in_ctrl.accum) begin
-      count_d = (beat_i.side.batch_first ? '0 : count_q) + count_step;
-    end
-
-    open_d = open_q;
-    if (beat_i.side.valid) begin
-      open_d = in_ctrl.accum && !beat_i.side.batch_last && count_d != SAMPLES_MAX;
-    end else if (beat_i.side.slot) begin
-      open_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q  <= 1'b0;
-      count_q <= '0;
-    end else begin
-      open_q  <= open_d;
-      count_q <= count_d;
-    end
+    in_ctrl.last  = beat_i.side.batch_last;
   end
 
   // INPUT STAGE
@@ -161,7 +137,6 @@ module tic_off_est
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
   localparam int WIDE_W = OFFSET_SUM_W + 1;
-  localparam count_t SAMPLES_MIN = count_t'(1) << DEPTH_LOG2_MIN;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
@@ -171,7 +146,7 @@ module tic_off_est
   wide_t wide_sum;
   wide_t bound;
 
-  assign bound = wide_t'(count_q) <<< (SAMPLE_W - 1);
+  assign bound = wide_t'(count) <<< (SAMPLE_W - 1);
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -185,12 +160,6 @@ module tic_off_est
   `TIC_ASSERT_INIT(SumsHoldLargestBatch, DEPTH_LOG2_MAX + SAMPLE_W <= OFFSET_SUM_W)
   `TIC_ASSERT(NoAccumulatorOverflow, clk_i, rst_ni, acc_overflow == '0)
   `TIC_ASSERT(SumsWithinBound, clk_i, rst_ni, acc_last_q |-> over_bound == '0)
-  `TIC_ASSERT(BatchLengthIsDepth, clk_i, rst_ni,
-              in_ctrl.accum && in_ctrl.last |-> $onehot(count_d)
-              && count_d >= SAMPLES_MIN && count_d <= SAMPLES_MAX)
-  `TIC_ASSERT(CountWithinDepth, clk_i, rst_ni, count_q <= SAMPLES_MAX)
-  `TIC_ASSERT(MarkersOnValidBeats, clk_i, rst_ni,
-              beat_i.side.batch_first || beat_i.side.batch_last |-> beat_i.side.valid)
   `TIC_ASSERT(SumsPulse, clk_i, rst_ni, sums_valid_o |=> !sums_valid_o)
   `TIC_ASSERT(SumsHoldBetweenPulses, clk_i, rst_ni, !sums_valid_o |-> $stable(offset_sum_o))
   `TIC_ASSERT(OddChannelsIdleIn8Way, clk_i, rst_ni,
