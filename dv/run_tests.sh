@@ -2,7 +2,7 @@
 set -u
 
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
-BUILD="${ROOT}/build/tb"
+BUILD="${BUILD:-${ROOT}/build/tb}"
 JOBS="${JOBS:-8}"
 TIMEOUT="${TIMEOUT:-600}"
 
@@ -24,6 +24,16 @@ TESTS=(
   "soak 227"
   "sb_selfcheck 131"
 )
+
+# An optional ONLY list (names separated by spaces) runs a subset.
+if [[ -n "${ONLY:-}" ]]; then
+  selected=()
+  for entry in "${TESTS[@]}"; do
+    read -r name _ <<< "${entry}"
+    [[ " ${ONLY} " == *" ${name} "* ]] && selected+=("${entry}")
+  done
+  TESTS=("${selected[@]}")
+fi
 
 # BUILD
 rm -rf "${BUILD}"

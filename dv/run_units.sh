@@ -3,7 +3,7 @@
 set -u
 
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
-LOGS="${ROOT}/build/units"
+LOGS="${LOGS:-${ROOT}/build/units}"
 JOBS="${JOBS:-4}"
 
 # NAME AND COMMAND
@@ -27,6 +27,15 @@ CHECKS=(
   "spur_sweep|python3 scripts/cascade_model.py"
   "loop_model|python3 scripts/calibration_model.py"
 )
+
+# An optional ONLY list (names separated by spaces) runs a subset.
+if [[ -n "${ONLY:-}" ]]; then
+  selected=()
+  for entry in "${CHECKS[@]}"; do
+    [[ " ${ONLY} " == *" ${entry%%|*} "* ]] && selected+=("${entry}")
+  done
+  CHECKS=("${selected[@]}")
+fi
 
 rm -rf "${LOGS}"
 mkdir -p "${LOGS}"
