@@ -257,6 +257,12 @@ accumulated beat. When calibration is disabled the swap follows within 128
 clocks of the write. Every commit ends in exactly one swap, raises
 ``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
 
+While calibrating, the update of the batch that has just ended is still
+running at the commit point. The core then loads the store at the commit
+point and holds the build back until the update's candidates are in the
+store, so one build and one swap serve both (see "Updates" below). A commit
+that changes the mode or disables calibration drops that update instead.
+
 A mode change in a commit drains the pipeline. From the commit point the input
 produces only bubbles for 128 clocks, the new mode is applied after the last
 valid beat has left the output, the bank for the new mode is built and swapped
@@ -275,7 +281,58 @@ batch settings (``BATCH``, ``MU``, ``CONV`` and the ``QUAL_*`` thresholds)
 are latched at the first beat of the guard and hold for that batch and its
 update. The first batch starts with the first beat after calibration is
 enabled, after a core reset, or after a mode change. A batch period is
-``256 + N`` clocks in both modes.
+``256 + N`` clocks in both modes, 16,640 clocks at the default depth of 2^14.
+
+The skew estimator accumulates the phase vectors of exactly the N clocks of
+the batch. In 8-way mode these are both clocks of every accumulated pair,
+starting with the first clock of the pair that forms the first accumulated
+beat.
+
+Updates
+~~~~~~~
+
+Every batch that reaches its last accumulated beat while calibration stays
+enabled and the mode unchanged gives one update, computed during the next
+batch's guard. The update uses the settings latched with its own batch, not
+the next batch's. It writes the candidates of the parameters it updates into
+the store and ends in one build and one swap, even when no parameter changed.
+The update arithmetic and the merge with a host commit are in
+``doc/calibration.rst``. The swap comes at most 177 clocks after the batch's
+last beat leaves the framer, and always before the next batch's first
+accumulated beat.
+
+Calibration state
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``STATUS[1:0]``
+     - Entered on
+     - Left on
+   * - off
+     - 0
+     - calibration disabled
+     - calibration enabled, to acquire
+   * - acquire
+     - 1
+     - enable, core reset, mode change, or the end of a hold entered from acquire
+     - the second converged update in a row, to track, or a rejected batch, to hold
+   * - track
+     - 2
+     - two converged updates in a row, or the end of a hold entered from track
+     - a rejected batch, to hold
+   * - hold
+     - 3
+     - a batch with a rejected part
+     - the next update without a rejected part, back to the state before hold
+
+Disabling calibration gives off from any state. Enabling it, a core reset and
+a mode change clear the run of converged updates. An update's outcome takes
+effect in the clock after its swap, and a commit's change of state in the
+clock after its commit point. The convergence and rejection rules are in
+``doc/calibration.rst``.
 
 Resets
 ------
@@ -446,15 +503,90 @@ A ``BATCH.DEPTH`` outside 12 to 18, a bound that would exclude the neutral
 value (gain 65536, offset 0, skew 0) or a negative slew gets PSLVERR. The
 check applies to the value after the PSTRB merge.
 
-The interrupt bits are 0 ``CONVERGED``, 1 ``HOLD``, 2 ``ABORT``, 3 ``SLIP``,
-4 ``ROLLBACK``, 5 ``CLAMP``, 6 ``DIV_OVF``, 7 ``CAPTURE_DONE``, 8
-``MODE_DONE`` and 9 ``COMMIT_DONE``. ``irq_o`` is the registered OR of
-``IRQ_STATUS & IRQ_ENABLE`` and follows a change one clock later.
+``irq_o`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE`` and follows
+a change one clock later. The interrupt bits are set as follows.
 
-The counters at ``0x0C0 + 4i`` are, by i: 0 batches, 1 to 7 aborts by clip,
-impulse, interference, invalid input, slip, tone and power, 8 rejections, 9
-slips, 10 clipped samples, 11 impulses, 12 rollbacks, 13 saturated output
-samples, 14 swaps and 15 clamped values.
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``CONVERGED``
+     - the state enters track, from acquire or back from hold
+   * - 1
+     - ``HOLD``
+     - the state enters hold
+   * - 2
+     - ``ABORT``
+     - a batch is aborted (not built, never set)
+   * - 3
+     - ``SLIP``
+     - an accumulation clock is marked as a slip by the skew estimator
+   * - 4
+     - ``ROLLBACK``
+     - a rollback takes effect (not built, never set)
+   * - 5
+     - ``CLAMP``
+     - a value is clamped on its way into the store
+   * - 6
+     - ``DIV_OVF``
+     - a division of the calibration loop overflows, whether its update is
+       used or dropped
+   * - 7
+     - ``CAPTURE_DONE``
+     - a capture ends (not built, never set)
+   * - 8
+     - ``MODE_DONE``
+     - beats resume after a mode change
+   * - 9
+     - ``COMMIT_DONE``
+     - a swap that carries a host commit, never a swap of an update alone
+
+The counters at ``0x0C0 + 4i`` count the following events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - ``CNT_BATCH``
+     - batches that reach their last accumulated beat
+   * - 1 to 7
+     - ``CNT_ABORT_*``
+     - aborts by clip, impulse, interference, invalid input, slip, tone and
+       power (not built, stay 0)
+   * - 8
+     - ``CNT_REJECT``
+     - updates of batches with a rejected part, at their swap
+   * - 9
+     - ``CNT_SLIP``
+     - accumulation clocks that the skew estimator marks as slips
+   * - 10
+     - ``CNT_CLIP``
+     - clipped input samples
+   * - 11
+     - ``CNT_IMPULSE``
+     - impulses (not built, stays 0)
+   * - 12
+     - ``CNT_ROLLBACK``
+     - rollbacks (not built, stays 0)
+   * - 13
+     - ``CNT_SAT``
+     - saturated output samples
+   * - 14
+     - ``CNT_SWAP``
+     - every bank swap, of a commit, of an update or of both merged
+   * - 15
+     - ``CNT_CLAMP``
+     - clamped values
+
+A batch whose update is dropped by a commit still counts in ``CNT_BATCH``.
+``NOMINAL`` is read by the skew estimator as it is, without a commit. Its
+maximum of 0 (the reset value) turns the nominal window off.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

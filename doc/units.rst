@@ -195,7 +195,7 @@ Coefficients and control
    * - ``build_i``
      - in
      - logic
-     - pulse, build the shadow bank and swap
+     - pulse, build the shadow bank from the store and swap
    * - ``build_busy_o``
      - out
      - logic
@@ -224,6 +224,13 @@ Coefficients and control
 The shadow bank is written only after every beat stamped with it has left
 skewcorr. A build takes at most 64 clocks from ``build_i`` to ``swap_o``.
 
+A commit merged with an update reaches tic_coef as a ``load_i`` pulse, then
+the update's candidates, then one ``build_i`` pulse. The unit stays busy from
+the load to the swap, and the candidates land in the loaded store with the
+applied slew and bounds. A candidate registered in the clock of ``build_i``
+is in the bank. No candidate may arrive while a build runs, and the RTL
+asserts that.
+
 .. list-table:: tic_regs (tic_reg_file in the APB domain, tic_core_ctrl in the core)
    :header-rows: 1
 
@@ -247,6 +254,10 @@ skewcorr. A build takes at most 64 clocks from ``build_i`` to ``swap_o``.
      - out
      - ``batch_cfg_t``
      - batch settings
+   * - ``nominal_o``
+     - out
+     - ``nominal_t``
+     - ``NOMINAL`` as written, read by skew_est without a commit
    * - ``ovr_o``
      - out
      - ``store_t``
@@ -283,6 +294,25 @@ skewcorr. A build takes at most 64 clocks from ``build_i`` to ``swap_o``.
      - in (core)
      - logic
      - first guard beat from the framer, the commit point while calibrating
+   * - ``batch_first_i``, ``batch_last_i``
+     - in (core)
+     - logic
+     - markers of the framed beat, the start of accumulation and the end of a
+       batch whose update follows
+   * - ``update_done_i``, ``update_converged_i``, ``update_rejected_i``
+     - in (core)
+     - logic
+     - tic_lms has written the update's candidates, and its outcome
+   * - ``update_live_o``
+     - out (core)
+     - logic
+     - from the batch's last beat to ``update_done_i``, gates the statistics
+       into tic_lms
+   * - ``update_clear_o``, ``ref_clear_o``
+     - out (core)
+     - logic
+     - pulses, drop the update (mode change or disable at a commit) and clear
+       skew_est's reference (mode change)
    * - ``build_busy_i``, ``swap_i``, ``bank_sel_i``, ``epoch_i``
      - in (core)
      - logic, logic, logic, 8 bits
@@ -291,6 +321,20 @@ skewcorr. A build takes at most 64 clocks from ``build_i`` to ``swap_o``.
      - out (core)
      - logic, logic, ``core_status_t``
      - events and status for the register file
+   * - ``enter_track_o``, ``enter_hold_o``, ``reject_o``
+     - out (core)
+     - logic
+     - pulses in the clock after an update's swap, for ``CONVERGED``,
+       ``HOLD`` and ``CNT_REJECT``
+
+tic_core_ctrl issues ``load_o`` at every commit point and ``build_o`` in the
+clock after it, except when an update is live at the commit point and the
+commit keeps the mode and the calibration enable. Then ``build_o`` waits for
+``update_done_i`` and one swap serves both. An update that is not merged is
+built in the clock after ``update_done_i``. The state machine follows
+"States" in ``doc/calibration.rst`` and takes an update's outcome at its
+swap. The RTL asserts that the swap of an update comes at most 177 clocks
+after the batch's last beat and before the next ``batch_first_i``.
 
 Library
 -------
@@ -319,9 +363,27 @@ Calibration units
 -----------------
 
 The calibration loop runs on the gocorr output and on the phase vector. The
-estimators, the divider and the update engine below are built and tested as
-units, and are not yet connected in tic_top. tic_capture is not built.
-Latencies count as in ``tic_pkg``.
+estimators, the divider and the update engine below are built, tested as
+units and connected in tic_top. tic_capture is not built. Latencies count as
+in ``tic_pkg``.
+
+tic_top connects them as follows.
+
+* tic_gain_est and tic_off_est take the gocorr output beat. The impulse
+  threshold is tied to 0 because qualification is not built.
+* tic_skew_est takes ingest's phase vector one clock late, with
+  ``accum_i``, ``batch_last_i`` and ``abort_i`` formed from the framed beat
+  at that delay. In 8-way mode ``accum_i`` covers both clocks of every
+  accumulated pair. ``abort_i`` closes a batch that the framer leaves without
+  its last beat (calibration disabled or a drain), which the commit rules
+  prevent today.
+* The batch settings and the mode are taken with the framed ``batch_last``
+  and held for the update, because the framer shows the next batch's
+  settings from the next clock.
+* The statistic pulses reach tic_lms only while ``update_live_o`` is high.
+  Its stage controls are the applied ones, and ``reject_i`` is tied to 0.
+* The two divider requesters are each gated by their own valid and merged
+  by an OR. A collision is asserted never to happen.
 
 .. list-table:: tic_div (latency 27, one request per clock)
    :header-rows: 1
@@ -341,12 +403,40 @@ Latencies count as in ``tic_pkg``.
    * - ``res_valid_o``, ``res_quot_o``, ``res_ovf_o``
      - out
      - 1, 18, 1
-     - ``round(num 2^17 / den)``, ties away from zero, saturated to 18 bits
-       with the overflow flag
+     - signed quotient with 17 fraction bits and its overflow flag
    * - ``res_chan_o``, ``res_kind_o``
      - out
      - 4, 2
      - tag passed through
+
+The quotient is ``q = round(num 2^17 / den)``, and a tie (a remainder of
+exactly half the denominator) rounds away from zero. The results are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``res_quot_o``
+     - ``res_ovf_o``
+   * - ``den = 0``, ``num >= 0`` (zero included)
+     - 131071
+     - 1
+   * - ``den = 0``, ``num < 0``
+     - -131072
+     - 1
+   * - ``q > 131071``
+     - 131071
+     - 1
+   * - ``q < -131072``
+     - -131072
+     - 1
+   * - otherwise (``q = -131072`` included)
+     - ``q``
+     - 0
+
+The limits apply to ``q`` after rounding, so ``131071.5`` overflows and
+``-131071.5`` gives -131072 without overflow. Results leave in request
+order, the tag unchanged, and a reset drops the requests in flight.
 
 .. list-table:: tic_gain_est (sums 6 clocks, impulse mask 3 clocks after the beat)
    :header-rows: 1
@@ -380,6 +470,10 @@ The previous sample is the channel's own: lane j of the previous valid beat
 in 16-way mode, and in 8-way mode lane j + 8 of the previous beat for lane j
 and lane j of the same beat for lane j + 8. The first sample of a batch uses
 the guard's last sample. Accumulation stops after 2^18 samples per channel.
+At that depth a channel stuck at -32768 gives a broadband sum of exactly
+2^48 and a channel toggling between the extremes a highpass sum below 2^48,
+so neither sum can wrap. The offset sums of tic_off_est reach -2^33 at most
+in the same case.
 
 .. list-table:: tic_off_est (sums 4 clocks after the beat)
    :header-rows: 1
@@ -411,7 +505,8 @@ the guard's last sample. Accumulation stops after 2^18 samples per channel.
    * - ``accum_i``, ``batch_last_i``, ``abort_i``
      - in
      - 1 each
-     - accumulation clocks, last clock (included), abort (wins)
+     - accumulation clocks (both clocks of each beat in 8-way mode), last
+       clock (included), abort (wins)
    * - ``nominal_min_i``, ``nominal_max_i``
      - in
      - 16 each
@@ -436,7 +531,8 @@ the guard's last sample. Accumulation stops after 2^18 samples per channel.
    * - ``result_valid_o``, ``result_ok_o``
      - out
      - 1 each
-     - results latched, and divisions follow
+     - pulse C + 7 clocks after ``batch_last_i``, and whether divisions
+       follow
    * - ``ref_interval_o``
      - out
      - 16
@@ -446,18 +542,49 @@ the guard's last sample. Accumulation stops after 2^18 samples per channel.
      - 1, 49, 49, 6
      - one division per active channel on consecutive clocks
 
-The phase difference of each active channel is taken from its predecessor
-modulo 2^16. A clock is skipped whole when it or the previous clock is invalid
-or it is the first after a reset or mode change, and rejected whole when any
-difference slips, so every channel's count stays equal. A difference passes
-when it lies within ``R +- R/4`` (edges included), with R the reference, or
-twice it in 8-way mode. The reference is the last accepted mean interval,
-updated only from a batch with nothing skipped, and cleared by a reset,
-``ref_clear_i``, a mode change, or two batches in a row that closed with a
-slip. The sequencer divides ``2 (P_m C - m S)`` less its mean over the active
-channels by ``2 S`` in 16-way mode and by ``S`` in 8-way mode, so the
-quotient is the skew in 16-way sample periods, positive late. The last
-request leaves at most 40 clocks after the batch's last clock.
+Each active channel's difference is its phase less its predecessor's,
+modulo 2^16, so a wrap anywhere in the vector needs no special case. The
+predecessor of channel 0 is the last active channel of the previous clock
+(15, or 14 in 8-way mode). Only accumulation clocks are counted, and each
+has one of three outcomes.
+
+* Skipped, when the clock or the previous clock has ``phase_i.valid`` low,
+  the clock has ``phase_i.first`` set, or its mode differs from the previous
+  clock's. One invalid clock therefore skips two clocks and is never a slip.
+* Slipped, when any active difference lies outside the window. ``slip_o``
+  pulses 3 clocks later and nothing of the clock is accumulated.
+* Accepted otherwise. Each active channel adds its difference to its 48-bit
+  sum, so every channel ends the batch with the same count.
+
+With a reference R held, a difference passes within ``R' +- floor(R'/4)``,
+edges included, where R' is R in 16-way mode and 2R in 8-way mode. Without a
+reference it passes within the ``NOMINAL`` range, doubled in 8-way mode, and
+with a ``NOMINAL`` maximum of 0 every difference passes. ``NOMINAL`` is not
+checked while a reference is held.
+
+``result_ok_o`` is set when the batch had no slipped clock and at least one
+accepted difference. The divisions then follow even when S is 0, and that
+case overflows in the divider. The sequencer divides ``2 (P_m C - m S)``
+less its mean over the active channels by ``2 S`` in 16-way mode and by
+``S`` in 8-way mode, where ``P_m`` is the sum of the interval sums from
+channel 0 up to channel m and S is their total. The quotient is then the
+skew in 16-way sample periods, positive late. The requests leave on C
+consecutive clocks in channel order, the first C + 9 clocks after
+``batch_last_i``, so the last leaves at most 40 clocks after it (24 in 8-way
+mode), which is asserted.
+
+The reference is the mean interval ``floor(S / n)``, halved in 8-way mode,
+with n the accepted count. It is taken only from a batch with no skipped and
+no slipped clock, whose n is then C times the number of accumulation clocks,
+a power of two. A mean of 0 leaves it unchanged. The reference is cleared by
+a reset, by ``ref_clear_i`` (which already applies to the vector of the same
+clock), by a mode change, and by the second of two batches in a row that
+closed with a slip, where an aborted batch with a slip counts too. A mode
+change also restarts that run.
+
+At the largest depth an interval sum stays below 2^34, S below 2^38 and
+every numerator below 2^44 in magnitude, so none of the 48-bit sums or
+49-bit requests can wrap.
 
 .. list-table:: tic_lms
    :header-rows: 1
@@ -513,6 +640,14 @@ request leaves at most 40 clocks after the batch's last clock.
      - out
      - 1 each
      - done 2 clocks after the last candidate, with the convergence result
+   * - ``rejected_o``
+     - out
+     - 3
+     - stages in automatic mode that got no candidates (gain, offset, skew),
+       valid with ``update_done_o``
+
+``converged_o`` is high when every parameter that got candidates stayed at or
+below ``CONV`` on every channel, and also when no parameter got any.
 
 The divider requests of tic_skew_est and tic_lms are merged by an OR after
 each is gated by its own valid. The candidates reach tic_coef at most C + 12

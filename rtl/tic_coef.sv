@@ -338,21 +338,23 @@ module tic_coef
       applied_i.slew.skew >= 0;
 `endif
 
-  `TIC_ASSERT_INIT(CountHoldsEveryValue, NUM_VALUES < (1 << COUNT_W))
+  `TIC_ASSERT_INIT(count_holds_every_value, NUM_VALUES < (1 << COUNT_W))
   `TIC_ASSERT_INIT(
-      ReadOnlyWithinBound,
+      read_only_within_bound,
       READ_ONLY_CLOCKS >= GOCORR_LATENCY + SKEWCORR_LATENCY && READ_ONLY_CLOCKS <= BUILD_CLOCKS_MAX)
-  `TIC_ASSERT(BuildWithinBound, clk_i, rst_ni,
+  `TIC_ASSERT(build_within_bound, clk_i, rst_ni,
               state_q == COEF_BUILDING |-> build_clocks_q < BUILD_CLOCKS_W'(BUILD_CLOCKS_MAX))
-  `TIC_ASSERT(ShadowBankReadOnly, clk_i, rst_ni, swap_q |=> $stable(banks) [* READ_ONLY_CLOCKS - 1])
-  `TIC_ASSERT(SelectHoldsOtherwise, clk_i, rst_ni, !swap_q |-> $stable(bank_sel_q))
-  `TIC_ASSERT(ActiveBankStable, clk_i, rst_ni, !swap_q |-> $stable(active_bank))
-  `TIC_ASSERT(EpochStepsOnSwap, clk_i, rst_ni, swap_q |-> epoch_q == $past(epoch_q) + 1'b1)
-  `TIC_ASSERT(EpochHoldsOtherwise, clk_i, rst_ni, !swap_q |-> $stable(epoch_q))
-  `TIC_ASSERT(SwapOnePulse, clk_i, rst_ni, swap_q |=> !swap_q)
-  `TIC_ASSERT(AppliedStableInBuild, clk_i, rst_ni,
+  `TIC_ASSERT(shadow_bank_read_only, clk_i, rst_ni, swap_q |=> $stable(banks)
+                                                    [* READ_ONLY_CLOCKS - 1])
+  `TIC_ASSERT(select_holds_otherwise, clk_i, rst_ni, !swap_q |-> $stable(bank_sel_q))
+  `TIC_ASSERT(active_bank_stable, clk_i, rst_ni, !swap_q |-> $stable(active_bank))
+  `TIC_ASSERT(epoch_steps_on_swap, clk_i, rst_ni, swap_q |-> epoch_q == $past(epoch_q) + 1'b1)
+  `TIC_ASSERT(epoch_holds_otherwise, clk_i, rst_ni, !swap_q |-> $stable(epoch_q))
+  `TIC_ASSERT(swap_one_pulse, clk_i, rst_ni, swap_q |=> !swap_q)
+  `TIC_ASSERT(applied_stable_in_build, clk_i, rst_ni,
               state_q == COEF_BUILDING && !build_start |-> $stable(applied_i))
-  `TIC_ASSERT(BoundsHoldNeutral, clk_i, rst_ni, bounds_neutral)
-  `TIC_ASSERT(SlewNotNegative, clk_i, rst_ni, slew_positive)
+  `TIC_ASSERT(candidates_before_build, clk_i, rst_ni, cand_valid_q |-> state_q != COEF_BUILDING)
+  `TIC_ASSERT(bounds_hold_neutral, clk_i, rst_ni, bounds_neutral)
+  `TIC_ASSERT(slew_not_negative, clk_i, rst_ni, slew_positive)
 
 endmodule

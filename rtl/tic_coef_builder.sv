@@ -282,9 +282,9 @@ module tic_coef_builder
   assign bank_o = bank_q;
 
   // CHECKS
-  `TIC_ASSERT_INIT(CubeConstant, THIRD_MUL == 5 * 17 * 257 + (1 << CUBE_TOP_SHIFT))
-  `TIC_ASSERT(OneIssuePerClock, clk_i, rst_ni, !(r_valid_q && q_valid_q))
-  `TIC_ASSERT(SquareBeforeCube, clk_i, rst_ni, mul_valid_q && mul_cube_q |-> mul_b_q >= 0)
-  `TIC_ASSERT(DoneHoldsUntilStart, clk_i, rst_ni, done_q && !start_i |=> done_q)
+  `TIC_ASSERT_INIT(cube_constant, THIRD_MUL == 5 * 17 * 257 + (1 << CUBE_TOP_SHIFT))
+  `TIC_ASSERT(one_issue_per_clock, clk_i, rst_ni, !(r_valid_q && q_valid_q))
+  `TIC_ASSERT(square_before_cube, clk_i, rst_ni, mul_valid_q && mul_cube_q |-> mul_b_q >= 0)
+  `TIC_ASSERT(done_holds_until_start, clk_i, rst_ni, done_q && !start_i |=> done_q)
 
 endmodule

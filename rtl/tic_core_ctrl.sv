@@ -11,10 +11,12 @@ module tic_core_ctrl
     // register file
     input  applied_t                   req_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  host_cmd_t                  cmd_i,          // rollback lands with the calibration loop
+    input  host_cmd_t                  cmd_i,               // rollback is not built
     /* verilator lint_on UNUSEDSIGNAL */
     // framer and coefficients
     input  logic                       guard_start_i,
+    input  logic                       batch_first_i,
+    input  logic                       batch_last_i,
     input  logic                       build_busy_i,
     input  logic                       swap_i,
     input  logic                       bank_sel_i,
@@ -25,15 +27,37 @@ module tic_core_ctrl
     output logic                       build_o,
     output cal_state_e                 cal_state_o,
     output logic                       coef_ok_o,
+    // update engine
+    input  logic                       update_done_i,
+    input  logic                       update_converged_i,
+    input  logic                       update_rejected_i,
+    output logic                       update_live_o,
+    output logic                       update_clear_o,
+    output logic                       ref_clear_o,
     // events and status
     output logic                       commit_done_o,
     output logic                       mode_done_o,
+    output logic                       enter_track_o,
+    output logic                       enter_hold_o,
+    output logic                       reject_o,
     output core_status_t               status_o
 );
 
   localparam int DRAIN_COUNT_W = $clog2(MODE_DRAIN_CLOCKS + 1);
   localparam int BUILD_CLOCKS_MAX = 64;
+  localparam int TRACK_RUN = 2;  // converged updates in a row that reach track
+  localparam int RUN_W = $clog2(TRACK_RUN + 1);
 
+  // Worst case of one update, in clocks after the batch's last beat leaves the framer.
+  localparam int SKEW_REQUEST_CLOCKS = 41;  // phase alignment and the skew sequencer
+  localparam int GAIN_REQUEST_CLOCKS = NUM_CHANNELS;
+  localparam int DIV_CLOCKS = 27;
+  localparam int LMS_DONE_CLOCKS = 28;
+  localparam int UPDATE_CLOCKS_MAX = SKEW_REQUEST_CLOCKS + GAIN_REQUEST_CLOCKS + DIV_CLOCKS +
+      LMS_DONE_CLOCKS + 1 + BUILD_CLOCKS_MAX;
+  localparam int FIRST_ACCUM_CLOCKS = GUARD_CLOCKS + 1;  // last beat to the next first beat
+
+  typedef logic [RUN_W-1:0] run_t;
   typedef logic [DRAIN_COUNT_W-1:0] drain_count_t;
 
   // Used only while the register file is in reset when the core leaves its own reset.
@@ -75,6 +99,21 @@ module tic_core_ctrl
   logic         mode_done_q;
   cal_state_e   state_q;
   cal_state_e   state_d;
+  cal_state_e   hold_from_q;  // state that hold returns to
+  cal_state_e   hold_from_d;
+  run_t         run_q;  // converged updates in a row
+  run_t         run_d;
+  logic         update_live_q;  // batch ended, update not done
+  logic         update_live_d;
+  logic         update_swap_q;  // update done, its swap not yet seen
+  logic         update_swap_d;
+  logic         outcome_converged_q;
+  logic         outcome_rejected_q;
+  logic         update_clear_q;
+  logic         ref_clear_q;
+  logic         enter_track_q;
+  logic         enter_hold_q;
+  logic         reject_q;
 
   // APPLIED SETTINGS
   // In the first clock after reset the requested settings pass straight through, so the first
@@ -88,11 +127,17 @@ module tic_core_ctrl
   logic mode_change;
   logic mode_switch;
   logic drain_last;
+  logic update_drop;
+  logic update_merge;
+  logic update_end;
 
   assign host_apply   = cmd_i.apply && !regs_iso_i;
   assign commit_ready = request_q && !active_q && !drain_q && !build_busy_i && !regs_iso_i;
   assign commit_point = commit_ready && (!applied_o.cal_en || guard_start_i);
   assign mode_change  = commit_point && (req_i.mode != applied_o.mode);
+  assign update_drop  = commit_point && (mode_change || !req_i.cal_en);
+  assign update_merge = commit_point && update_live_q && !update_drop;
+  assign update_end   = update_done_i && update_live_q;
 
   // The last valid beat entered in the clock of the commit point, so it has left the output
   // LATENCY clocks after the first drain clock.
@@ -141,40 +186,82 @@ module tic_core_ctrl
     end
   end
 
+  // UPDATE TRACKING
+  // A batch's update is live from its last beat until tic_lms is done, and its outcome waits
+  // for the swap that carries it. A commit at the guard start either merges with it (store
+  // load now, build after the update) or drops it.
+  logic outcome;
+
+  assign update_live_d = (update_live_q && !update_drop && !update_end) ||
+      (batch_last_i && applied_o.cal_en);
+  assign update_swap_d = (update_swap_q && !swap_i) || update_end;
+  assign outcome = update_swap_q && swap_i;
+
   // CALIBRATION STATE
+  // The state follows the settings taken at a commit point in the same clock as they apply.
   always_comb begin
     state_d = state_q;
-    unique case (state_q)
-      CAL_OFF: begin
-        if (applied_o.cal_en) begin
-          state_d = CAL_ACQUIRE;
+    hold_from_d = hold_from_q;
+    run_d = run_q;
+    if (!applied_d.cal_en) begin
+      state_d = CAL_OFF;
+      run_d   = '0;
+    end else if (state_q == CAL_OFF || mode_change) begin
+      state_d = CAL_ACQUIRE;
+      run_d   = '0;
+    end else if (outcome) begin
+      if (outcome_rejected_q) begin
+        run_d = '0;
+        if (state_q != CAL_HOLD) begin
+          state_d = CAL_HOLD;
+          hold_from_d = state_q;
         end
-      end
-      CAL_ACQUIRE, CAL_TRACK, CAL_HOLD: begin
-        if (!applied_o.cal_en) begin
-          state_d = CAL_OFF;
+      end else begin
+        run_d = outcome_converged_q ? run_q + run_t'(1) : '0;
+        if (run_q == run_t'(TRACK_RUN)) begin
+          run_d = run_q;
         end
+        unique case (state_q)
+          CAL_HOLD: state_d = hold_from_q;
+          CAL_ACQUIRE: begin
+            if (outcome_converged_q && run_q == run_t'(TRACK_RUN - 1)) begin
+              state_d = CAL_TRACK;
+            end
+          end
+          default:  state_d = state_q;
+        endcase
       end
-    endcase
+    end
   end
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      boot_q        <= 1'b1;
-      applied_q     <= APPLIED_RESET;
-      request_q     <= 1'b1;
-      active_q      <= 1'b0;
-      drain_q       <= 1'b0;
-      drain_count_q <= '0;
-      switch_wait_q <= 1'b0;
-      mode_next_q   <= MODE_16WAY;
-      load_q        <= 1'b0;
-      build_q       <= 1'b0;
-      build_open_q  <= 1'b0;
-      commit_done_q <= 1'b0;
-      mode_done_q   <= 1'b0;
-      state_q       <= CAL_OFF;
+      boot_q              <= 1'b1;
+      applied_q           <= APPLIED_RESET;
+      request_q           <= 1'b1;
+      active_q            <= 1'b0;
+      drain_q             <= 1'b0;
+      drain_count_q       <= '0;
+      switch_wait_q       <= 1'b0;
+      mode_next_q         <= MODE_16WAY;
+      load_q              <= 1'b0;
+      build_q             <= 1'b0;
+      build_open_q        <= 1'b0;
+      commit_done_q       <= 1'b0;
+      mode_done_q         <= 1'b0;
+      state_q             <= CAL_OFF;
+      hold_from_q         <= CAL_ACQUIRE;
+      run_q               <= '0;
+      update_live_q       <= 1'b0;
+      update_swap_q       <= 1'b0;
+      outcome_converged_q <= 1'b0;
+      outcome_rejected_q  <= 1'b0;
+      update_clear_q      <= 1'b0;
+      ref_clear_q         <= 1'b0;
+      enter_track_q       <= 1'b0;
+      enter_hold_q        <= 1'b0;
+      reject_q            <= 1'b0;
     end else begin
       boot_q        <= 1'b0;
       applied_q     <= applied_d;
@@ -187,11 +274,24 @@ module tic_core_ctrl
         mode_next_q <= req_i.mode;
       end
       load_q        <= (commit_point && !mode_change) || mode_switch;
-      build_q       <= (commit_point && !mode_change) || mode_switch;
+      build_q       <= (commit_point && !mode_change && !update_merge) || mode_switch || update_end;
       build_open_q  <= build_q || (build_open_q && !swap_i);
       commit_done_q <= active_q && swap_i && !switch_wait_q;
       mode_done_q   <= drain_last;
       state_q       <= state_d;
+      hold_from_q   <= hold_from_d;
+      run_q         <= run_d;
+      update_live_q <= update_live_d;
+      update_swap_q <= update_swap_d;
+      if (update_end) begin
+        outcome_converged_q <= update_converged_i;
+        outcome_rejected_q  <= update_rejected_i;
+      end
+      update_clear_q <= update_drop;
+      ref_clear_q    <= mode_change;
+      enter_track_q  <= state_d == CAL_TRACK && state_q != CAL_TRACK;
+      enter_hold_q   <= state_d == CAL_HOLD && state_q != CAL_HOLD;
+      reject_q       <= outcome && outcome_rejected_q;
     end
   end
 
@@ -210,8 +310,14 @@ module tic_core_ctrl
   // after a core reset are never marked fit.
   assign coef_ok_o = state_q == CAL_TRACK
                   || (!applied_o.cal_en && all_override && !request_q && !active_q);
+  assign update_live_o = update_live_q;
+  assign update_clear_o = update_clear_q;
+  assign ref_clear_o = ref_clear_q;
   assign commit_done_o = commit_done_q;
   assign mode_done_o = mode_done_q;
+  assign enter_track_o = enter_track_q;
+  assign enter_hold_o = enter_hold_q;
+  assign reject_o = reject_q;
 
   always_comb begin
     status_o.cal_state = state_q;
@@ -233,6 +339,20 @@ module tic_core_ctrl
   `TIC_ASSERT(drain_ends_after_swap, clk_i, rst_ni, drain_last |-> !active_q || swap_i)
   `TIC_ASSERT(mode_moves_in_drain, clk_i, rst_ni,
               applied_d.mode != applied_o.mode |-> drain_q && !boot_q)
+  `TIC_ASSERT_INIT(update_fits_guard, UPDATE_CLOCKS_MAX < FIRST_ACCUM_CLOCKS)
+  `TIC_ASSERT(update_done_when_live, clk_i, rst_ni, update_done_i |-> update_live_q)
+  `TIC_ASSERT(one_update_at_a_time, clk_i, rst_ni,
+              batch_last_i |-> !update_live_q && !update_swap_q)
+  `TIC_ASSERT(update_swaps_before_batch, clk_i, rst_ni,
+              batch_first_i |-> !update_live_q && !update_swap_q)
+  `TIC_ASSERT(update_builds_after_done, clk_i, rst_ni, build_q |-> !update_live_q)
+  `TIC_ASSERT(update_not_in_commit_build, clk_i, rst_ni,
+              update_end |-> !build_open_q && !build_q && !switch_wait_q)
+  `TIC_ASSERT(
+      state_known, clk_i, rst_ni,
+      state_q == CAL_OFF || state_q == CAL_ACQUIRE || state_q == CAL_TRACK || state_q == CAL_HOLD)
+  `TIC_ASSERT(hold_returns_below, clk_i, rst_ni,
+              hold_from_q == CAL_ACQUIRE || hold_from_q == CAL_TRACK)
 
 `ifndef SYNTHESIS
   // independent counts of the drain length and of a commit while calibration is off
@@ -256,6 +376,22 @@ module tic_core_ctrl
   `TIC_ASSERT(drain_length, clk_i, rst_ni,
               (!drain_o && drain_run_q != 0) |-> drain_run_q == MODE_DRAIN_CLOCKS)
   `TIC_ASSERT(idle_commit_bound, clk_i, rst_ni, idle_wait_q < COMMIT_IDLE_CLOCKS)
+
+  // clocks from a batch's last beat to the swap of its update
+  int update_clocks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_clocks_q <= 0;
+    end else if (batch_last_i) begin
+      update_clocks_q <= 1;
+    end else if (update_live_q || update_swap_q) begin
+      update_clocks_q <= update_clocks_q + 1;
+    end
+  end
+
+  `TIC_ASSERT(update_clock_bound, clk_i, rst_ni,
+              (update_live_q || update_swap_q) |-> update_clocks_q <= UPDATE_CLOCKS_MAX)
 `endif
 
 endmodule

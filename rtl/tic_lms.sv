@@ -50,7 +50,8 @@ module tic_lms
     output chan_param_t                                       cand_o,
     output logic         [  NUM_PARAMS-1:0]                   cand_en_o,
     output logic                                              update_done_o,
-    output logic                                              converged_o
+    output logic                                              converged_o,
+    output logic         [  NUM_PARAMS-1:0]                   rejected_o
 );
 
   localparam int PARAM_GAIN = 0;
@@ -507,15 +508,14 @@ module tic_lms
   assign cand_en_o = send_q;
 
   // DONE AND CONVERGENCE
-  // A parameter in automatic mode converges only when it is sent and every step of it
-  // stays within CONV. A rejected or overflowed parameter was not measured, so it counts
-  // as not converged.
+  // Only parameters that are sent count, so an update that sends none is converged. A
+  // rejected or overflowed parameter in automatic mode is reported as rejected instead.
   count_t out_count_q;
   logic   conv_run_q;
   logic   converged_q;
   logic   item_conv;
 
-  assign item_conv = (auto_q & ~(send_q & step_small)) == '0;
+  assign item_conv = (send_q & ~step_small) == '0;
   assign last_out  = cand_valid_o && out_count_q == active_count - count_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -545,6 +545,7 @@ module tic_lms
 
   assign update_done_o = done_q[DONE_DELAY-1];
   assign converged_o   = converged_q;
+  assign rejected_o    = auto_q & ~send_q;
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -569,30 +570,31 @@ module tic_lms
     end
   end
 
-  `TIC_ASSERT_INIT(DoneDelayHoldsConvergence, DONE_DELAY >= 2)
-  `TIC_ASSERT_INIT(DepthFitsShift, DEPTH_LOG2_MAX + 15 - OFFSET_FRAC < (1 << SHIFT_W))
-  `TIC_ASSERT(DoneWithinBound, clk_i, rst_ni,
+  `TIC_ASSERT_INIT(done_delay_holds_convergence, DONE_DELAY >= 2)
+  `TIC_ASSERT_INIT(depth_fits_shift, DEPTH_LOG2_MAX + 15 - OFFSET_FRAC < (1 << SHIFT_W))
+  `TIC_ASSERT(done_within_bound, clk_i, rst_ni,
               update_done_o |-> since_input_q <= SINCE_W'(DONE_CLOCKS_MAX))
-  `TIC_ASSERT(NoRequestCollision, clk_i, rst_ni, div_req_valid_o |-> !skew_req_i)
-  `TIC_ASSERT(DepthInRange, clk_i, rst_ni, state_q == LMS_IDLE && open_pulse |-> depth_ok)
-  `TIC_ASSERT(OneGainSumPerUpdate, clk_i, rst_ni, gain_valid_i |-> !arrived_q.gain_seen)
-  `TIC_ASSERT(OneOffsetSumPerUpdate, clk_i, rst_ni, offset_valid_i |-> !arrived_q.offset_seen)
-  `TIC_ASSERT(OneSkewResultPerUpdate, clk_i, rst_ni, skew_valid_i |-> !arrived_q.skew_seen)
-  `TIC_ASSERT(NoStatisticsAtDone, clk_i, rst_ni, update_done_o |-> !open_pulse)
-  `TIC_ASSERT(GainNumeratorFits, clk_i, rst_ni, issue_load |-> gain_num[DIV_W] == gain_num[DIV_W-1])
-  `TIC_ASSERT(ResultsOnActiveChannels, clk_i, rst_ni,
+  `TIC_ASSERT(no_request_collision, clk_i, rst_ni, div_req_valid_o |-> !skew_req_i)
+  `TIC_ASSERT(depth_in_range, clk_i, rst_ni, state_q == LMS_IDLE && open_pulse |-> depth_ok)
+  `TIC_ASSERT(one_gain_sum_per_update, clk_i, rst_ni, gain_valid_i |-> !arrived_q.gain_seen)
+  `TIC_ASSERT(one_offset_sum_per_update, clk_i, rst_ni, offset_valid_i |-> !arrived_q.offset_seen)
+  `TIC_ASSERT(one_skew_result_per_update, clk_i, rst_ni, skew_valid_i |-> !arrived_q.skew_seen)
+  `TIC_ASSERT(no_statistics_at_done, clk_i, rst_ni, update_done_o |-> !open_pulse)
+  `TIC_ASSERT(gain_numerator_fits, clk_i, rst_ni,
+              issue_load |-> gain_num[DIV_W] == gain_num[DIV_W-1])
+  `TIC_ASSERT(results_on_active_channels, clk_i, rst_ni,
               (gain_result || skew_result) && eight_way |-> !div_chan_i[0])
-  `TIC_ASSERT(GainResultsCounted, clk_i, rst_ni,
+  `TIC_ASSERT(gain_results_counted, clk_i, rst_ni,
               gain_result |-> arrived_q.gain_count < active_count)
-  `TIC_ASSERT(SkewResultsCounted, clk_i, rst_ni,
+  `TIC_ASSERT(skew_results_counted, clk_i, rst_ni,
               skew_result |-> arrived_q.skew_count < active_count)
-  `TIC_ASSERT(SkewResultsExpected, clk_i, rst_ni,
+  `TIC_ASSERT(skew_results_expected, clk_i, rst_ni,
               arrived_q.skew_seen && !arrived_q.skew_ok |-> arrived_q.skew_count == '0)
-  `TIC_ASSERT(CandidatesInStream, clk_i, rst_ni,
+  `TIC_ASSERT(candidates_in_stream, clk_i, rst_ni,
               cand_valid_o |-> state_q == LMS_STREAM || state_q == LMS_FINISH)
-  `TIC_ASSERT(DoneAfterEveryChannel, clk_i, rst_ni,
+  `TIC_ASSERT(done_after_every_channel, clk_i, rst_ni,
               update_done_o |-> state_q == LMS_FINISH && out_count_q == active_count)
-  `TIC_ASSERT(DonePulse, clk_i, rst_ni, update_done_o |=> !update_done_o)
+  `TIC_ASSERT(done_pulse, clk_i, rst_ni, update_done_o |=> !update_done_o)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

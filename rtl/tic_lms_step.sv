@@ -142,9 +142,9 @@ module tic_lms_step
   // CHECKS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
-  `TIC_ASSERT_INIT(ShiftCoversError, (1 << SHIFT_W) > BIASED_W)
-  `TIC_ASSERT_INIT(SumHoldsNeutral, $clog2(NEUTRAL + 1) < SUM_W - 1)
-  `TIC_ASSERT(LeakSumFits, clk_i, rst_ni,
+  `TIC_ASSERT_INIT(shift_covers_error, (1 << SHIFT_W) > BIASED_W)
+  `TIC_ASSERT_INIT(sum_holds_neutral, $clog2(NEUTRAL + 1) < SUM_W - 1)
+  `TIC_ASSERT(leak_sum_fits, clk_i, rst_ni,
               leak_biased_q[LEAK_SUM_W-1] == leak_biased_q[LEAK_SUM_W-2])
   /* verilator lint_on SYNCASYNCNET */
 `endif

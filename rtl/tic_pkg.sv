@@ -127,36 +127,36 @@ package tic_pkg;
 
   // COEFFICIENT STORE AND BANKS
   typedef struct packed {
-    gain_t gain;
+    gain_t   gain;
     offset_t offset;
-    skew_t skew;
+    skew_t   skew;
   } chan_param_t;
 
   typedef chan_param_t [NUM_CHANNELS-1:0] store_t;
 
   typedef struct packed {
-    gain_t gain;
+    gain_t   gain;
     offset_t offset;
-    skew_t r;
-    skew_t q;
-    skew_t c;
+    skew_t   r;
+    skew_t   q;
+    skew_t   c;
   } lane_coef_t;
 
   typedef lane_coef_t [NUM_LANES-1:0] bank_t;
 
   typedef struct packed {
-    gain_t gain_min;
-    gain_t gain_max;
+    gain_t   gain_min;
+    gain_t   gain_max;
     offset_t offset_min;
     offset_t offset_max;
-    skew_t skew_min;
-    skew_t skew_max;
+    skew_t   skew_min;
+    skew_t   skew_max;
   } bounds_t;
 
   typedef struct packed {
-    gain_t gain;
+    gain_t   gain;
     offset_t offset;
-    skew_t skew;
+    skew_t   skew;
   } slew_t;
 
   // settings the core applies only through the commit path
@@ -184,6 +184,11 @@ package tic_pkg;
 
   // REGISTER FILE TO CORE
   typedef struct packed {
+    phase_t max;  // zero turns the nominal window off
+    phase_t min;
+  } nominal_t;
+
+  typedef struct packed {
     logic apply;  // pulse, apply requested settings and override values
     logic rollback;  // pulse, host rollback
   } host_cmd_t;
@@ -194,6 +199,11 @@ package tic_pkg;
     logic commit_done;  // a host command took effect
     logic mode_done;  // beats resumed after a mode change
     logic batch_done;  // a batch reached its last beat
+    logic enter_track;  // the state entered track
+    logic enter_hold;  // the state entered hold
+    logic reject;  // an update with a rejected part swapped
+    logic slip;  // skew_est marked an accumulation clock as a slip
+    logic div_ovf;  // a division of the loop overflowed
     logic [5:0] clamp_count;  // values bound or slew clamped this clock
     logic [4:0] sat_count;  // saturated output samples this clock
     logic [4:0] clip_count;  // clipped input samples this clock
@@ -220,9 +230,9 @@ package tic_pkg;
 
   function automatic chan_param_t neutral_chan_param();
     chan_param_t value;
-    value.gain = GAIN_ONE;
+    value.gain   = GAIN_ONE;
     value.offset = OFFSET_ZERO;
-    value.skew = SKEW_ZERO;
+    value.skew   = SKEW_ZERO;
     return value;
   endfunction
 

@@ -25,6 +25,7 @@ module tic_reg_file
     input  logic                      core_iso_i,
     output applied_t                  req_o,
     output batch_cfg_t                batch_cfg_o,
+    output nominal_t                  nominal_o,
     output store_t                    ovr_o,
     output host_cmd_t                 cmd_o,
     input  core_events_t              events_i,
@@ -179,7 +180,7 @@ module tic_reg_file
   data_t                 mu_q;
   data_t                 conv_q;
   data_t                 nominal_q;
-  data_t                 qual_q        [    NUM_QUAL];
+  data_t                 qual_q                                                    [    NUM_QUAL];
   bounds_t               bounds_q;
   slew_t                 slew_q;
   data_t                 irq_enable_q;
@@ -189,7 +190,7 @@ module tic_reg_file
   store_t                ovr_q;
   logic    [NUM_IRQ-1:0] irq_status_q;
   logic                  irq_q;
-  data_t                 count_q       [NUM_COUNTERS];
+  data_t                 count_q                                                   [NUM_COUNTERS];
 
   // SETUP PHASE DECODE
   logic                  access_q;  // decode of the present transfer is registered
@@ -506,11 +507,13 @@ module tic_reg_file
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       count_inc[i] = '0;
     end
-    count_inc[CNT_BATCH] = COUNT_INC_W'(events.batch_done);
-    count_inc[CNT_CLIP]  = COUNT_INC_W'(events.clip_count);
-    count_inc[CNT_SAT]   = COUNT_INC_W'(events.sat_count);
-    count_inc[CNT_SWAP]  = COUNT_INC_W'(events.swap);
-    count_inc[CNT_CLAMP] = events.clamp_count;
+    count_inc[CNT_BATCH]  = COUNT_INC_W'(events.batch_done);
+    count_inc[CNT_REJECT] = COUNT_INC_W'(events.reject);
+    count_inc[CNT_SLIP]   = COUNT_INC_W'(events.slip);
+    count_inc[CNT_CLIP]   = COUNT_INC_W'(events.clip_count);
+    count_inc[CNT_SAT]    = COUNT_INC_W'(events.sat_count);
+    count_inc[CNT_SWAP]   = COUNT_INC_W'(events.swap);
+    count_inc[CNT_CLAMP]  = events.clamp_count;
   end
 
   data_t count_d[NUM_COUNTERS];
@@ -539,6 +542,10 @@ module tic_reg_file
 
   always_comb begin
     irq_set = '0;
+    irq_set[IRQ_CONVERGED] = events.enter_track;
+    irq_set[IRQ_HOLD] = events.enter_hold;
+    irq_set[IRQ_SLIP] = events.slip;
+    irq_set[IRQ_DIV_OVF] = events.div_ovf;
     irq_set[IRQ_CLAMP] = |events.clamp_count;
     irq_set[IRQ_MODE_DONE] = events.mode_done;
     irq_set[IRQ_COMMIT_DONE] = events.commit_done;
@@ -585,6 +592,7 @@ module tic_reg_file
   end
 
   assign ovr_o = ovr_q;
+  assign nominal_o = nominal_t'(nominal_q);
 
   // ASSERTIONS
   // disable iff reads the asynchronous reset as a plain signal

@@ -50,22 +50,22 @@ package tic_reg_pkg;
   localparam int NUM_COUNTERS = 16;
 
   typedef enum logic [3:0] {
-    CNT_BATCH          = 4'd0,
-    CNT_ABORT_CLIP     = 4'd1,
-    CNT_ABORT_IMPULSE  = 4'd2,
-    CNT_ABORT_INTERF   = 4'd3,
-    CNT_ABORT_INVALID  = 4'd4,
-    CNT_ABORT_SLIP     = 4'd5,
-    CNT_ABORT_TONE     = 4'd6,
-    CNT_ABORT_POWER    = 4'd7,
-    CNT_REJECT         = 4'd8,
-    CNT_SLIP           = 4'd9,
-    CNT_CLIP           = 4'd10,
-    CNT_IMPULSE        = 4'd11,
-    CNT_ROLLBACK       = 4'd12,
-    CNT_SAT            = 4'd13,
-    CNT_SWAP           = 4'd14,
-    CNT_CLAMP          = 4'd15
+    CNT_BATCH         = 4'd0,
+    CNT_ABORT_CLIP    = 4'd1,
+    CNT_ABORT_IMPULSE = 4'd2,
+    CNT_ABORT_INTERF  = 4'd3,
+    CNT_ABORT_INVALID = 4'd4,
+    CNT_ABORT_SLIP    = 4'd5,
+    CNT_ABORT_TONE    = 4'd6,
+    CNT_ABORT_POWER   = 4'd7,
+    CNT_REJECT        = 4'd8,
+    CNT_SLIP          = 4'd9,
+    CNT_CLIP          = 4'd10,
+    CNT_IMPULSE       = 4'd11,
+    CNT_ROLLBACK      = 4'd12,
+    CNT_SAT           = 4'd13,
+    CNT_SWAP          = 4'd14,
+    CNT_CLAMP         = 4'd15
   } counter_e;
 
   // PER-CHANNEL TABLES (base + 4 * channel)

@@ -19,6 +19,14 @@ rtl/tic_skewcorr.sv
 rtl/tic_coef_builder.sv
 rtl/tic_coef.sv
 rtl/tic_qual.sv
+rtl/tic_batch_window.sv
+rtl/tic_gain_est.sv
+rtl/tic_off_est.sv
+rtl/tic_skew_est_seq.sv
+rtl/tic_skew_est.sv
+rtl/tic_div.sv
+rtl/tic_lms_step.sv
+rtl/tic_lms.sv
 rtl/tic_reg_file.sv
 rtl/tic_core_ctrl.sv
 rtl/tic_top.sv

@@ -67,6 +67,7 @@ module tic_top
   applied_t requested;
   applied_t applied;
   batch_cfg_t batch_cfg;
+  nominal_t nominal;
   store_t overrides;
   host_cmd_t host_cmd;
   core_events_t events;
@@ -77,11 +78,80 @@ module tic_top
   logic coef_ok;
   logic commit_done;
   logic mode_done;
+  logic enter_track;
+  logic enter_hold;
+  logic reject;
 
-  // outputs that only the calibration loop will use
-  /* verilator lint_off UNUSEDSIGNAL */
+  // CALIBRATION LOOP
+  localparam int POWER_W = 49;
+  localparam int OFFSET_SUM_W = 34;
+  localparam int DIV_W = 49;
+  localparam int QUOT_W = 18;
+  localparam int KIND_W = 2;
+  localparam int DIV_TAG_W = LANE_IDX_W + KIND_W;
+  localparam int SKEW_SUM_W = 48;
+  localparam int SKEW_COUNT_W = DEPTH_LOG2_MAX + LANE_IDX_W + 1;
+  localparam int SLIP_COUNT_W = DEPTH_LOG2_MAX + 1;
+  localparam logic [KIND_W-1:0] SKEW_KIND = 2'd1;
+  localparam logic [KIND_W-1:0] GAIN_KIND = 2'd2;
+
   phase_vec_t phase;
   batch_cfg_t batch_cfg_framed;
+  batch_cfg_t update_cfg_q;  // settings of the batch whose update runs
+  mode_e update_mode_q;
+  logic update_live;
+  logic update_clear;
+  logic ref_clear;
+
+  logic gain_sums_valid;
+  logic [NUM_CHANNELS-1:0][POWER_W-1:0] highpass_sum;
+  logic offset_sums_valid;
+  logic signed [NUM_CHANNELS-1:0][OFFSET_SUM_W-1:0] offset_sum;
+
+  logic skew_slip;
+  logic skew_result_valid;
+  logic skew_result_ok;
+  logic skew_req_valid;
+  logic signed [DIV_W-1:0] skew_req_num;
+  logic [DIV_W-1:0] skew_req_den;
+  logic [DIV_TAG_W-1:0] skew_req_tag;
+
+  logic lms_req_valid;
+  logic signed [DIV_W-1:0] lms_req_num;
+  logic [DIV_W-1:0] lms_req_den;
+  logic [LANE_IDX_W-1:0] lms_req_chan;
+  logic [KIND_W-1:0] lms_req_kind;
+
+  logic div_req_valid;
+  logic signed [DIV_W-1:0] div_req_num;
+  logic [DIV_W-1:0] div_req_den;
+  logic [LANE_IDX_W-1:0] div_req_chan;
+  logic [KIND_W-1:0] div_req_kind;
+  logic div_res_valid;
+  logic signed [QUOT_W-1:0] div_res_quot;
+  logic div_res_ovf;
+  logic [LANE_IDX_W-1:0] div_res_chan;
+  logic [KIND_W-1:0] div_res_kind;
+
+  logic cand_valid;
+  logic [LANE_IDX_W-1:0] cand_chan;
+  chan_param_t cand;
+  logic [2:0] cand_en;
+  logic update_done;
+  logic update_converged;
+  logic [2:0] update_rejected;
+
+  // statistics and results that only qualification or capture will read
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_mask_t impulse;
+  logic [NUM_CHANNELS-1:0][POWER_W-1:0] broadband_sum;
+  logic [NUM_CHANNELS-1:0][SKEW_SUM_W-1:0] skew_result_sum;
+  logic [SKEW_SUM_W-1:0] skew_result_total;
+  logic [SKEW_COUNT_W-1:0] skew_result_accepted;
+  logic [SKEW_COUNT_W-1:0] skew_result_skipped;
+  logic [SLIP_COUNT_W-1:0] skew_result_slips;
+  phase_t skew_ref_interval;
+  logic lms_busy;
   cal_state_e cal_state;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -155,18 +225,201 @@ module tic_top
       .qual_o(qual)
   );
 
+  // SKEW ESTIMATOR ALIGNMENT
+  // The phase vector reaches skew_est one clock late, so that in 8-way mode the first clock of a
+  // pair can be marked from the beat that the pair forms. A batch left open when the framer
+  // stops is closed by an abort.
+  phase_vec_t skew_phase_q;
+  logic batch_open_q;
+  logic batch_open_d;
+  logic frame_stop_q;
+  logic beat_in_batch;
+  logic beat_in_batch_q;
+  logic beat_slot_q;
+  logic batch_last_q;
+  logic batch_abort;
+  logic batch_abort_q;
+  logic skew_accum;
+
+  assign beat_in_batch = ingest_beat.side.batch_first || batch_open_q;
+  assign batch_abort = batch_open_q && (ingest_beat.side.guard || frame_stop_q);
+  assign batch_open_d = beat_in_batch && !ingest_beat.side.batch_last && !batch_abort;
+  assign skew_accum = (skew_phase_q.mode == MODE_8WAY && !beat_slot_q) ?
+      beat_in_batch : beat_in_batch_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      skew_phase_q <= '0;
+      batch_open_q <= 1'b0;
+      frame_stop_q <= 1'b1;
+      beat_in_batch_q <= 1'b0;
+      beat_slot_q <= 1'b0;
+      batch_last_q <= 1'b0;
+      batch_abort_q <= 1'b0;
+    end else begin
+      skew_phase_q <= phase;
+      batch_open_q <= batch_open_d;
+      frame_stop_q <= !applied.cal_en || drain;
+      beat_in_batch_q <= beat_in_batch && !batch_abort;
+      beat_slot_q <= ingest_beat.side.slot;
+      batch_last_q <= ingest_beat.side.batch_last;
+      batch_abort_q <= batch_abort;
+    end
+  end
+
+  // BATCH SETTINGS OF THE UPDATE
+  // The framer shows the next batch's settings from the clock after batch_last, so they are
+  // taken with the last beat and travel with the statistics.
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      update_cfg_q  <= '0;
+      update_mode_q <= MODE_16WAY;
+    end else if (ingest_beat.side.batch_last) begin
+      update_cfg_q  <= batch_cfg_framed;
+      update_mode_q <= ingest_beat.side.mode;
+    end
+  end
+
+  // NOMINAL RANGE
+  // Held while the register file is isolated, so skew_est never samples it mid-reset.
+  nominal_t nominal_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      nominal_q <= '0;
+    end else if (!regs_iso) begin
+      nominal_q <= nominal;
+    end
+  end
+
+  // ESTIMATORS
+  // Impulses matter only to qualification, which is not built, so the threshold is tied off.
+  tic_gain_est u_gain_est (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .beat_i          (gocorr_beat),
+      .impulse_thresh_i('0),
+      .impulse_o       (impulse),
+      .sums_valid_o    (gain_sums_valid),
+      .highpass_sum_o  (highpass_sum),
+      .broadband_sum_o (broadband_sum)
+  );
+
+  tic_off_est u_off_est (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .beat_i      (gocorr_beat),
+      .sums_valid_o(offset_sums_valid),
+      .offset_sum_o(offset_sum)
+  );
+
+  tic_skew_est #(
+      .DIV_KIND(SKEW_KIND)
+  ) u_skew_est (
+      .clk_i            (clk_i),
+      .rst_ni           (core_rst_n),
+      .phase_i          (skew_phase_q),
+      .accum_i          (skew_accum),
+      .batch_last_i     (batch_last_q),
+      .abort_i          (batch_abort_q),
+      .nominal_min_i    (nominal_q.min),
+      .nominal_max_i    (nominal_q.max),
+      .ref_clear_i      (ref_clear),
+      .slip_o           (skew_slip),
+      .result_valid_o   (skew_result_valid),
+      .result_ok_o      (skew_result_ok),
+      .result_sum_o     (skew_result_sum),
+      .result_total_o   (skew_result_total),
+      .result_accepted_o(skew_result_accepted),
+      .result_skipped_o (skew_result_skipped),
+      .result_slips_o   (skew_result_slips),
+      .ref_interval_o   (skew_ref_interval),
+      .div_req_valid_o  (skew_req_valid),
+      .div_num_o        (skew_req_num),
+      .div_den_o        (skew_req_den),
+      .div_tag_o        (skew_req_tag)
+  );
+
+  // SHARED DIVIDER
+  // Each requester is gated by its own valid and the two are merged by an OR.
+  always_comb begin
+    div_req_valid = skew_req_valid || lms_req_valid;
+    div_req_num = (skew_req_valid ? skew_req_num : '0) | (lms_req_valid ? lms_req_num : '0);
+    div_req_den = (skew_req_valid ? skew_req_den : '0) | (lms_req_valid ? lms_req_den : '0);
+    div_req_chan = (skew_req_valid ? skew_req_tag[LANE_IDX_W-1:0] : '0) |
+        (lms_req_valid ? lms_req_chan : '0);
+    div_req_kind = (skew_req_valid ? skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] : '0) |
+        (lms_req_valid ? lms_req_kind : '0);
+  end
+
+  tic_div u_div (
+      .clk_i      (clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(div_req_valid),
+      .req_num_i  (div_req_num),
+      .req_den_i  (div_req_den),
+      .req_chan_i (div_req_chan),
+      .req_kind_i (div_req_kind),
+      .res_valid_o(div_res_valid),
+      .res_quot_o (div_res_quot),
+      .res_ovf_o  (div_res_ovf),
+      .res_chan_o (div_res_chan),
+      .res_kind_o (div_res_kind)
+  );
+
+  // UPDATE ENGINE
+  // Statistics reach tic_lms only while their batch's update is live, so the late sums of a
+  // dropped update cannot open a new one.
+  tic_lms #(
+      .SKEW_KIND(SKEW_KIND),
+      .GAIN_KIND(GAIN_KIND)
+  ) u_lms (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .clear_i        (update_clear),
+      .mode_i         (update_mode_q),
+      .batch_cfg_i    (update_cfg_q),
+      .stages_i       (applied.stages),
+      .reject_i       ('0),
+      .gain_valid_i   (gain_sums_valid && update_live),
+      .highpass_sum_i (highpass_sum),
+      .offset_valid_i (offset_sums_valid && update_live),
+      .offset_sum_i   (offset_sum),
+      .skew_valid_i   (skew_result_valid && update_live),
+      .skew_ok_i      (skew_result_ok),
+      .skew_req_i     (skew_req_valid),
+      .div_req_valid_o(lms_req_valid),
+      .div_num_o      (lms_req_num),
+      .div_den_o      (lms_req_den),
+      .div_chan_o     (lms_req_chan),
+      .div_kind_o     (lms_req_kind),
+      .div_valid_i    (div_res_valid),
+      .div_quot_i     (div_res_quot),
+      .div_ovf_i      (div_res_ovf),
+      .div_chan_i     (div_res_chan),
+      .div_kind_i     (div_res_kind),
+      .store_i        (store),
+      .busy_o         (lms_busy),
+      .cand_valid_o   (cand_valid),
+      .cand_chan_o    (cand_chan),
+      .cand_o         (cand),
+      .cand_en_o      (cand_en),
+      .update_done_o  (update_done),
+      .converged_o    (update_converged),
+      .rejected_o     (update_rejected)
+  );
+
   // COEFFICIENT STORE AND BANKS
-  // The calibration loop is not in yet, so no automatic candidate is offered.
   tic_coef u_coef (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
       .applied_i    (applied),
       .ovr_i        (overrides),
       .load_i       (load),
-      .cand_valid_i (1'b0),
-      .cand_chan_i  ('0),
-      .cand_i       ('0),
-      .cand_en_i    ('0),
+      .cand_valid_i (cand_valid),
+      .cand_chan_i  (cand_chan),
+      .cand_i       (cand),
+      .cand_en_i    (cand_en),
       .build_i      (build),
       .build_busy_o (build_busy),
       .swap_o       (swap),
@@ -196,6 +449,7 @@ module tic_top
       .core_iso_i (core_iso),
       .req_o      (requested),
       .batch_cfg_o(batch_cfg),
+      .nominal_o  (nominal),
       .ovr_o      (overrides),
       .cmd_o      (host_cmd),
       .events_i   (events),
@@ -205,25 +459,36 @@ module tic_top
 
   // CORE CONTROL
   tic_core_ctrl u_core_ctrl (
-      .clk_i        (clk_i),
-      .rst_ni       (core_rst_n),
-      .regs_iso_i   (regs_iso),
-      .req_i        (requested),
-      .cmd_i        (host_cmd),
-      .guard_start_i(guard_start),
-      .build_busy_i (build_busy),
-      .swap_i       (swap),
-      .bank_sel_i   (bank_sel),
-      .epoch_i      (epoch),
-      .applied_o    (applied),
-      .drain_o      (drain),
-      .load_o       (load),
-      .build_o      (build),
-      .cal_state_o  (cal_state),
-      .coef_ok_o    (coef_ok),
-      .commit_done_o(commit_done),
-      .mode_done_o  (mode_done),
-      .status_o     (status)
+      .clk_i             (clk_i),
+      .rst_ni            (core_rst_n),
+      .regs_iso_i        (regs_iso),
+      .req_i             (requested),
+      .cmd_i             (host_cmd),
+      .guard_start_i     (guard_start),
+      .batch_first_i     (ingest_beat.side.batch_first),
+      .batch_last_i      (ingest_beat.side.batch_last),
+      .build_busy_i      (build_busy),
+      .swap_i            (swap),
+      .bank_sel_i        (bank_sel),
+      .epoch_i           (epoch),
+      .applied_o         (applied),
+      .drain_o           (drain),
+      .load_o            (load),
+      .build_o           (build),
+      .cal_state_o       (cal_state),
+      .coef_ok_o         (coef_ok),
+      .update_done_i     (update_done),
+      .update_converged_i(update_converged),
+      .update_rejected_i (update_rejected != '0),
+      .update_live_o     (update_live),
+      .update_clear_o    (update_clear),
+      .ref_clear_o       (ref_clear),
+      .commit_done_o     (commit_done),
+      .mode_done_o       (mode_done),
+      .enter_track_o     (enter_track),
+      .enter_hold_o      (enter_hold),
+      .reject_o          (reject),
+      .status_o          (status)
   );
 
   // EVENTS
@@ -231,6 +496,11 @@ module tic_top
   assign events.commit_done = commit_done;
   assign events.mode_done = mode_done;
   assign events.batch_done = ingest_beat.side.batch_last;
+  assign events.enter_track = enter_track;
+  assign events.enter_hold = enter_hold;
+  assign events.reject = reject;
+  assign events.slip = skew_slip;
+  assign events.div_ovf = div_res_valid && div_res_ovf;
   assign events.clamp_count = clamp_count;
   assign events.sat_count = sat_count;
   assign events.clip_count = clip_count;
@@ -251,5 +521,9 @@ module tic_top
   `TIC_ASSERT(qual_only_on_valid, clk_i, core_rst_n, (qual != '0) |-> m_axis_tvalid_o)
   `TIC_ASSERT(stream_known, clk_i, core_rst_n, m_axis_tvalid_o |-> !$isunknown({m_axis_tdata_o,
                                                                                 m_axis_tuser_o}))
+  `TIC_ASSERT(divider_requests_apart, clk_i, core_rst_n, !(skew_req_valid && lms_req_valid))
+  `TIC_ASSERT(skew_tag_kind, clk_i, core_rst_n,
+              skew_req_valid |-> skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] == SKEW_KIND)
+  `TIC_ASSERT(skew_window_closes, clk_i, core_rst_n, batch_last_q |-> skew_accum)
 
 endmodule

@@ -242,6 +242,7 @@ module tb_coef #(
   longint free_build = longint'(BUILD_CLOCKS_MAX);  // shortest build not held by the window
   int restarts = 0;
   int merged_loads = 0;
+  int loaded_updates = 0;  // builds after a load and candidates into the loaded store
   int count_total = 0;
   int cands_applied = 0;
   int q_saturated = 0;
@@ -485,6 +486,8 @@ module tb_coef #(
     chan_param_t prev_cand;
     logic [2:0] prev_cand_en;
     int build_delay;  // clocks to a planned build, -1 for none
+    logic load_waiting;  // loaded, build not yet requested
+    int load_cands;  // candidates taken since that load
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -522,6 +525,8 @@ module tb_coef #(
     prev_cand = '0;
     prev_cand_en = '0;
     build_delay = -1;
+    load_waiting = 1'b0;
+    load_cands = 0;
 
     for (longint clock = 0; clock < longint'(NUM_CLOCKS); clock++) begin
       model_store_t next;
@@ -632,6 +637,13 @@ module tb_coef #(
 
       start = build || (load && build_pending);
       if (load && prev_cand_valid) merged_loads++;
+
+      // the commit and update merge: a load, candidates into the loaded store, then the build
+      if (build && load_waiting && load_cands > 0) loaded_updates++;
+      if (start) load_waiting = 1'b0;
+      else if (load) load_waiting = 1'b1;
+      if (load) load_cands = 0;
+      else if (cand_valid) load_cands++;
       applied = next_applied;
 
       // STORE MODEL
@@ -718,6 +730,7 @@ module tb_coef #(
              bypass_builds);
     $display("%0d candidate values, %0d clamped values, %0d loads merged with a candidate",
              cands_applied, count_total, merged_loads);
+    $display("%0d builds of a loaded store that took candidates", loaded_updates);
     $display("%0d lanes with q saturated, %0d with c saturated", q_saturated, c_saturated);
     $display("read-only window %0d clocks, shortest free build %0d clocks", READ_ONLY_CLOCKS,
              free_build);
@@ -727,7 +740,8 @@ module tb_coef #(
       fail("no swap was held by the read-only window");
     end
     if (swaps < 300 || restarts == 0 || eight_way_builds == 0 ||
-        bypass_builds == 0 || count_total == 0 || merged_loads == 0 || q_saturated == 0 ||
+        bypass_builds == 0 || count_total == 0 || merged_loads == 0 || loaded_updates == 0 ||
+        q_saturated == 0 ||
         c_saturated == 0 || busy_resets == 0 || post_reset_builds != mid_resets) begin
       fail("stimulus did not reach every case");
     end

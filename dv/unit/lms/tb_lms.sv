@@ -58,6 +58,7 @@ module tb_lms;
   logic [2:0] cand_en;
   logic update_done;
   logic converged;
+  logic [2:0] rejected;
 
   initial begin
     clk = 1'b0;
@@ -96,7 +97,8 @@ module tb_lms;
       .cand_o         (cand),
       .cand_en_o      (cand_en),
       .update_done_o  (update_done),
-      .converged_o    (converged)
+      .converged_o    (converged),
+      .rejected_o     (rejected)
   );
 
   // SHARED DIVIDER
@@ -201,6 +203,7 @@ module tb_lms;
   longint exp_skew[NUM_CHANNELS];
   logic [2:0] exp_en;
   logic exp_converged;
+  logic [2:0] exp_rejected;
 
   // coverage
   int cover_mode[2];
@@ -450,9 +453,12 @@ module tb_lms;
     exp_en[0] = is_auto[0] && !reject[0] && !gain_ovf;
     exp_en[1] = is_auto[1] && !reject[1];
     exp_en[2] = is_auto[2] && !reject[2] && skew_ok_set && !skew_ovf;
+    // Only updated parameters count, so an update of none is converged. An automatic stage
+    // that is not updated is rejected.
     exp_converged = 1'b1;
     for (int param = 0; param < 3; param++) begin
-      if (is_auto[param] && !(exp_en[param] && bounded[param])) exp_converged = 1'b0;
+      if (exp_en[param] && !bounded[param]) exp_converged = 1'b0;
+      exp_rejected[param] = is_auto[param] && !exp_en[param];
     end
 
     for (int param = 0; param < 3; param++) begin
@@ -637,6 +643,9 @@ module tb_lms;
         else if (cycle != first_cand + count - 1 + 2) fail("done not two clocks after the last");
         if (converged != exp_converged) begin
           fail($sformatf("converged %b, expected %b", converged, exp_converged));
+        end
+        if (rejected != exp_rejected) begin
+          fail($sformatf("rejected %b, expected %b", rejected, exp_rejected));
         end
         if (cycle - last_input > worst_done[update_mode]) begin
           worst_done[update_mode] = int'(cycle - last_input);

@@ -16,7 +16,11 @@ module tb_regs;
   localparam logic [31:0] RESET_CONV = 32'h0000_0040;
   localparam logic [31:0] STATUS_PENDING = 32'h8;
   localparam logic [31:0] STATUS_CORE_RESET = 32'h0001_0000;
+  localparam int IRQ_BIT_CONVERGED = 0;
+  localparam int IRQ_BIT_HOLD = 1;
+  localparam int IRQ_BIT_SLIP = 3;
   localparam int IRQ_BIT_CLAMP = 5;
+  localparam int IRQ_BIT_DIV_OVF = 6;
   localparam int IRQ_BIT_MODE_DONE = 8;
   localparam int IRQ_BIT_COMMIT_DONE = 9;
 
@@ -62,6 +66,20 @@ module tb_regs;
   logic commit_done;
   logic mode_done;
   logic guard_start;
+  nominal_t nominal;
+
+  // behavioural update engine
+  logic batch_first;
+  logic batch_last;
+  logic update_done;
+  logic update_converged;
+  logic update_rejected;
+  logic update_live;
+  logic update_clear;
+  logic ref_clear;
+  logic enter_track;
+  logic enter_hold;
+  logic reject;
 
   // behavioural coefficient unit
   logic build_busy;
@@ -76,6 +94,8 @@ module tb_regs;
   logic inj_commit_done;
   logic inj_mode_done;
   logic inj_batch_done;
+  logic inj_slip;
+  logic inj_div_ovf;
   logic [5:0] inj_clamp;
   logic [4:0] inj_sat;
   logic [4:0] inj_clip;
@@ -97,6 +117,7 @@ module tb_regs;
       .core_iso_i (core_iso),
       .req_o      (req),
       .batch_cfg_o(batch_cfg),
+      .nominal_o  (nominal),
       .ovr_o      (ovr),
       .cmd_o      (cmd),
       .events_i   (events),
@@ -111,6 +132,8 @@ module tb_regs;
       .req_i        (req),
       .cmd_i        (cmd),
       .guard_start_i(guard_start),
+      .batch_first_i(batch_first),
+      .batch_last_i (batch_last),
       .build_busy_i (build_busy),
       .swap_i       (swap),
       .bank_sel_i   (bank_sel),
@@ -121,8 +144,17 @@ module tb_regs;
       .build_o      (build),
       .cal_state_o  (cal_state),
       .coef_ok_o    (coef_ok),
+      .update_done_i(update_done),
+      .update_converged_i(update_converged),
+      .update_rejected_i(update_rejected),
+      .update_live_o(update_live),
+      .update_clear_o(update_clear),
+      .ref_clear_o  (ref_clear),
       .commit_done_o(commit_done),
       .mode_done_o  (mode_done),
+      .enter_track_o(enter_track),
+      .enter_hold_o (enter_hold),
+      .reject_o     (reject),
       .status_o     (status)
   );
 
@@ -131,6 +163,11 @@ module tb_regs;
     events.commit_done = commit_done | inj_commit_done;
     events.mode_done = mode_done | inj_mode_done;
     events.batch_done = inj_batch_done;
+    events.enter_track = enter_track;
+    events.enter_hold = enter_hold;
+    events.reject = reject;
+    events.slip = inj_slip;
+    events.div_ovf = inj_div_ovf;
     events.clamp_count = inj_clamp;
     events.sat_count = inj_sat;
     events.clip_count = inj_clip;
@@ -179,6 +216,10 @@ module tb_regs;
   logic drain_prev = 1'b0;
   mode_e mode_prev = MODE_16WAY;
   logic load_build_mismatch = 1'b0;
+  logic merge_wait = 1'b0;  // a load waits for the update's build
+  logic update_built = 1'b0;  // update_done in the previous clock
+  int n_update_clear = 0;
+  int n_ref_clear = 0;
 
   always @(posedge clk) begin
     if (core_rst_n) begin
@@ -187,7 +228,13 @@ module tb_regs;
         last_apply <= cyc;
       end
       if (load) n_load <= n_load + 1;
-      if (load != build) load_build_mismatch <= 1'b1;
+      if (load && !build && !merge_wait) merge_wait <= 1'b1;
+      else if (build && !load) merge_wait <= 1'b0;
+      if ((load && !build && (merge_wait || !update_live)) || (build && !load && !update_built))
+        load_build_mismatch <= 1'b1;
+      update_built <= update_done;
+      if (update_clear) n_update_clear <= n_update_clear + 1;
+      if (ref_clear) n_ref_clear <= n_ref_clear + 1;
       if (build) begin
         n_build <= n_build + 1;
         last_build <= cyc;
@@ -647,7 +694,9 @@ module tb_regs;
     inj_sat = 5'd16;
     inj_clamp = 6'd63;
     inj_swap = 1'b1;
+    inj_slip = 1'b1;
     repeat (3) @(negedge clk);
+    inj_slip = 1'b0;
     inj_batch_done = 1'b0;
     inj_clip = '0;
     inj_sat = '0;
@@ -658,13 +707,16 @@ module tb_regs;
     expect_reg(count_addr(CNT_SAT), 32'd48, "CNT_SAT");
     expect_reg(count_addr(CNT_CLAMP), 32'd189, "CNT_CLAMP");
     expect_reg(count_addr(CNT_SWAP), 32'd3, "CNT_SWAP");
+    expect_reg(count_addr(CNT_SLIP), 32'd3, "CNT_SLIP");
     for (int i = 0; i < 16; i++) begin
-      if (!(counter_e'(i) inside {CNT_BATCH, CNT_CLIP, CNT_SAT, CNT_CLAMP, CNT_SWAP})) begin
+      if (!(counter_e'(i) inside {CNT_BATCH, CNT_CLIP, CNT_SAT, CNT_CLAMP, CNT_SWAP, CNT_SLIP}))
+      begin
         expect_reg(count_addr(counter_e'(i)), 32'h0, $sformatf("CNT %0d without a source", i));
       end
     end
     read_reg(12'h084, rdata);
     check(rdata[IRQ_BIT_CLAMP], "CLAMP interrupt not raised");
+    check(rdata[IRQ_BIT_SLIP], "SLIP interrupt not raised");
     write_reg(12'h084, 32'hFFFF_FFFF);
 
     // a write clears, with or without data, but only with a strobe
@@ -784,6 +836,12 @@ module tb_regs;
         12'h084,
         (32'h1 << IRQ_BIT_CLAMP) | (32'h1 << IRQ_BIT_COMMIT_DONE) | (32'h1 << IRQ_BIT_MODE_DONE),
         "MODE_DONE bit");
+    @(negedge clk);
+    inj_div_ovf = 1'b1;
+    @(negedge clk);
+    inj_div_ovf = 1'b0;
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_DIV_OVF], "DIV_OVF bit");
     write_reg(12'h088, 32'h0);
     @(negedge clk);
     check(!irq, "irq_o high with every enable cleared");
@@ -961,6 +1019,188 @@ module tb_regs;
     write_reg(12'h008, 32'h0);
   endtask
 
+  // UPDATES
+  // The update engine is modelled by batch_last and update_done pulses. The guard comes one clock
+  // after batch_last and the update a fixed time later, as in the top.
+  localparam int UPDATE_DONE_CLOCKS = 100;
+
+  task automatic end_batch(input bit with_guard);
+    @(negedge clk);
+    batch_last = 1'b1;
+    @(negedge clk);
+    batch_last = 1'b0;
+    guard_start = with_guard;
+    @(negedge clk);
+    guard_start = 1'b0;
+  endtask
+
+  int done_cycle = -1;
+
+  task automatic finish_update(input bit converged, input bit rejected);
+    idle(UPDATE_DONE_CLOCKS);
+    @(negedge clk);
+    done_cycle = cyc;
+    update_done = 1'b1;
+    update_converged = converged;
+    update_rejected = rejected;
+    @(negedge clk);
+    update_done = 1'b0;
+    update_converged = $urandom();
+    update_rejected = $urandom();
+  endtask
+
+  // one batch and its update, with the swap it must give
+  task automatic run_update(input bit converged, input bit rejected, input cal_state_e want,
+                            input string what);
+    int swaps;
+    int builds;
+    int commits;
+    data_t rejects_before;
+    data_t rejects_after;
+    swaps = n_swap;
+    builds = n_build;
+    commits = n_commit_done;
+    read_reg(count_addr(CNT_REJECT), rejects_before);
+    end_batch(1'b1);
+    check(update_live, {what, ": update not live after the batch"});
+    finish_update(converged, rejected);
+    wait_swap_count(swaps + 1);
+    idle(2);
+    check(last_build == done_cycle + 1, {what, ": build not in the clock after update_done"});
+    check(n_swap == swaps + 1 && n_build == builds + 1, {what, ": not one build and one swap"});
+    check(n_commit_done == commits, {what, ": COMMIT_DONE for an update alone"});
+    check(cal_state == want, $sformatf("%s: state %0d, want %0d", what, cal_state, want));
+    check(coef_ok == (want == CAL_TRACK), {what, ": coefficient fitness"});
+    read_reg(count_addr(CNT_REJECT), rejects_after);
+    check_eq(rejects_after, rejects_before + data_t'(rejected), {what, ": CNT_REJECT"});
+    read_reg(12'h080, rejects_after);
+    check_eq(32'(rejects_after[1:0]), 32'(want), {what, ": STATUS state"});
+  endtask
+
+  task automatic expect_irq(input logic [31:0] want, input string what);
+    data_t rdata;
+    logic [31:0] mask;
+    mask = (32'h1 << IRQ_BIT_CONVERGED) | (32'h1 << IRQ_BIT_HOLD) | (32'h1 << IRQ_BIT_COMMIT_DONE);
+    read_reg(12'h084, rdata);
+    check_eq(rdata & mask, want, what);
+    write_reg(12'h084, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic test_updates();
+    int swaps;
+    int builds;
+    int loads;
+    int guard_cycle;
+    int clears;
+    $display("updates, states and merged commits");
+    check(cal_state == CAL_ACQUIRE, "not acquiring before the updates");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    write_reg(count_addr(CNT_REJECT), 32'h0);
+
+    // a batch without a guard commit gives one swap of its own
+    run_update(1'b1, 1'b0, CAL_ACQUIRE, "first converged update");
+    expect_irq(32'h0, "events of the first converged update");
+
+    // a host commit at the guard merges with the update: load now, build after the update
+    swaps = n_swap;
+    builds = n_build;
+    loads = n_load;
+    write_reg(12'h044, 32'd70000);
+    write_reg(12'h00C, 32'h1);
+    @(negedge clk);
+    batch_last = 1'b1;
+    @(negedge clk);
+    batch_last = 1'b0;
+    guard_start = 1'b1;
+    guard_cycle = cyc;
+    @(negedge clk);
+    guard_start = 1'b0;
+    idle(2);
+    check(applied.bounds.gain_max == gain_t'(70000), "settings not applied at the merged guard");
+    check(n_load == loads + 1 && n_build == builds, "merged commit did not load alone");
+    check(status.commit_pending, "merged commit not pending until its swap");
+    finish_update(1'b1, 1'b0);
+    wait_swap_count(swaps + 1);
+    idle(2);
+    check(n_swap == swaps + 1 && n_build == builds + 1, "merged commit gave more than one swap");
+    check(!status.commit_pending, "merged commit still pending after its swap");
+    check(last_commit_done == last_swap + 1, "COMMIT_DONE not with the merged swap");
+    check(cal_state == CAL_TRACK && coef_ok, "two converged updates did not reach track");
+    expect_irq((32'h1 << IRQ_BIT_CONVERGED) | (32'h1 << IRQ_BIT_COMMIT_DONE),
+               "events of the merged update");
+    check(guard_cycle > 0, "guard not seen");
+
+    // track stays on an update that is not converged, a rejected one holds
+    run_update(1'b0, 1'b0, CAL_TRACK, "unconverged update in track");
+    run_update(1'b1, 1'b1, CAL_HOLD, "rejected update in track");
+    expect_irq(32'h1 << IRQ_BIT_HOLD, "HOLD from track");
+    run_update(1'b1, 1'b1, CAL_HOLD, "rejected update in hold");
+    expect_irq(32'h0, "no second HOLD in hold");
+    run_update(1'b0, 1'b0, CAL_TRACK, "accepted update ends the hold in track");
+    expect_irq(32'h1 << IRQ_BIT_CONVERGED, "CONVERGED on the return to track");
+
+    // a mode change at the guard drops the update and restarts acquisition
+    clears = n_update_clear;
+    write_reg(12'h004, 32'h3);
+    write_reg(12'h00C, 32'h1);
+    swaps = n_swap;
+    end_batch(1'b1);
+    idle(2);
+    check(!update_live, "mode change did not drop the update");
+    check(n_update_clear == clears + 1 && n_ref_clear > 0, "no update or reference clear");
+    check(cal_state == CAL_ACQUIRE, "mode change did not restart acquisition");
+    wait (drain_prev && !drain);
+    wait_swap_count(swaps + 1);
+    idle(4);
+    check(n_swap == swaps + 1, "dropped update still swapped");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+
+    // a hold entered from acquire returns to acquire, and the run starts again there
+    run_update(1'b1, 1'b1, CAL_HOLD, "rejected update in acquire");
+    run_update(1'b1, 1'b0, CAL_ACQUIRE, "accepted update ends the hold in acquire");
+    run_update(1'b1, 1'b0, CAL_TRACK, "second converged update after the hold");
+    expect_irq((32'h1 << IRQ_BIT_HOLD) | (32'h1 << IRQ_BIT_CONVERGED), "events around the hold");
+
+    // a converged update that updates nothing still counts, a rejected one breaks the run
+    write_reg(12'h004, 32'h1);
+    write_reg(12'h00C, 32'h1);
+    swaps = n_swap;
+    end_batch(1'b1);
+    wait (drain_prev && !drain);
+    wait_swap_count(swaps + 1);
+    idle(4);
+    check(cal_state == CAL_ACQUIRE, "mode change back did not restart acquisition");
+    run_update(1'b1, 1'b0, CAL_ACQUIRE, "first update in 16-way mode");
+    run_update(1'b0, 1'b0, CAL_ACQUIRE, "unconverged update breaks the run");
+    run_update(1'b1, 1'b0, CAL_ACQUIRE, "run starts again");
+    run_update(1'b1, 1'b0, CAL_TRACK, "run of two");
+
+    // disabling calibration at the guard drops the update as well
+    clears = n_update_clear;
+    write_reg(12'h004, 32'h0);
+    write_reg(12'h00C, 32'h1);
+    swaps = n_swap;
+    end_batch(1'b1);
+    idle(2);
+    check(!update_live && n_update_clear == clears + 1, "disable did not drop the update");
+    wait_swap_count(swaps + 1);
+    idle(4);
+    check(cal_state == CAL_OFF && !coef_ok, "calibration not off after the disable");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+
+    // and enabling it again restarts from acquire
+    write_reg(12'h004, 32'h1);
+    write_reg(12'h00C, 32'h1);
+    wait_swap_count(swaps + 2);
+    idle(2);
+    check(cal_state == CAL_ACQUIRE, "enable did not give acquire");
+    write_reg(12'h044, 32'd73728);
+    write_reg(12'h00C, 32'h1);
+    pulse_guard();
+    wait_swap_count(swaps + 3);
+    idle(2);
+  endtask
+
   task automatic test_mode_change(input logic cal_en);
     int swaps;
     int builds;
@@ -1125,9 +1365,16 @@ module tb_regs;
     inj_commit_done = 1'b0;
     inj_mode_done = 1'b0;
     inj_batch_done = 1'b0;
+    inj_slip = 1'b0;
+    inj_div_ovf = 1'b0;
     inj_clamp = '0;
     inj_sat = '0;
     inj_clip = '0;
+    batch_first = 1'b0;
+    batch_last = 1'b0;
+    update_done = 1'b0;
+    update_converged = 1'b0;
+    update_rejected = 1'b0;
     for (int m = 0; m < NUM_CHANNELS; m++) store[m] = neutral_chan_param();
     regs_rst_n = 1'b0;
     regs_iso   = 1'b1;
@@ -1141,6 +1388,7 @@ module tb_regs;
     test_irq();
     test_commit_idle();
     test_commit_guard();
+    test_updates();
     test_mode_change(1'b1);
     write_reg(12'h004, 32'h2);
     write_reg(12'h00C, 32'h1);
