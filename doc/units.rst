@@ -564,19 +564,21 @@ checked while a reference is held.
 
 ``result_ok_o`` is set when the batch had no slipped clock and at least one
 accepted difference. The divisions then follow even when S is 0, and that
-case overflows in the divider. The sequencer divides ``2 (P_m C - m S)``
-less its mean over the active channels by ``2 S`` in 16-way mode and by
-``S`` in 8-way mode, where ``P_m`` is the sum of the interval sums from
-channel 0 up to channel m and S is their total. The quotient is then the
-skew in 16-way sample periods, positive late. The requests leave on C
+case overflows in the divider. For the j-th active channel (j from 0) the
+sequencer divides ``2 (C Q_j - j S)`` less its mean over the active channels
+by ``2 S`` in 16-way mode and by ``S`` in 8-way mode, where ``Q_j`` is the
+sum of the interval sums of the active channels up to the j-th and S is
+their total. The quotient is then the skew in 16-way sample periods,
+positive late. The requests leave on C
 consecutive clocks in channel order, the first C + 9 clocks after
 ``batch_last_i``, so the last leaves at most 40 clocks after it (24 in 8-way
 mode), which is asserted.
 
 The reference is the mean interval ``floor(S / n)``, halved in 8-way mode,
 with n the accepted count. It is taken only from a batch with no skipped and
-no slipped clock, whose n is then C times the number of accumulation clocks,
-a power of two. A mean of 0 leaves it unchanged. The reference is cleared by
+no slipped clock. Its n is then C times the number of accumulation clocks,
+which is a power of two for every batch the framer forms, and the RTL takes
+no reference from a count that is not. A mean of 0 leaves it unchanged. The reference is cleared by
 a reset, by ``ref_clear_i`` (which already applies to the vector of the same
 clock), by a mode change, and by the second of two batches in a row that
 closed with a slip, where an aborted batch with a slip counts too. A mode

@@ -112,7 +112,7 @@ module tic_skew_est
       end
       diff_d[chan] = in_vec_q.phase[chan] - pred;
     end
-    skip_d = !in_vec_q.valid || !prev_valid_q || in_vec_q.first;
+    skip_d = !in_vec_q.valid || !prev_valid_q || in_vec_q.first || mode_change;
   end
 
   // WINDOW
@@ -305,7 +305,7 @@ module tic_skew_est
 
   // SLIP RUN
   // A batch that closes with a slip, by abort or at its end, extends the run,
-  // and a completed batch without one ends it.
+  // and a completed batch without one ends it. A mode change starts a new run.
   logic [RUN_W-1:0] run_q;
   logic batch_slipped;
   logic run_drop;
@@ -315,6 +315,8 @@ module tic_skew_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      run_q <= '0;
+    end else if (mode_change) begin
       run_q <= '0;
     end else if (batch_close) begin
       if (run_drop) begin
@@ -341,6 +343,7 @@ module tic_skew_est
       .sums_i         (bank_sum_q),
       .mode_i         (bank_mode_q),
       .usable_i       ((bank_slips_q == '0) && (bank_accepted_q != '0)),
+      .complete_i     (bank_skipped_q == '0),
       .accepted_i     (bank_accepted_q),
       .busy_o         (seq_busy),
       .total_o        (result_total_o),
@@ -377,8 +380,12 @@ module tic_skew_est
   // disable iff reads the asynchronous reset as a plain signal
   /* verilator lint_off SYNCASYNCNET */
   localparam int ACCUM_CLOCKS_MAX = 1 << DEPTH_LOG2_MAX;
+  localparam int REQUEST_CLOCKS_MAX = 2 * NUM_CHANNELS + 8;  // batch_last_i to the last request
+  localparam int SINCE_W = $clog2(REQUEST_CLOCKS_MAX + 2);
 
   logic [SLIP_COUNT_W:0] accum_clocks_q;
+  logic [SINCE_W-1:0] since_last_q;  // clocks since batch_last_i, 0 when none
+  logic request_in_bound;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,12 +397,25 @@ module tic_skew_est
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_last_q <= '0;
+    end else if (batch_last_i && !abort_i) begin
+      since_last_q <= SINCE_W'(1);
+    end else if (since_last_q != '0 && since_last_q != '1) begin
+      since_last_q <= since_last_q + 1'b1;
+    end
+  end
+
+  assign request_in_bound = (since_last_q != '0) && (since_last_q <= SINCE_W'(REQUEST_CLOCKS_MAX));
+
   `TIC_ASSERT_INIT(window_shift_range, WINDOW_SHIFT >= 1 && WINDOW_SHIFT < PHASE_W)
   `TIC_ASSERT_INIT(run_limit_range, SLIP_RUN_LIMIT >= 1)
   `TIC_ASSERT(a_last_in_accum, clk_i, rst_ni, batch_last_i |-> accum_i)
   `TIC_ASSERT(a_mode_change_idle, clk_i, rst_ni, mode_change |-> !in_accum_q)
   `TIC_ASSERT(a_depth_bound, clk_i, rst_ni, accum_clocks_q <= (SLIP_COUNT_W + 1)'(ACCUM_CLOCKS_MAX))
   `TIC_ASSERT(a_sequencer_free, clk_i, rst_ni, batch_end |-> !seq_busy)
+  `TIC_ASSERT(a_request_bound, clk_i, rst_ni, div_req_valid_o |-> request_in_bound)
   `TIC_ASSERT(a_one_outcome, clk_i, rst_ni, $onehot0({chk_accept_q, chk_skip_q, chk_slip_q}))
   `TIC_ASSERT(a_outcome_in_accum, clk_i, rst_ni,
               (chk_accept_q || chk_skip_q || chk_slip_q) |-> $past(mid_accum_q))

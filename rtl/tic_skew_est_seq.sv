@@ -15,7 +15,8 @@ module tic_skew_est_seq
     input  logic                                      start_i,          // bank loads at this edge
     input  logic        [NUM_CHANNELS-1:0][SUM_W-1:0] sums_i,
     input  mode_e                                     mode_i,
-    input  logic                                      usable_i,
+    input  logic                                      usable_i,         // no slip, some accepted
+    input  logic                                      complete_i,       // nothing skipped
     input  logic        [     COUNT_W-1:0]            accepted_i,
     output logic                                      busy_o,
     output logic        [       SUM_W-1:0]            total_o,
@@ -96,7 +97,8 @@ module tic_skew_est_seq
 
   // REFERENCE SHIFT
   // The mean interval is S over the accepted count, halved in 8-way mode to
-  // give 16-way units. It is formed only for a count that is a power of two.
+  // give 16-way units. It is formed only for a count that is a power of two,
+  // which a complete batch always has.
   logic pow2_q;
   logic [SHIFT_W-1:0] shift_q;
 
@@ -196,8 +198,8 @@ module tic_skew_est_seq
       end
       if (total_step) begin
         scaled_total_q <= (position_q <<< ((mode_i == MODE_8WAY) ? 3 : 4)) - position_q;
-        ok_q <= usable_i && (position_q != '0);
-        ref_update_q <= usable_i && pow2_q && (mean != '0);
+        ok_q <= usable_i;
+        ref_update_q <= usable_i && complete_i && pow2_q && (mean != '0);
         ref_q <= mean;
       end
       if (base_step) begin
@@ -260,7 +262,6 @@ module tic_skew_est_seq
 
   `TIC_ASSERT(a_sums_in_range, clk_i, rst_ni, busy_q |-> sums_in_range)
   `TIC_ASSERT(a_start_idle, clk_i, rst_ni, start_i |-> !busy_q)
-  `TIC_ASSERT(a_den_positive, clk_i, rst_ni, req_valid_q |-> (den_q > '0))
   `TIC_ASSERT(a_step_bound, clk_i, rst_ni, busy_q |-> (step_q <= 2 * count + step_t'(3)))
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -20,6 +20,7 @@ files_tic_div        := tic_div.sv
 files_tic_gain_est   := tic_gain_est.sv
 files_tic_off_est    := tic_off_est.sv
 files_tic_skew_est   := tic_skew_est_seq.sv tic_skew_est.sv
+files_tic_lms        := tic_lms_step.sv tic_lms.sv
 
 top_skew_filter_d    := tic_skew_filter
 files_skew_filter_d  := tic_skew_tree.sv tic_skew_filter.sv
@@ -43,7 +44,7 @@ export UNIT_FLOP_INPUTS   = $(flops_$(UNIT))
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
-export NUM_CORES         := $(shell nproc)
+export NUM_CORES         := $(or $(JOBS),$(shell nproc))
 
 # CORNERS
 export CORNER       = WC

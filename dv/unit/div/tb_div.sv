@@ -251,6 +251,85 @@ module tb_div;
     end
   endtask
 
+  // DIRECTED CASES
+  // Zero divisors and exact half-LSB ties, each with its result worked out by hand. The model
+  // must agree with the hand value, and the design with the model.
+  int directed_count = 0;
+
+  task automatic send_directed(num_t num, den_t den, quot_t want_quot, logic want_ovf);
+    request_t request;
+    @(posedge clk);
+    #1;
+    cycle++;
+    check_output();
+    request.num  = num;
+    request.den  = den;
+    request.chan = LANE_IDX_W'(directed_count);
+    request.kind = KIND_W'(directed_count);
+    model(request);
+    if (request.quot !== want_quot || request.ovf !== want_ovf) begin
+      errors++;
+      $display("ERROR: model gives %0d ovf %0b for %0d / %0d, by hand %0d ovf %0b", request.quot,
+               request.ovf, num, den, want_quot, want_ovf);
+    end
+    request.issued = cycle;
+    pending.push_back(request);
+    req_valid = 1'b1;
+    req_num   = num;
+    req_den   = den;
+    req_chan  = request.chan;
+    req_kind  = request.kind;
+    directed_count++;
+  endtask
+
+  task automatic directed_cases();
+    den_t half;  // 2^18, so num / den is num / 2 quotient LSBs
+    den_t top;  // 2^48
+    half = den_t'(1) << (QUOT_FRAC + 1);
+    top  = den_t'(1) << (OPERAND_W - 1);
+
+    // zero divisor, saturated toward the numerator's sign, zero counted as positive
+    send_directed('0, '0, QUOT_MAX, 1'b1);
+    send_directed(num_t'(1), '0, QUOT_MAX, 1'b1);
+    send_directed(num_t'(-1), '0, QUOT_MIN, 1'b1);
+    send_directed(NUM_MAX, '0, QUOT_MAX, 1'b1);
+    send_directed(NUM_MIN, '0, QUOT_MIN, 1'b1);
+
+    // ties away from zero
+    send_directed(num_t'(1), half, quot_t'(1), 1'b0);
+    send_directed(num_t'(-1), half, quot_t'(-1), 1'b0);
+    send_directed(num_t'(3), half, quot_t'(2), 1'b0);
+    send_directed(num_t'(-3), half, quot_t'(-2), 1'b0);
+    send_directed(num_t'(60), den_t'(3) << 20, quot_t'(3), 1'b0);
+    send_directed(num_t'(-60), den_t'(3) << 20, quot_t'(-3), 1'b0);
+    send_directed(num_t'(5) <<< 30, top, quot_t'(3), 1'b0);
+    send_directed(-(num_t'(5) <<< 30), top, quot_t'(-3), 1'b0);
+
+    // ties at the limits: 131070.5 and -131071.5 fit, 131071.5 and -131072.5 saturate
+    send_directed(num_t'(262141), half, QUOT_MAX, 1'b0);
+    send_directed(num_t'(-262143), half, QUOT_MIN, 1'b0);
+    send_directed(num_t'(262143), half, QUOT_MAX, 1'b1);
+    send_directed(num_t'(-262145), half, QUOT_MIN, 1'b1);
+    send_directed(num_t'(262143) <<< 30, top, QUOT_MAX, 1'b1);
+    send_directed(-(num_t'(262143) <<< 30), top, QUOT_MIN, 1'b0);
+
+    // just below a tie rounds toward zero
+    send_directed(num_t'(1), half + den_t'(1), quot_t'(0), 1'b0);
+    send_directed(num_t'(-3), half + den_t'(1), quot_t'(-1), 1'b0);
+
+    // exactly representable limits, and one LSB beyond
+    send_directed(num_t'(131071), den_t'(1) << QUOT_FRAC, QUOT_MAX, 1'b0);
+    send_directed(num_t'(-131072), den_t'(1) << QUOT_FRAC, QUOT_MIN, 1'b0);
+    send_directed(num_t'(131072), den_t'(1) << QUOT_FRAC, QUOT_MAX, 1'b1);
+    send_directed(num_t'(-131073), den_t'(1) << QUOT_FRAC, QUOT_MIN, 1'b1);
+
+    @(posedge clk);
+    #1;
+    cycle++;
+    check_output();
+    req_valid = 1'b0;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -267,6 +346,7 @@ module tb_div;
     @(negedge clk);
     rst_n = 1'b1;
 
+    directed_cases();
     run(NUM_CLOCKS / 2);
 
     // Reset with requests in flight drops them.
@@ -301,8 +381,8 @@ module tb_div;
       req_valid = 1'b0;
     end
 
-    $display("checked %0d results, %0d back to back, %0d idle clocks", checked, back_to_back,
-             idle_clocks);
+    $display("checked %0d results, %0d directed, %0d back to back, %0d idle clocks", checked,
+             directed_count, back_to_back, idle_clocks);
     $display("ties %0d, overflows %0d, zero divisors %0d, exact -1 %0d, near limit %0d, zero %0d",
              ties, overflows, zero_dens, exact_minus_one, near_limit, zeros);
     if (pending.size() != 0) begin

@@ -167,7 +167,7 @@ module tb_skew_est;
   int cov_aborts;
   int cov_drops;
   int cov_updates;
-  int cov_not_pow2;
+  int cov_incomplete;  // batches with skipped clocks, which keep the reference
   int cov_batches_8way;
   int cov_not_ok;
   int cov_unchecked;
@@ -230,7 +230,7 @@ module tb_skew_est;
     result.accepted = m_accepted;
     result.skipped = m_skipped;
     result.slips = m_slips;
-    result.ok = (m_slips == 0) && (m_accepted != 0) && (total != 0);
+    result.ok = (m_slips == 0) && (m_accepted != 0);
     results.push_back(result);
     if (!result.ok) cov_not_ok++;
     if (batch_mode == MODE_8WAY) cov_batches_8way++;
@@ -259,8 +259,9 @@ module tb_skew_est;
       requests.push_back(request);
     end
 
-    // mean interval in 16-way units, kept only when the count is a power of two
-    if ((m_accepted & (m_accepted - 1)) == 0) begin
+    // mean interval in 16-way units, kept only from a batch with nothing skipped, whose count
+    // is a power of two
+    if (m_skipped == 0 && (m_accepted & (m_accepted - 1)) == 0) begin
       longint mean;
       mean = total / (m_accepted * ((batch_mode == MODE_8WAY) ? 2 : 1));
       if (mean >= 65536) fail("model: mean interval out of range");
@@ -269,7 +270,7 @@ module tb_skew_est;
         cov_updates++;
       end
     end else begin
-      cov_not_pow2++;
+      cov_incomplete++;
     end
   endfunction
 
@@ -309,12 +310,15 @@ module tb_skew_est;
     if (clear_seen) m_ref = '0;
     else if (update_seen) m_ref = update_value;
     exp_ref[t+1] = m_ref;
-    if (vec.mode != m_prev_mode) ref_events.push_back('{t + 1, 1'b1, '0});
+    if (vec.mode != m_prev_mode) begin
+      ref_events.push_back('{t + 1, 1'b1, '0});
+      m_run = 0;
+    end
 
     // differences
     count = active_count(vec.mode);
     scale = (vec.mode == MODE_8WAY) ? 2 : 1;
-    skip  = !vec.valid || !m_prev_valid || vec.first;
+    skip  = !vec.valid || !m_prev_valid || vec.first || vec.mode != m_prev_mode;
     if (m_ref != 0) begin
       longint reference;
       reference = longint'(m_ref) * scale;
@@ -385,12 +389,25 @@ module tb_skew_est;
     end
   endfunction
 
+  // LAST OUTPUTS, read by the directed cases
+  longint seen_sum[NUM_CHANNELS];
+  longint seen_accepted;
+  longint seen_skipped;
+  longint seen_slips;
+  bit seen_ok;
+  int seen_results;
+  longint seen_num[NUM_CHANNELS];
+  longint seen_den[NUM_CHANNELS];
+  int seen_requests;
+  int seen_slip_clocks;
+
   // CHECKER
   always @(negedge clk) begin
     if (rst_n) begin
       bit want_slip;
       want_slip = exp_slip.exists(cycle);
       if (slip !== want_slip) fail($sformatf("slip_o %0b, expected %0b", slip, want_slip));
+      if (slip === 1'b1) seen_slip_clocks++;
       if (exp_ref.exists(cycle) && ref_interval !== exp_ref[cycle]) begin
         fail($sformatf("ref_interval_o %0d, expected %0d", ref_interval, exp_ref[cycle]));
       end
@@ -407,6 +424,12 @@ module tb_skew_est;
         end else begin
           result_exp_t result;
           result = results.pop_front();
+          foreach (seen_sum[chan]) seen_sum[chan] = longint'(result_sum[chan]);
+          seen_accepted = longint'(result_accepted);
+          seen_skipped = longint'(result_skipped);
+          seen_slips = longint'(result_slips);
+          seen_ok = result_ok;
+          seen_results++;
           for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
             if (result_sum[chan] !== SUM_W'(result.sums[chan])) begin
               fail($sformatf(
@@ -433,6 +456,9 @@ module tb_skew_est;
           real estimate;
           real error;
           request = requests.pop_front();
+          seen_num[div_tag[LANE_IDX_W-1:0]] = longint'(div_num);
+          seen_den[div_tag[LANE_IDX_W-1:0]] = longint'(div_den);
+          seen_requests++;
           if (div_num !== DIV_W'(request.num)) begin
             fail($sformatf("div_num_o %0d, expected %0d", div_num, request.num));
           end
@@ -440,7 +466,7 @@ module tb_skew_est;
             fail($sformatf("div_den_o %0d, expected %0d", div_den, request.den));
           end
           if (div_tag !== {DIV_KIND, LANE_IDX_W'(request.chan)}) fail("div_tag_o");
-          if (request.clean) begin
+          if (request.clean && request.den != 0) begin
             estimate = real'(div_num) / real'(div_den);
             error = (estimate > request.skew) ? estimate - request.skew : request.skew - estimate;
             if (error > request.tolerance) begin
@@ -466,6 +492,7 @@ module tb_skew_est;
   real drop_rate;
   real glitch_rate;
   real clear_rate;
+  bit force_drop;  // adc_valid low in the next clock
   bit reset_active;
   phase_t nominal_low;  // NOMINAL fields, driven with the next vector
   phase_t nominal_high;
@@ -479,7 +506,7 @@ module tb_skew_est;
     #1;
     vec.mode  = mode;
     vec.first = first_pending;
-    vec.valid = uniform() >= drop_rate;
+    vec.valid = !force_drop && (uniform() >= drop_rate);
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
       if (vec.valid && (mode == MODE_16WAY || chan % 2 == 0)) begin
         vec.phase[chan] = sample_phase(chan);
@@ -584,6 +611,224 @@ module tb_skew_est;
     clear_rate  = 0.0;
   endtask
 
+  // DIRECTED CASES
+  // A locked oscillator with an integer interval I, integer channel offsets K in phase LSBs and
+  // no jitter. Every accepted difference is then exactly I + K_m - K_pred in 16-way mode and
+  // 2 I + K_m - K_pred in 8-way mode, wherever the phase wraps, and with n accepted clocks the
+  // requests are num = 2 n (C K_m - sum K) over 32 n I (16-way) or 16 n I (8-way).
+  int offset_lsb[NUM_CHANNELS];
+
+  task automatic lock_oscillator(real new_interval, real start, int spread);
+    interval = new_interval;
+    jitter = 0.0;
+    jump = 0.0;
+    base_phase = start + 0.5;  // keeps the floor away from rounding
+    foreach (offset_lsb[chan]) begin
+      offset_lsb[chan] = int'($urandom_range(2 * spread)) - spread;
+      skew[chan] = (interval > 0.0) ? real'(offset_lsb[chan]) / interval : 0.0;
+    end
+  endtask
+
+  task automatic clear_reference();
+    clear_rate = 1.0;
+    drive_clock(0, 0, 0);
+    clear_rate = 0.0;
+  endtask
+
+  // Clocks drop_first to drop_last are invalid, -1 is the last guard clock.
+  task automatic directed_batch(int depth_log2, int drop_first, int drop_last = drop_first);
+    int length;
+    length = 1 << depth_log2;
+    idle_clocks(60);
+    force_drop = drop_first == -1;
+    drive_clock(0, 0, 0);
+    for (int index = 0; index < length; index++) begin
+      force_drop = index >= drop_first && index <= drop_last;
+      drive_clock(1, index == length - 1, 0);
+    end
+    force_drop = 0;
+    idle_clocks(WORST_CASE_CLOCKS + 8);
+  endtask
+
+  typedef struct {
+    int results;
+    int requests;
+    int slip_clocks;
+    int wraps_inside;
+    int wraps_across;
+  } marks_t;
+
+  function automatic marks_t take_marks();
+    return '{seen_results, seen_requests, seen_slip_clocks, cov_wrap_inside, cov_wrap_across};
+  endfunction
+
+  // Checks the batch run since `mark` against the closed form: `clocks` accepted clocks,
+  // `skipped` skipped and `slipped` slipped clocks, and the reference held afterwards.
+  task automatic expect_exact(string name, marks_t mark, mode_e batch_mode, int clock_count,
+                              int skipped, int slipped, int reference);
+    int count;
+    int scale;
+    bit ok;
+    longint clocks;
+    longint offset_sum;
+    clocks = longint'(clock_count);
+    count = active_count(batch_mode);
+    scale = (batch_mode == MODE_8WAY) ? 2 : 1;
+    ok = slipped == 0 && clocks != 0;
+    offset_sum = 0;
+    for (int index = 0; index < count; index++) begin
+      offset_sum += longint'(offset_lsb[active_chan(batch_mode, index)]);
+    end
+    if (seen_results != mark.results + 1) begin
+      fail($sformatf("%s: %0d results", name, seen_results - mark.results));
+      return;
+    end
+    if (seen_accepted != clocks * count || seen_skipped != longint'(skipped * count) ||
+        seen_slips != longint'(slipped) || seen_ok != ok) begin
+      fail($sformatf("%s: accepted %0d skipped %0d slips %0d ok %0b", name, seen_accepted,
+                     seen_skipped, seen_slips, seen_ok));
+    end
+    if (seen_slip_clocks - mark.slip_clocks != slipped) begin
+      fail($sformatf("%s: slip_o high %0d clocks", name, seen_slip_clocks - mark.slip_clocks));
+    end
+    if (seen_requests - mark.requests != (ok ? count : 0)) begin
+      fail($sformatf("%s: %0d requests", name, seen_requests - mark.requests));
+    end
+    for (int index = 0; index < count; index++) begin
+      int chan;
+      int pred;
+      longint want_sum;
+      longint want_num;
+      longint want_den;
+      chan = active_chan(batch_mode, index);
+      pred = active_chan(batch_mode, (index + count - 1) % count);
+      want_sum = (slipped == 0) ? clocks * (longint'(scale) * longint'(interval) +
+          longint'(offset_lsb[chan]) - longint'(offset_lsb[pred])) : 0;
+      if (seen_sum[chan] != want_sum) begin
+        fail($sformatf("%s: sum %0d is %0d, closed form %0d", name, chan, seen_sum[chan],
+                       want_sum));
+      end
+      if (!ok) continue;
+      want_num = 2 * clocks * (longint'(count) * longint'(offset_lsb[chan]) - offset_sum);
+      want_den = clocks * longint'(interval) * ((batch_mode == MODE_8WAY) ? 16 : 32);
+      if (seen_num[chan] != want_num || seen_den[chan] != want_den) begin
+        fail($sformatf("%s: request %0d is %0d / %0d, closed form %0d / %0d", name, chan,
+                       seen_num[chan], seen_den[chan], want_num, want_den));
+      end
+    end
+    if (int'(ref_interval) != reference) begin
+      fail($sformatf("%s: reference %0d, expected %0d", name, ref_interval, reference));
+    end
+  endtask
+
+  task automatic directed_cases();
+    marks_t mark;
+    int n_clocks;
+    int deep;
+    n_clocks = 256;
+    deep = 1 << DEPTH_LOG2_MAX;
+    idle_clocks(WORST_CASE_CLOCKS + 8);
+
+    // wrap between channels 7 and 8 of every clock
+    lock_oscillator(4096.0, 32868.0, 150);
+    nominal_low  = 16'd3072;
+    nominal_high = 16'd5120;
+    clear_reference();
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("wrap inside, nominal", mark, MODE_16WAY, n_clocks, 0, 0, 4096);
+    if (cov_wrap_inside - mark.wraps_inside != n_clocks || cov_wrap_across != mark.wraps_across) begin
+      fail("wrap inside: the phase did not wrap once inside each clock");
+    end
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("wrap inside, reference", mark, MODE_16WAY, n_clocks, 0, 0, 4096);
+
+    // wrap between channel 15 of one clock and channel 0 of the next
+    base_phase = 2000.5;
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("wrap across", mark, MODE_16WAY, n_clocks, 0, 0, 4096);
+    if (cov_wrap_across - mark.wraps_across != n_clocks || cov_wrap_inside != mark.wraps_inside) begin
+      fail("wrap across: the phase did not wrap once between clocks");
+    end
+
+    // one invalid clock skips the two differences that touch it, never a slip, and the
+    // batch keeps the old reference
+    lock_oscillator(4100.0, 1234.0, 150);
+    mark = take_marks();
+    directed_batch(8, 100);
+    expect_exact("drop in the batch", mark, MODE_16WAY, n_clocks - 2, 2, 0, 4096);
+    mark = take_marks();
+    directed_batch(8, n_clocks - 1);
+    expect_exact("drop on the last clock", mark, MODE_16WAY, n_clocks - 1, 1, 0, 4096);
+    mark = take_marks();
+    directed_batch(8, -1);
+    expect_exact("drop on the last guard clock", mark, MODE_16WAY, n_clocks - 1, 1, 0, 4096);
+    mark = take_marks();
+    directed_batch(8, 0, n_clocks / 2 - 2);
+    expect_exact("first half invalid", mark, MODE_16WAY, n_clocks / 2, n_clocks / 2, 0, 4096);
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("clean after drops", mark, MODE_16WAY, n_clocks, 0, 0, 4100);
+
+    // the reference window rules while a reference is held, NOMINAL only without one
+    nominal_low  = 16'd100;
+    nominal_high = 16'd200;
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("reference over nominal", mark, MODE_16WAY, n_clocks, 0, 0, 4100);
+    clear_reference();
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("nominal without reference", mark, MODE_16WAY, 0, 0, n_clocks, 0);
+
+    // a stopped oscillator with no check gives S = 0, and the divisions still follow
+    lock_oscillator(0.0, 777.0, 0);
+    nominal_low  = '0;
+    nominal_high = '0;
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("stopped oscillator", mark, MODE_16WAY, n_clocks, 0, 0, 0);
+
+    // largest depth with differences near 2^16, then every clock a slip
+    lock_oscillator(65000.0, 300.0, 150);
+    nominal_low  = 16'd60000;
+    nominal_high = 16'hffff;
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("large interval", mark, MODE_16WAY, n_clocks, 0, 0, 65000);
+    mark = take_marks();
+    directed_batch(DEPTH_LOG2_MAX, deep);
+    expect_exact("largest depth", mark, MODE_16WAY, deep, 0, 0, 65000);
+    nominal_low  = 16'd100;
+    nominal_high = 16'd200;
+    clear_reference();
+    mark = take_marks();
+    directed_batch(DEPTH_LOG2_MAX, deep);
+    expect_exact("largest depth, every clock slips", mark, MODE_16WAY, 0, 0, deep, 0);
+
+    // 8-way mode, drop on the first accumulation clock, then the largest depth
+    change_mode(MODE_8WAY);
+    lock_oscillator(4100.0, 555.0, 150);
+    nominal_low  = 16'd3072;
+    nominal_high = 16'd5120;
+    mark = take_marks();
+    directed_batch(8, 0);
+    expect_exact("8-way drop on the first clock", mark, MODE_8WAY, n_clocks - 2, 2, 0, 0);
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("8-way clean", mark, MODE_8WAY, n_clocks, 0, 0, 4100);
+    lock_oscillator(32500.0, 4321.0, 150);
+    nominal_low  = 16'd30000;
+    nominal_high = 16'd32767;
+    clear_reference();
+    mark = take_marks();
+    directed_batch(DEPTH_LOG2_MAX, deep);
+    expect_exact("8-way largest depth", mark, MODE_8WAY, deep, 0, 0, 32500);
+    change_mode(MODE_16WAY);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -608,6 +853,7 @@ module tb_skew_est;
     drop_rate = 0.0;
     glitch_rate = 0.0;
     clear_rate = 0.0;
+    force_drop = 0;
     worst_error = 0.0;
     new_skews(0.08);
     model_reset();
@@ -677,14 +923,20 @@ module tb_skew_est;
     jitter   = 1.0;
     new_skews(0.05);
 
+    directed_cases();
+    interval = 300.37;
+    jitter   = 1.0;
+    new_skews(0.05);
+    set_nominal(0.8, 1.2);
+
     // the full depth range of the framer
     scenario(2, DEPTH_LOG2_MIN, DEPTH_LOG2_MIN + 1, 0);
     idle_clocks(WORST_CASE_CLOCKS + 8);
 
     $display("coverage: wraps inside %0d across %0d, skipped clocks %0d, slips %0d",
              cov_wrap_inside, cov_wrap_across, cov_skipped, cov_slips);
-    $display("coverage: aborts %0d, reference drops %0d, updates %0d, not power of two %0d",
-             cov_aborts, cov_drops, cov_updates, cov_not_pow2);
+    $display("coverage: aborts %0d, reference drops %0d, updates %0d, batches with skips %0d",
+             cov_aborts, cov_drops, cov_updates, cov_incomplete);
     $display("coverage: 8-way batches %0d, batches without divisions %0d", cov_batches_8way,
              cov_not_ok);
     $display("accuracy: %0d requests checked, %0d disturbed, worst error %e periods", cov_accuracy,
@@ -693,7 +945,7 @@ module tb_skew_est;
     $display("worst case from batch_last to the last request: %0d clocks", WORST_CASE_CLOCKS);
     if (results.size() != 0 || requests.size() != 0) fail("outputs still expected at the end");
     if (cov_wrap_inside == 0 || cov_wrap_across == 0 || cov_skipped == 0 || cov_slips == 0 ||
-        cov_aborts == 0 || cov_drops == 0 || cov_updates == 0 || cov_not_pow2 == 0 ||
+        cov_aborts == 0 || cov_drops == 0 || cov_updates == 0 || cov_incomplete == 0 ||
         cov_batches_8way == 0 || cov_not_ok == 0 || cov_accuracy == 0 || cov_edges == 0) begin
       fail("coverage hole");
     end
