@@ -20,7 +20,8 @@ loader. The setup is in ``syn/units/``:
 
 - ``config.mk`` takes the unit name from ``UNIT`` and selects its top,
   files and parameters. The front end is ``read_slang``, ``SYNTH_ARGS`` is
-  ``-noabc`` and the adder map is empty, as in ``syn/config.mk``.
+  ``-noabc`` and the adder map is empty, as in ``syn/config.mk``. The flow
+  uses ``JOBS`` cores when it is set, and all of them otherwise.
 - ``constraint.sdc`` follows ``syn/constraint.sdc``: a 2083 ps clock on
   ``clk_i`` with 25 ps uncertainty, input and output delays of 625 ps
   (30 % of the period) for setup and 104 ps and 0 ps for hold, a BUFx2
@@ -117,11 +118,17 @@ clocks).
      - 1,320
      - ``beat_i[305]`` to ``open_q``
    * - tic_skew_est (with tic_skew_est_seq)
-     - 18,335
-     - 2,680
-     - 574
-     - 574
-     - ``chk_diff_q[208]`` to ``acc_q[671]``
+     - 18,658
+     - 2,709
+     - 826
+     - 826
+     - ``chk_diff_q[160]`` to ``acc_q[527]``
+   * - tic_lms (with tic_lms_step)
+     - 15,709
+     - 2,133
+     - 628
+     - 1,107
+     - ``skew_req_i`` to ``div_chan_o[0]``
    * - skew_filter_d
      - 23,380
      - 3,248
@@ -151,11 +158,65 @@ No path fails. The paths with the least margin are:
 - tic_gain_est, 418 ps. The low half of the split accumulator,
   ``diff_add_q`` plus ``diff_low_q``.
 
+In tic_top the divider's request comes from the merge of the requests of
+tic_skew_est and tic_lms. The longest such path starts at the request valid
+flop of tic_skew_est, passes the output gating of tic_lms (about 180 ps, its
+``skew_req_i`` to ``div_chan_o`` path), the AND-OR merge and the negation in
+tic_div (about 1,240 ps from ``req_num_i`` to ``num_mag_q``). That leaves
+roughly 500 ps at the top, so the merge needs no register of its own.
+
+Whole design
+------------
+
+``make synth`` runs the synthesis step of the OpenROAD flow on tic_top, with
+``syn/config.mk`` and ``syn/constraint.sdc``. ``make synth
+SYNTH_TOP=tic_skewcorr`` runs the same step on the skew corrector alone, read
+from its own files. The settings are those of the unit runs: the netlist is
+flattened, ``SYNTH_ARGS`` is ``-noabc``, RAMs enter through tic_ram_sp as the
+fakeram7_256x256 macro, and the clock is 2083 ps at WC. The constraints are
+those of the units, and the false paths cover only the ports that the top
+has.
+
+When the flow loads the netlist at the end of the step, ``syn/report.tcl``
+writes two files to ``reports/asap7/<top>/base`` in the build folder.
+``synth_summary.txt`` holds the cell, flop and area totals, the worst setup
+path per group, the 20 worst endpoints, the number of failing endpoints and
+the worst hold slack. ``synth_timing.rpt`` holds the full paths. Only flop
+data pins and outputs are timed, because the reset nets have no buffers
+before placement.
+
+We ran tic_skewcorr whole (16 lanes, all four steps) once with ``JOBS=4``,
+on a machine shared with simulation and synthesis runs. The run did not
+produce a netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Memory
+   * - Front end (``read_slang``)
+     - 20 s
+     - 0.6 GB
+   * - Coarse and fine synthesis of the flattened design, flop mapping
+     - 32 min
+     - 8.2 GB in Yosys
+   * - ABC mapping of 2.59 million simple gates
+     - stopped after 40 min
+     - 2.2 GB in ABC, 10.5 GB for the run
+
+We stopped the run when the available memory of the machine fell below
+6 GB. There are therefore no cell, area or path figures for tic_skewcorr as
+a whole. tic_top was not attempted, because it contains tic_skewcorr and
+adds the calibration units, so it needs more than the 10.5 GB and 72 minutes
+above.
+
 Not measured
 ------------
 
 - tic_skewcorr as a whole, with its delay lines, windows and the other seven
-  filters of each lane. The two slices above cover its longest filter and its
-  widest stage.
+  filters of each lane. Its run needs more than 10.5 GB and more than
+  72 minutes. The two slices above cover its longest filter and its widest
+  stage.
 - tic_top, and so the paths between units. The 30 % input and output budget
   stands in for them.

@@ -124,8 +124,8 @@ module tic_gocorr
   assign beat_o.data = out_data_q;
 
   // CHECKS
-  `TIC_ASSERT_INIT(LatencyMatchesPackage, NUM_STAGES == GOCORR_LATENCY)
-  `TIC_ASSERT(BubbleDataZero, clk_i, rst_ni, !beat_o.side.valid |-> beat_o.data == '0)
-  `TIC_ASSERT(ValidHasSlot, clk_i, rst_ni, beat_o.side.valid |-> beat_o.side.slot)
+  `TIC_ASSERT_INIT(latency_matches_package, NUM_STAGES == GOCORR_LATENCY)
+  `TIC_ASSERT(bubble_data_zero, clk_i, rst_ni, !beat_o.side.valid |-> beat_o.data == '0)
+  `TIC_ASSERT(valid_has_slot, clk_i, rst_ni, beat_o.side.valid |-> beat_o.side.slot)
 
 endmodule

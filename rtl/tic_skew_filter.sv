@@ -5,17 +5,17 @@ module tic_skew_filter
   import tic_pkg::*;
   import tic_skew_pkg::*;
 #(
-  parameter filter_e KIND = FILTER_D1,
-  parameter int IN_W = SAMPLE_W,
-  parameter int IN_FRAC = 0,
-  parameter int LEVELS = 1,  // adder tree levels, at least its natural depth
-  parameter int HALF = filter_half(KIND)
+    parameter filter_e KIND = FILTER_D1,
+    parameter int IN_W = SAMPLE_W,
+    parameter int IN_FRAC = 0,
+    parameter int LEVELS = 1,  // adder tree levels, at least its natural depth
+    parameter int HALF = filter_half(KIND)
 ) (
-  input logic clk_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // the center sample feeds only the even filter
-  input logic [2*HALF:0][IN_W-1:0] taps_i,  // u[n - HALF] to u[n + HALF]
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic signed [FILT_W-1:0] filt_o
+    input logic clk_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the center sample feeds only the even filter
+    input logic [2*HALF:0][IN_W-1:0] taps_i,  // u[n - HALF] to u[n + HALF]
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic signed [FILT_W-1:0] filt_o
 );
 
   localparam int SHIFT = tic_filter_pkg::COEF_FRAC + IN_FRAC - FILT_FRAC;
@@ -70,14 +70,14 @@ module tic_skew_filter
 
   // ADDER TREE
   tic_skew_tree #(
-    .WIDTH (SUM_W),
-    .COUNT (TERMS),
-    .LEVELS(LEVELS),
-    .NEGATE(NEGATE)
+      .WIDTH (SUM_W),
+      .COUNT (TERMS),
+      .LEVELS(LEVELS),
+      .NEGATE(NEGATE)
   ) u_tree (
-    .clk_i (clk_i),
-    .term_i(terms),
-    .sum_o (sum)
+      .clk_i (clk_i),
+      .term_i(terms),
+      .sum_o (sum)
   );
 
   // ROUNDING AND SATURATION

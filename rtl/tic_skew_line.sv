@@ -2,13 +2,13 @@
 `include "tic_assert.svh"
 
 module tic_skew_line #(
-  parameter type T = logic,
-  parameter int DEPTH = 2
+    parameter type T = logic,
+    parameter int DEPTH = 2
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  T                 data_i,
-  output T     [DEPTH-1:0] taps_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  T                 data_i,
+    output T     [DEPTH-1:0] taps_o
 );
 
   T [DEPTH-1:1] line_q;

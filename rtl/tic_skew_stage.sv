@@ -4,18 +4,18 @@
 module tic_skew_stage
   import tic_pkg::*;
 #(
-  parameter int PRODUCTS = 1,
-  parameter int OUT_W = SIG_W,
-  parameter int OUT_SHIFT = PROD_FRAC - SIG_FRAC
+    parameter int PRODUCTS = 1,
+    parameter int OUT_W = SIG_W,
+    parameter int OUT_SHIFT = PROD_FRAC - SIG_FRAC
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic [PRODUCTS-1:0][FILT_W-1:0] filt_i,  // registered filter outputs
-  input logic [PRODUCTS-1:0][SKEW_W-1:0] coef_i,  // bank values of the beat
-  input sample_t sample_i,  // x of the beat, one clock before the sum
-  input logic valid_i,  // beat in the sum register is valid
-  output logic signed [OUT_W-1:0] out_o,
-  output logic sat_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [PRODUCTS-1:0][FILT_W-1:0] filt_i,  // registered filter outputs
+    input logic [PRODUCTS-1:0][SKEW_W-1:0] coef_i,  // bank values of the beat
+    input sample_t sample_i,  // x of the beat, one clock before the sum
+    input logic valid_i,  // beat in the sum register is valid
+    output logic signed [OUT_W-1:0] out_o,
+    output logic sat_o
 );
 
   localparam int ACC_W = STAGE_ACC_W;

@@ -4,16 +4,16 @@
 module tic_skew_tree
   import tic_skew_pkg::*;
 #(
-  parameter int WIDTH = 32,
-  parameter int COUNT = 1,
-  parameter int LEVELS = 0,
-  parameter logic [COUNT-1:0] NEGATE = '0  // terms subtracted at the first level
+    parameter int WIDTH = 32,
+    parameter int COUNT = 1,
+    parameter int LEVELS = 0,
+    parameter logic [COUNT-1:0] NEGATE = '0  // terms subtracted at the first level
 ) (
-  /* verilator lint_off UNUSEDSIGNAL */  // the leaf level has no register
-  input  logic             clk_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [WIDTH-1:0] term_i[COUNT],
-  output logic [WIDTH-1:0] sum_o
+    /* verilator lint_off UNUSEDSIGNAL */  // the leaf level has no register
+    input  logic             clk_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [WIDTH-1:0] term_i[COUNT],
+    output logic [WIDTH-1:0] sum_o
 );
 
   localparam int GROUPS = (COUNT + TREE_FANIN - 1) / TREE_FANIN;
@@ -51,13 +51,13 @@ module tic_skew_tree
     end
 
     tic_skew_tree #(
-      .WIDTH (WIDTH),
-      .COUNT (GROUPS),
-      .LEVELS(LEVELS - 1)
+        .WIDTH (WIDTH),
+        .COUNT (GROUPS),
+        .LEVELS(LEVELS - 1)
     ) u_next (
-      .clk_i (clk_i),
-      .term_i(group_q),
-      .sum_o (sum_o)
+        .clk_i (clk_i),
+        .term_i(group_q),
+        .sum_o (sum_o)
     );
 
     `TIC_ASSERT_INIT(levels_cover_terms, tree_depth(COUNT) <= LEVELS)

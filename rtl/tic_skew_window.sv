@@ -4,12 +4,12 @@
 module tic_skew_window
   import tic_pkg::*;
 #(
-  parameter int WIDTH = SAMPLE_W,
-  parameter int REACH = 1  // beats on each side of the center
+    parameter int WIDTH = SAMPLE_W,
+    parameter int REACH = 1  // beats on each side of the center
 ) (
-  input mode_e mode_i,
-  input logic [4*REACH:0][NUM_LANES-1:0][WIDTH-1:0] line_i,  // 2 * REACH clocks each side
-  output logic [(2*REACH+1)*NUM_LANES-1:0][WIDTH-1:0] window_o  // sample stream, oldest first
+    input mode_e mode_i,
+    input logic [4*REACH:0][NUM_LANES-1:0][WIDTH-1:0] line_i,  // 2 * REACH clocks each side
+    output logic [(2*REACH+1)*NUM_LANES-1:0][WIDTH-1:0] window_o  // sample stream, oldest first
 );
 
   localparam int CENTER = 2 * REACH;

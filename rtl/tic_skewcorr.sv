@@ -6,15 +6,15 @@ module tic_skewcorr
   import tic_filter_pkg::*;
   import tic_skew_pkg::*;
 (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  beat_t       beat_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // gain and offset are applied in gocorr
-  input  bank_t       bank_a_i,
-  input  bank_t       bank_b_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output beat_t       beat_o,
-  output logic  [4:0] sat_count_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  beat_t       beat_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // gain and offset are applied in gocorr
+    input  bank_t       bank_a_i,
+    input  bank_t       bank_b_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output beat_t       beat_o,
+    output logic  [4:0] sat_count_o
 );
 
   // PIPELINE PLAN
@@ -97,93 +97,93 @@ module tic_skewcorr
   // The data lines are reset as well, because the first beats after a reset take their
   // neighbours from them and must see bubbles there.
   tic_skew_line #(
-    .T    (beat_side_t),
-    .DEPTH(SIDE_DEPTH)
+      .T    (beat_side_t),
+      .DEPTH(SIDE_DEPTH)
   ) u_side_line (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .data_i(beat_i.side),
-    .taps_o(side_taps)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(beat_i.side),
+      .taps_o(side_taps)
   );
 
   // bubbles enter as zero whatever their data
   assign x_in = beat_i.side.valid ? beat_i.data : '0;
 
   tic_skew_line #(
-    .T    (lanes_t),
-    .DEPTH(X_DEPTH)
+      .T    (lanes_t),
+      .DEPTH(X_DEPTH)
   ) u_x_line (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .data_i(x_in),
-    .taps_o(x_taps)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(x_in),
+      .taps_o(x_taps)
   );
 
   tic_skew_line #(
-    .T    (sig_lanes_t),
-    .DEPTH(S1_DEPTH)
+      .T    (sig_lanes_t),
+      .DEPTH(S1_DEPTH)
   ) u_s1_line (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .data_i(s1),
-    .taps_o(s1_taps)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(s1),
+      .taps_o(s1_taps)
   );
 
   tic_skew_line #(
-    .T    (sig_lanes_t),
-    .DEPTH(S2_DEPTH)
+      .T    (sig_lanes_t),
+      .DEPTH(S2_DEPTH)
   ) u_s2_line (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .data_i(s2),
-    .taps_o(s2_taps)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(s2),
+      .taps_o(s2_taps)
   );
 
   tic_skew_line #(
-    .T    (sig_lanes_t),
-    .DEPTH(S3_DEPTH)
+      .T    (sig_lanes_t),
+      .DEPTH(S3_DEPTH)
   ) u_s3_line (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .data_i(s3),
-    .taps_o(s3_taps)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(s3),
+      .taps_o(s3_taps)
   );
 
   // WINDOWS
   tic_skew_window #(
-    .WIDTH(SAMPLE_W),
-    .REACH(REACH_1)
+      .WIDTH(SAMPLE_W),
+      .REACH(REACH_1)
   ) u_window_x (
-    .mode_i  (side_taps[CENTER_1].mode),
-    .line_i  (x_taps[CENTER_1-2*REACH_1+:4*REACH_1+1]),
-    .window_o(window_x)
+      .mode_i  (side_taps[CENTER_1].mode),
+      .line_i  (x_taps[CENTER_1-2*REACH_1+:4*REACH_1+1]),
+      .window_o(window_x)
   );
 
   tic_skew_window #(
-    .WIDTH(SIG_W),
-    .REACH(REACH_2)
+      .WIDTH(SIG_W),
+      .REACH(REACH_2)
   ) u_window_s1 (
-    .mode_i  (side_taps[CENTER_2].mode),
-    .line_i  (s1_taps),
-    .window_o(window_s1)
+      .mode_i  (side_taps[CENTER_2].mode),
+      .line_i  (s1_taps),
+      .window_o(window_s1)
   );
 
   tic_skew_window #(
-    .WIDTH(SIG_W),
-    .REACH(REACH_3)
+      .WIDTH(SIG_W),
+      .REACH(REACH_3)
   ) u_window_s2 (
-    .mode_i  (side_taps[CENTER_3].mode),
-    .line_i  (s2_taps),
-    .window_o(window_s2)
+      .mode_i  (side_taps[CENTER_3].mode),
+      .line_i  (s2_taps),
+      .window_o(window_s2)
   );
 
   tic_skew_window #(
-    .WIDTH(SIG_W),
-    .REACH(REACH_4)
+      .WIDTH(SIG_W),
+      .REACH(REACH_4)
   ) u_window_s3 (
-    .mode_i  (side_taps[CENTER_4].mode),
-    .line_i  (s3_taps),
-    .window_o(window_s3)
+      .mode_i  (side_taps[CENTER_4].mode),
+      .line_i  (s3_taps),
+      .window_o(window_s3)
   );
 
   // LANES
@@ -221,154 +221,154 @@ module tic_skewcorr
 
     // STEP 1
     tic_skew_filter #(
-      .KIND   (FILTER_D1),
-      .IN_W   (SAMPLE_W),
-      .IN_FRAC(0),
-      .LEVELS (LEVELS_1)
+        .KIND   (FILTER_D1),
+        .IN_W   (SAMPLE_W),
+        .IN_FRAC(0),
+        .LEVELS (LEVELS_1)
     ) u_d1_x (
-      .clk_i (clk_i),
-      .taps_i(window_x[BASE_1-D1_HALF+:2*D1_HALF+1]),
-      .filt_o(d1_x)
+        .clk_i (clk_i),
+        .taps_i(window_x[BASE_1-D1_HALF+:2*D1_HALF+1]),
+        .filt_o(d1_x)
     );
 
     tic_skew_stage #(
-      .PRODUCTS (1),
-      .OUT_W    (SIG_W),
-      .OUT_SHIFT(PROD_FRAC - SIG_FRAC)
+        .PRODUCTS (1),
+        .OUT_W    (SIG_W),
+        .OUT_SHIFT(PROD_FRAC - SIG_FRAC)
     ) u_step_1 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .filt_i  (d1_x),
-      .coef_i  (coef_1.r),
-      .sample_i(x_taps[FILT_1+1][j]),
-      .valid_i (side_taps[FILT_1+2].valid),
-      .out_o   (s1[j]),
-      .sat_o   (s1_sat)
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .filt_i  (d1_x),
+        .coef_i  (coef_1.r),
+        .sample_i(x_taps[FILT_1+1][j]),
+        .valid_i (side_taps[FILT_1+2].valid),
+        .out_o   (s1[j]),
+        .sat_o   (s1_sat)
     );
 
     // STEP 2
     tic_skew_filter #(
-      .KIND   (FILTER_D2),
-      .IN_W   (SIG_W),
-      .IN_FRAC(SIG_FRAC),
-      .LEVELS (LEVELS_2)
+        .KIND   (FILTER_D2),
+        .IN_W   (SIG_W),
+        .IN_FRAC(SIG_FRAC),
+        .LEVELS (LEVELS_2)
     ) u_d2_s1 (
-      .clk_i (clk_i),
-      .taps_i(window_s1[BASE_2-D2_HALF+:2*D2_HALF+1]),
-      .filt_o(d2_s1)
+        .clk_i (clk_i),
+        .taps_i(window_s1[BASE_2-D2_HALF+:2*D2_HALF+1]),
+        .filt_o(d2_s1)
     );
 
     tic_skew_filter #(
-      .KIND   (FILTER_E2),
-      .IN_W   (SIG_W),
-      .IN_FRAC(SIG_FRAC),
-      .LEVELS (LEVELS_2)
+        .KIND   (FILTER_E2),
+        .IN_W   (SIG_W),
+        .IN_FRAC(SIG_FRAC),
+        .LEVELS (LEVELS_2)
     ) u_e2_s1 (
-      .clk_i (clk_i),
-      .taps_i(window_s1[BASE_2-E2_HALF+:2*E2_HALF+1]),
-      .filt_o(e2_s1)
+        .clk_i (clk_i),
+        .taps_i(window_s1[BASE_2-E2_HALF+:2*E2_HALF+1]),
+        .filt_o(e2_s1)
     );
 
     tic_skew_stage #(
-      .PRODUCTS (2),
-      .OUT_W    (SIG_W),
-      .OUT_SHIFT(PROD_FRAC - SIG_FRAC)
+        .PRODUCTS (2),
+        .OUT_W    (SIG_W),
+        .OUT_SHIFT(PROD_FRAC - SIG_FRAC)
     ) u_step_2 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .filt_i  ({e2_s1, d2_s1}),
-      .coef_i  ({coef_2.q, coef_2.r}),
-      .sample_i(x_taps[FILT_2+1][j]),
-      .valid_i (side_taps[FILT_2+2].valid),
-      .out_o   (s2[j]),
-      .sat_o   (s2_sat)
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .filt_i  ({e2_s1, d2_s1}),
+        .coef_i  ({coef_2.q, coef_2.r}),
+        .sample_i(x_taps[FILT_2+1][j]),
+        .valid_i (side_taps[FILT_2+2].valid),
+        .out_o   (s2[j]),
+        .sat_o   (s2_sat)
     );
 
     // STEP 3
     tic_skew_filter #(
-      .KIND   (FILTER_D3),
-      .IN_W   (SIG_W),
-      .IN_FRAC(SIG_FRAC),
-      .LEVELS (LEVELS_3)
+        .KIND   (FILTER_D3),
+        .IN_W   (SIG_W),
+        .IN_FRAC(SIG_FRAC),
+        .LEVELS (LEVELS_3)
     ) u_d3_s2 (
-      .clk_i (clk_i),
-      .taps_i(window_s2[BASE_3-D3_HALF+:2*D3_HALF+1]),
-      .filt_o(d3_s2)
+        .clk_i (clk_i),
+        .taps_i(window_s2[BASE_3-D3_HALF+:2*D3_HALF+1]),
+        .filt_o(d3_s2)
     );
 
     tic_skew_filter #(
-      .KIND   (FILTER_E2),
-      .IN_W   (SIG_W),
-      .IN_FRAC(SIG_FRAC),
-      .LEVELS (LEVELS_3)
+        .KIND   (FILTER_E2),
+        .IN_W   (SIG_W),
+        .IN_FRAC(SIG_FRAC),
+        .LEVELS (LEVELS_3)
     ) u_e2_s2 (
-      .clk_i (clk_i),
-      .taps_i(window_s2[BASE_3-E2_HALF+:2*E2_HALF+1]),
-      .filt_o(e2_s2)
+        .clk_i (clk_i),
+        .taps_i(window_s2[BASE_3-E2_HALF+:2*E2_HALF+1]),
+        .filt_o(e2_s2)
     );
 
     tic_skew_stage #(
-      .PRODUCTS (2),
-      .OUT_W    (SIG_W),
-      .OUT_SHIFT(PROD_FRAC - SIG_FRAC)
+        .PRODUCTS (2),
+        .OUT_W    (SIG_W),
+        .OUT_SHIFT(PROD_FRAC - SIG_FRAC)
     ) u_step_3 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .filt_i  ({e2_s2, d3_s2}),
-      .coef_i  ({coef_3.q, coef_3.r}),
-      .sample_i(x_taps[FILT_3+1][j]),
-      .valid_i (side_taps[FILT_3+2].valid),
-      .out_o   (s3[j]),
-      .sat_o   (s3_sat)
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .filt_i  ({e2_s2, d3_s2}),
+        .coef_i  ({coef_3.q, coef_3.r}),
+        .sample_i(x_taps[FILT_3+1][j]),
+        .valid_i (side_taps[FILT_3+2].valid),
+        .out_o   (s3[j]),
+        .sat_o   (s3_sat)
     );
 
     // STEP 4
     tic_skew_filter #(
-      .KIND   (FILTER_D),
-      .IN_W   (SIG_W),
-      .IN_FRAC(SIG_FRAC),
-      .LEVELS (LEVELS_4)
+        .KIND   (FILTER_D),
+        .IN_W   (SIG_W),
+        .IN_FRAC(SIG_FRAC),
+        .LEVELS (LEVELS_4)
     ) u_d_s3 (
-      .clk_i (clk_i),
-      .taps_i(window_s3[BASE_4-D_HALF+:2*D_HALF+1]),
-      .filt_o(d_s3)
+        .clk_i (clk_i),
+        .taps_i(window_s3[BASE_4-D_HALF+:2*D_HALF+1]),
+        .filt_o(d_s3)
     );
 
     tic_skew_filter #(
-      .KIND   (FILTER_E2),
-      .IN_W   (SIG_W),
-      .IN_FRAC(SIG_FRAC),
-      .LEVELS (LEVELS_4)
+        .KIND   (FILTER_E2),
+        .IN_W   (SIG_W),
+        .IN_FRAC(SIG_FRAC),
+        .LEVELS (LEVELS_4)
     ) u_e2_s3 (
-      .clk_i (clk_i),
-      .taps_i(window_s3[BASE_4-E2_HALF+:2*E2_HALF+1]),
-      .filt_o(e2_s3)
+        .clk_i (clk_i),
+        .taps_i(window_s3[BASE_4-E2_HALF+:2*E2_HALF+1]),
+        .filt_o(e2_s3)
     );
 
     tic_skew_filter #(
-      .KIND   (FILTER_E3),
-      .IN_W   (SIG_W),
-      .IN_FRAC(SIG_FRAC),
-      .LEVELS (LEVELS_4)
+        .KIND   (FILTER_E3),
+        .IN_W   (SIG_W),
+        .IN_FRAC(SIG_FRAC),
+        .LEVELS (LEVELS_4)
     ) u_e3_s3 (
-      .clk_i (clk_i),
-      .taps_i(window_s3[BASE_4-E3_HALF+:2*E3_HALF+1]),
-      .filt_o(e3_s3)
+        .clk_i (clk_i),
+        .taps_i(window_s3[BASE_4-E3_HALF+:2*E3_HALF+1]),
+        .filt_o(e3_s3)
     );
 
     tic_skew_stage #(
-      .PRODUCTS (3),
-      .OUT_W    (SAMPLE_W),
-      .OUT_SHIFT(PROD_FRAC)
+        .PRODUCTS (3),
+        .OUT_W    (SAMPLE_W),
+        .OUT_SHIFT(PROD_FRAC)
     ) u_step_4 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .filt_i  ({e3_s3, e2_s3, d_s3}),
-      .coef_i  ({coef_4.c, coef_4.q, coef_4.r}),
-      .sample_i(x_taps[FILT_4+1][j]),
-      .valid_i (side_taps[FILT_4+2].valid),
-      .out_o   (y[j]),
-      .sat_o   (y_sat[j])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .filt_i  ({e3_s3, e2_s3, d_s3}),
+        .coef_i  ({coef_4.c, coef_4.q, coef_4.r}),
+        .sample_i(x_taps[FILT_4+1][j]),
+        .valid_i (side_taps[FILT_4+2].valid),
+        .out_o   (y[j]),
+        .sat_o   (y_sat[j])
     );
   end
 

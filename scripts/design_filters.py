@@ -23,6 +23,7 @@ MAX_HALF = 16
 PEAK_LIMIT = 4.0
 
 PACKAGE = Path(__file__).resolve().parent.parent / "rtl" / "tic_filter_pkg.sv"
+COLUMN_LIMIT = 100  # as in syn/verible.flags
 
 
 # LEAST-SQUARES DESIGN
@@ -64,11 +65,16 @@ def design(e2_half=E2_HALF, e3_half=E3_HALF):
 
 
 # PACKAGE TEXT
+# The text is laid out as verible-verilog-format lays it out, so that the package passes the
+# format check of make lint. Verible keeps an array on one line when it fits and otherwise puts
+# one value on each line.
 
-def array_text(values, indent="    "):
+def array_text(declaration, values):
     items = [str(int(v)) for v in values]
-    lines = [", ".join(items[i:i + 8]) for i in range(0, len(items), 8)]
-    return ("'{\n" + indent + (",\n" + indent).join(lines) + "\n  }")
+    line = f"  {declaration} = '{{{', '.join(items)}}};"
+    if len(line) <= COLUMN_LIMIT:
+        return line
+    return "\n".join([f"  {declaration} = '{{", ",\n".join("      " + item for item in items), "  };"])
 
 
 def package_text(filters):
@@ -81,11 +87,11 @@ def package_text(filters):
         *(f"  localparam int {name}_HALF = {len(filters[name.lower()])};" for name in differentiators),
         f"  localparam int E2_HALF = {len(e2) - 1};",
         f"  localparam int E3_HALF = {len(e3)};",
-        *(f"  localparam int {name}_COEF[{name}_HALF] = {array_text(filters[name.lower()])};"
+        *(array_text(f"localparam int {name}_COEF[{name}_HALF]", filters[name.lower()])
           for name in differentiators),
         f"  localparam int E2_CENTER = {int(e2[0])};",
-        f"  localparam int E2_COEF[E2_HALF] = {array_text(e2[1:])};",
-        f"  localparam int E3_COEF[E3_HALF] = {array_text(e3)};",
+        array_text("localparam int E2_COEF[E2_HALF]", e2[1:]),
+        array_text("localparam int E3_COEF[E3_HALF]", e3),
         "endpackage",
         "",
     ])

@@ -1,19 +1,39 @@
-export PLATFORM         = asap7
-export DESIGN_NAME      = tic_top
-export DESIGN_NICKNAME  = tic_top
+export PLATFORM = asap7
 
 TIC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
+# TOP
+# SYNTH_TOP selects the top. tic_skewcorr is read from its own files, so that a run on it does
+# not depend on units that are being changed.
+SYNTH_TOP ?= tic_top
+
+files_tic_top      := $(filter-out +incdir+%,$(shell cat $(TIC_ROOT)/rtl/tic_top.f))
+files_tic_skewcorr := $(addprefix rtl/,tic_pkg.sv tic_filter_pkg.sv tic_skew_pkg.sv \
+  tic_skew_line.sv tic_skew_window.sv tic_skew_tree.sv tic_skew_filter.sv tic_skew_stage.sv \
+  tic_skewcorr.sv)
+
+ifeq ($(files_$(SYNTH_TOP)),)
+$(error SYNTH_TOP must be tic_top or tic_skewcorr)
+endif
+
+export DESIGN_NAME     = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
+
 # SOURCES
-export VERILOG_FILES        = $(addprefix $(TIC_ROOT)/,$(filter-out +incdir+%,$(shell cat $(TIC_ROOT)/rtl/tic_top.f)))
+export VERILOG_FILES        = $(addprefix $(TIC_ROOT)/,$(files_$(SYNTH_TOP)))
 export VERILOG_INCLUDE_DIRS = $(TIC_ROOT)/rtl
 export SDC_FILE             = $(TIC_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
+# The run takes JOBS cores, four if unset, because the machine is shared with simulation runs.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
-export NUM_CORES         := $(shell nproc)
+export NUM_CORES         := $(or $(JOBS),4)
+
+# The summary and the path reports are written when the netlist is loaded at the end of
+# synthesis.
+export POST_SYNTH_TCL = $(TIC_ROOT)/syn/report.tcl
 
 # CORNERS
 export CORNER       = WC

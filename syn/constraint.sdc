@@ -1,4 +1,4 @@
-current_design tic_top
+current_design $::env(DESIGN_NAME)
 
 # CLOCK
 # 480 MHz, in ps as the ASAP7 libraries use
@@ -24,5 +24,8 @@ set_load 2.0 [all_outputs]
 
 # ASYNCHRONOUS AND STATIC INPUTS
 # The reset pins and the interference flag enter through synchronizer flops, and test mode is
-# static during operation, so none of them is timed.
-set_false_path -from [get_ports {rst_ni presetn_i ext_interf_i test_mode_i}]
+# static during operation, so none of them is timed. tic_skewcorr has only rst_ni of these.
+set untimed [get_ports -quiet {rst_ni presetn_i ext_interf_i test_mode_i}]
+if {[llength $untimed] > 0} {
+  set_false_path -from $untimed
+}
