@@ -64,11 +64,11 @@ module tic_batch_window
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
   localparam count_t SAMPLES_MIN = count_t'(1) << DEPTH_LOG2_MIN;
 
-  `TIC_ASSERT(BatchLengthIsDepth, clk_i, rst_ni,
+  `TIC_ASSERT(batch_length_is_depth, clk_i, rst_ni,
               accum && side_i.batch_last |-> $onehot(count_d)
               && count_d >= SAMPLES_MIN && count_d <= SAMPLES_MAX)
-  `TIC_ASSERT(CountWithinDepth, clk_i, rst_ni, count_q <= SAMPLES_MAX)
-  `TIC_ASSERT(MarkersOnValidBeats, clk_i, rst_ni,
+  `TIC_ASSERT(count_within_depth, clk_i, rst_ni, count_q <= SAMPLES_MAX)
+  `TIC_ASSERT(markers_on_valid_beats, clk_i, rst_ni,
               side_i.batch_first || side_i.batch_last |-> side_i.valid)
   /* verilator lint_on SYNCASYNCNET */
 `endif

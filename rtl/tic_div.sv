@@ -309,26 +309,26 @@ module tic_div
 
   assign settled = settle_q == SETTLE_W'(DIV_LATENCY);
 
-  `TIC_ASSERT_INIT(GroupsCoverOperand, NUM_GROUPS * GROUP_W == OPERAND_W)
-  `TIC_ASSERT_INIT(StepsCoverFormat, NUM_STEPS == QUOT_W + 2)
-  `TIC_ASSERT(IdleOutOfReset, clk_i, rst_ni, !settled |-> (valid_q >> settle_q) == '0)
-  `TIC_ASSERT(DivisorNormalized, clk_i, rst_ni,
+  `TIC_ASSERT_INIT(groups_cover_operand, NUM_GROUPS * GROUP_W == OPERAND_W)
+  `TIC_ASSERT_INIT(steps_cover_format, NUM_STEPS == QUOT_W + 2)
+  `TIC_ASSERT(idle_out_of_reset, clk_i, rst_ni, !settled |-> (valid_q >> settle_q) == '0)
+  `TIC_ASSERT(divisor_normalized, clk_i, rst_ni,
               valid_q[3] && !norm_info_q.den_zero |-> den_norm_q[OPERAND_W-1])
-  `TIC_ASSERT(DividendNormalized, clk_i, rst_ni,
+  `TIC_ASSERT(dividend_normalized, clk_i, rst_ni,
               valid_q[3] && !norm_info_q.num_zero |-> num_norm_q[OPERAND_W-1])
-  `TIC_ASSERT(OverflowSaturates, clk_i, rst_ni,
+  `TIC_ASSERT(overflow_saturates, clk_i, rst_ni,
               res_valid_o && res_ovf_o |-> res_quot_o == QUOT_MAX || res_quot_o == QUOT_MIN)
-  `TIC_ASSERT(ZeroDivisorOverflows, clk_i, rst_ni,
+  `TIC_ASSERT(zero_divisor_overflows, clk_i, rst_ni,
               valid_q[OUT_STAGE] && round_info_q.den_zero |=> res_ovf_o)
   `TIC_ASSERT(
-      ZeroNumeratorExact, clk_i, rst_ni,
+      zero_numerator_exact, clk_i, rst_ni,
       valid_q[OUT_STAGE] && round_info_q.num_zero && !round_info_q.den_zero |=> res_quot_o == '0 && !res_ovf_o)
-  `TIC_ASSERT(SignKept, clk_i, rst_ni,
+  `TIC_ASSERT(sign_kept, clk_i, rst_ni,
               valid_q[OUT_STAGE] && !round_info_q.num_zero |=> res_quot_o[QUOT_W-1] == $past
               (round_info_q.neg) || res_quot_o == '0)
 
   for (genvar step = 0; step < NUM_STEPS; step++) begin : gen_step_checks
-    `TIC_ASSERT(RemainderBelowDivisor, clk_i, rst_ni,
+    `TIC_ASSERT(remainder_below_divisor, clk_i, rst_ni,
                 valid_q[4+step] && !step_info_q[step].den_zero |-> rem_q[step] < div_q[step])
   end
   /* verilator lint_on SYNCASYNCNET */

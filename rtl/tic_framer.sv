@@ -184,20 +184,20 @@ module tic_framer
     end
   end
 
-  `TIC_ASSERT(a_depth_in_range, clk_i, rst_ni, start |-> depth_in_range)
-  `TIC_ASSERT(a_marker_on_valid_slot, clk_i, rst_ni,
+  `TIC_ASSERT(start_depth_in_range, clk_i, rst_ni, start |-> depth_in_range)
+  `TIC_ASSERT(marker_on_valid_slot, clk_i, rst_ni,
               any_marker |-> (beat_o.side.valid && beat_o.side.slot))
-  `TIC_ASSERT(a_guard_start_in_guard, clk_i, rst_ni, guard_start_o |-> beat_o.side.guard)
-  `TIC_ASSERT(a_no_marker_in_guard, clk_i, rst_ni,
+  `TIC_ASSERT(guard_start_in_guard, clk_i, rst_ni, guard_start_o |-> beat_o.side.guard)
+  `TIC_ASSERT(no_marker_in_guard, clk_i, rst_ni,
               beat_o.side.guard |-> !(beat_o.side.batch_first || beat_o.side.batch_last))
-  `TIC_ASSERT(a_first_follows_guard, clk_i, rst_ni, beat_o.side.batch_first |-> prev_slot_guard_q)
-  `TIC_ASSERT(a_first_not_last, clk_i, rst_ni, beat_o.side.batch_first |-> !beat_o.side.batch_last)
-  `TIC_ASSERT(a_last_after_first, clk_i, rst_ni, beat_o.side.batch_last |-> batch_open_q)
-  `TIC_ASSERT(a_guard_opens_batch, clk_i, rst_ni,
+  `TIC_ASSERT(first_follows_guard, clk_i, rst_ni, beat_o.side.batch_first |-> prev_slot_guard_q)
+  `TIC_ASSERT(first_not_last, clk_i, rst_ni, beat_o.side.batch_first |-> !beat_o.side.batch_last)
+  `TIC_ASSERT(last_after_first, clk_i, rst_ni, beat_o.side.batch_last |-> batch_open_q)
+  `TIC_ASSERT(guard_opens_batch, clk_i, rst_ni,
               (beat_o.side.guard && !prev_slot_guard_q) |-> guard_start_o)
-  `TIC_ASSERT(a_guard_count, clk_i, rst_ni,
+  `TIC_ASSERT(guard_count, clk_i, rst_ni,
               (state_q == FRAME_GUARD) |-> (count_q < count_t'(GUARD_BEATS_16WAY)))
-  `TIC_ASSERT(a_state_known, clk_i, rst_ni, state_q inside {FRAME_IDLE, FRAME_GUARD, FRAME_ACCUM})
+  `TIC_ASSERT(state_known, clk_i, rst_ni, state_q inside {FRAME_IDLE, FRAME_GUARD, FRAME_ACCUM})
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -336,16 +336,16 @@ module tic_gain_est
     end
   end
 
-  `TIC_ASSERT_INIT(AddendsFitLowPart, LOW_W > DIFF_SQ_W && LOW_W > SAMPLE_SQ_W + 1)
-  `TIC_ASSERT_INIT(SumsHoldLargestBatch, DEPTH_LOG2_MAX + SAMPLE_SQ_LOG2 < POWER_W)
-  `TIC_ASSERT(NoAccumulatorOverflow, clk_i, rst_ni, top_overflow == '0)
-  `TIC_ASSERT(SumsWithinBound, clk_i, rst_ni, acc_last_q |-> over_bound == '0)
-  `TIC_ASSERT(BatchHasPredecessor, clk_i, rst_ni, add_ctrl_q.accum |-> add_ctrl_q.prev_ok)
-  `TIC_ASSERT(NoImpulseInBubble, clk_i, rst_ni, !square_ctrl_q.valid |-> impulse_o == '0)
-  `TIC_ASSERT(SumsPulse, clk_i, rst_ni, sums_valid_o |=> !sums_valid_o)
-  `TIC_ASSERT(SumsHoldBetweenPulses, clk_i, rst_ni, !sums_valid_o |-> $stable(highpass_sum_o)
-                                                    && $stable(broadband_sum_o))
-  `TIC_ASSERT(OddChannelsIdleIn8Way, clk_i, rst_ni,
+  `TIC_ASSERT_INIT(addends_fit_low_part, LOW_W > DIFF_SQ_W && LOW_W > SAMPLE_SQ_W + 1)
+  `TIC_ASSERT_INIT(sums_hold_largest_batch, DEPTH_LOG2_MAX + SAMPLE_SQ_LOG2 < POWER_W)
+  `TIC_ASSERT(no_accumulator_overflow, clk_i, rst_ni, top_overflow == '0)
+  `TIC_ASSERT(sums_within_bound, clk_i, rst_ni, acc_last_q |-> over_bound == '0)
+  `TIC_ASSERT(batch_has_predecessor, clk_i, rst_ni, add_ctrl_q.accum |-> add_ctrl_q.prev_ok)
+  `TIC_ASSERT(no_impulse_in_bubble, clk_i, rst_ni, !square_ctrl_q.valid |-> impulse_o == '0)
+  `TIC_ASSERT(sums_pulse, clk_i, rst_ni, sums_valid_o |=> !sums_valid_o)
+  `TIC_ASSERT(sums_hold_between_pulses, clk_i, rst_ni, !sums_valid_o |-> $stable(highpass_sum_o)
+                                                       && $stable(broadband_sum_o))
+  `TIC_ASSERT(odd_channels_idle_in_8way, clk_i, rst_ni,
               add_ctrl_q.valid && add_ctrl_q.mode == MODE_8WAY |-> odd_busy == '0)
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -249,22 +249,22 @@ module tic_ingest
     end
   end
 
-  `TIC_ASSERT(a_mode_changes_in_drain, clk_i, rst_ni,
+  `TIC_ASSERT(mode_changes_in_drain, clk_i, rst_ni,
               (in_live_q && (mode_i != in_mode_q)) |-> (drain_i && in_drain_q))
-  `TIC_ASSERT(a_pair_drain, clk_i, rst_ni, (in_second_q && !in_drain_q) |-> !mid_drain_q)
-  `TIC_ASSERT(a_slot_16way, clk_i, rst_ni,
+  `TIC_ASSERT(pair_drain, clk_i, rst_ni, (in_second_q && !in_drain_q) |-> !mid_drain_q)
+  `TIC_ASSERT(slot_16way, clk_i, rst_ni,
               (out_live_q && beat_o.side.mode == MODE_16WAY) |-> beat_o.side.slot)
-  `TIC_ASSERT(a_slot_8way, clk_i, rst_ni,
+  `TIC_ASSERT(slot_8way, clk_i, rst_ni,
               (beat_o.side.mode == MODE_8WAY && beat_o.side.slot) |-> !$past(beat_o.side.slot))
-  `TIC_ASSERT(a_valid_in_slot, clk_i, rst_ni, beat_o.side.valid |-> beat_o.side.slot)
-  `TIC_ASSERT(a_bubble_zero, clk_i, rst_ni, !beat_o.side.valid |-> bubble_clear)
-  `TIC_ASSERT(a_invalid_not_clipped, clk_i, rst_ni,
+  `TIC_ASSERT(valid_in_slot, clk_i, rst_ni, beat_o.side.valid |-> beat_o.side.slot)
+  `TIC_ASSERT(bubble_zero, clk_i, rst_ni, !beat_o.side.valid |-> bubble_clear)
+  `TIC_ASSERT(invalid_not_clipped, clk_i, rst_ni,
               beat_o.side.valid |-> ((beat_o.side.invalid & beat_o.side.clip) == '0))
-  `TIC_ASSERT(a_invalid_lane_zero, clk_i, rst_ni, beat_o.side.valid |-> invalid_lanes_zero)
-  `TIC_ASSERT(a_no_stamp, clk_i, rst_ni,
+  `TIC_ASSERT(invalid_lane_zero, clk_i, rst_ni, beat_o.side.valid |-> invalid_lanes_zero)
+  `TIC_ASSERT(no_stamp, clk_i, rst_ni,
               !(beat_o.side.bank_sel || beat_o.side.coef_ok) && beat_o.side.epoch == '0)
-  `TIC_ASSERT(a_clip_count_range, clk_i, rst_ni, clip_count_o <= clip_count_max)
-  `TIC_ASSERT(a_first_clock_pairs, clk_i, rst_ni, in_first_q |-> !in_second_q)
+  `TIC_ASSERT(clip_count_range, clk_i, rst_ni, clip_count_o <= clip_count_max)
+  `TIC_ASSERT(first_clock_pairs, clk_i, rst_ni, in_first_q |-> !in_second_q)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

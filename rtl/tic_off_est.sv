@@ -157,12 +157,12 @@ module tic_off_est
     end
   end
 
-  `TIC_ASSERT_INIT(SumsHoldLargestBatch, DEPTH_LOG2_MAX + SAMPLE_W <= OFFSET_SUM_W)
-  `TIC_ASSERT(NoAccumulatorOverflow, clk_i, rst_ni, acc_overflow == '0)
-  `TIC_ASSERT(SumsWithinBound, clk_i, rst_ni, acc_last_q |-> over_bound == '0)
-  `TIC_ASSERT(SumsPulse, clk_i, rst_ni, sums_valid_o |=> !sums_valid_o)
-  `TIC_ASSERT(SumsHoldBetweenPulses, clk_i, rst_ni, !sums_valid_o |-> $stable(offset_sum_o))
-  `TIC_ASSERT(OddChannelsIdleIn8Way, clk_i, rst_ni,
+  `TIC_ASSERT_INIT(sums_hold_largest_batch, DEPTH_LOG2_MAX + SAMPLE_W <= OFFSET_SUM_W)
+  `TIC_ASSERT(no_accumulator_overflow, clk_i, rst_ni, acc_overflow == '0)
+  `TIC_ASSERT(sums_within_bound, clk_i, rst_ni, acc_last_q |-> over_bound == '0)
+  `TIC_ASSERT(sums_pulse, clk_i, rst_ni, sums_valid_o |=> !sums_valid_o)
+  `TIC_ASSERT(sums_hold_between_pulses, clk_i, rst_ni, !sums_valid_o |-> $stable(offset_sum_o))
+  `TIC_ASSERT(odd_channels_idle_in_8way, clk_i, rst_ni,
               add_ctrl_q.valid && add_ctrl_q.mode == MODE_8WAY |-> odd_busy == '0)
   /* verilator lint_on SYNCASYNCNET */
 `endif

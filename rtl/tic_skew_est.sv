@@ -411,14 +411,14 @@ module tic_skew_est
 
   `TIC_ASSERT_INIT(window_shift_range, WINDOW_SHIFT >= 1 && WINDOW_SHIFT < PHASE_W)
   `TIC_ASSERT_INIT(run_limit_range, SLIP_RUN_LIMIT >= 1)
-  `TIC_ASSERT(a_last_in_accum, clk_i, rst_ni, batch_last_i |-> accum_i)
-  `TIC_ASSERT(a_mode_change_idle, clk_i, rst_ni, mode_change |-> !in_accum_q)
-  `TIC_ASSERT(a_depth_bound, clk_i, rst_ni, accum_clocks_q <= (SLIP_COUNT_W + 1)'(ACCUM_CLOCKS_MAX))
-  `TIC_ASSERT(a_sequencer_free, clk_i, rst_ni, batch_end |-> !seq_busy)
-  `TIC_ASSERT(a_request_bound, clk_i, rst_ni, div_req_valid_o |-> request_in_bound)
-  `TIC_ASSERT(a_one_outcome, clk_i, rst_ni, $onehot0({chk_accept_q, chk_skip_q, chk_slip_q}))
-  `TIC_ASSERT(a_outcome_in_accum, clk_i, rst_ni,
-              (chk_accept_q || chk_skip_q || chk_slip_q) |-> $past(mid_accum_q))
+  `TIC_ASSERT(last_in_accum, clk_i, rst_ni, batch_last_i |-> accum_i)
+  `TIC_ASSERT(mode_change_idle, clk_i, rst_ni, mode_change |-> !in_accum_q)
+  `TIC_ASSERT(depth_bound, clk_i, rst_ni, accum_clocks_q <= (SLIP_COUNT_W + 1)'(ACCUM_CLOCKS_MAX))
+  `TIC_ASSERT(sequencer_free, clk_i, rst_ni, batch_end |-> !seq_busy)
+  `TIC_ASSERT(request_bound, clk_i, rst_ni, div_req_valid_o |-> request_in_bound)
+  `TIC_ASSERT(one_outcome, clk_i, rst_ni, $onehot0({chk_accept_q, chk_skip_q, chk_slip_q}))
+  `TIC_ASSERT(outcome_in_accum, clk_i, rst_ni, (chk_accept_q || chk_skip_q || chk_slip_q) |-> $past
+                                               (mid_accum_q))
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -260,9 +260,9 @@ module tic_skew_est_seq
     end
   end
 
-  `TIC_ASSERT(a_sums_in_range, clk_i, rst_ni, busy_q |-> sums_in_range)
-  `TIC_ASSERT(a_start_idle, clk_i, rst_ni, start_i |-> !busy_q)
-  `TIC_ASSERT(a_step_bound, clk_i, rst_ni, busy_q |-> (step_q <= 2 * count + step_t'(3)))
+  `TIC_ASSERT(busy_sums_in_range, clk_i, rst_ni, busy_q |-> sums_in_range)
+  `TIC_ASSERT(start_idle, clk_i, rst_ni, start_i |-> !busy_q)
+  `TIC_ASSERT(step_bound, clk_i, rst_ni, busy_q |-> (step_q <= 2 * count + step_t'(3)))
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
