@@ -256,6 +256,11 @@ package tic_ref_cal_pkg;
       return reference;
     endfunction
 
+    // slip clocks of the batch in progress
+    function longint slips_so_far();
+      return accumulating ? acc.slips : 0;
+    endfunction
+
     protected function void clear_sums();
       for (int m = 0; m < NUM_CHANNELS; m++) acc.interval[m] = 0;
       acc.total = 0;
@@ -346,6 +351,7 @@ package tic_ref_cal_pkg;
     chan_param_t cand[NUM_CHANNELS];
     bit gain_ovf;
     bit skew_ovf;
+    bit rejected;  // a stage in automatic mode had its parameter rejected
     bit converged;
   } ref_update_t;
 
@@ -419,7 +425,6 @@ package tic_ref_cal_pkg;
     ref_update_t update;
     mode_e mode = applied.mode;
     bit [2:0] param_en;
-    bit any_en = 0;
 
     ref_gain_steps(mode, stats.highpass, int'(cfg.mu_gain), update.gain_step, update.gain_ovf);
     update.offset_step =
@@ -432,6 +437,11 @@ package tic_ref_cal_pkg;
     param_en[1] = applied.stages.offset == STAGE_AUTO && !rejected[1];
     param_en[2] = applied.stages.skew == STAGE_AUTO && !rejected[2] && skew.ok &&
         !update.skew_ovf && skew.mode == mode;
+
+    // Only a stage in automatic mode can make the batch rejected.
+    update.rejected = (applied.stages.gain == STAGE_AUTO && (rejected[0] || update.gain_ovf)) ||
+        (applied.stages.offset == STAGE_AUTO && rejected[1]) ||
+        (applied.stages.skew == STAGE_AUTO && (rejected[2] || !skew.ok || update.skew_ovf));
 
     // CANDIDATES AND CONVERGENCE
     update.converged = 1;
@@ -454,9 +464,7 @@ package tic_ref_cal_pkg;
                                                     int'(cfg.leak_skew), SKEW_W));
         update.converged &= ref_abs(update.skew_step[m]) <= longint'(cfg.conv_thresh);
       end
-      any_en |= update.en[m] != 3'b000;
     end
-    update.converged &= any_en;
     return update;
   endfunction
 
@@ -467,6 +475,74 @@ package tic_ref_cal_pkg;
         ref_auto_update(store[m], update.cand[m], update.en[m], applied.bounds, applied.slew);
     return result;
   endfunction
+
+  // candidates changed by the slew limit or the bound clamp
+  function automatic int ref_cal_clamp_count(store_t store, ref_update_t update, applied_t applied);
+    int count = 0;
+    for (int m = 0; m < NUM_CHANNELS; m++)
+    count += ref_auto_clamp_count(
+        store[m], update.cand[m], update.en[m], applied.bounds, applied.slew
+    );
+    return count;
+  endfunction
+
+  // STATE MACHINE
+  typedef struct packed {
+    logic entered_track;
+    logic entered_hold;
+  } ref_cal_events_t;
+
+  class tic_ref_cal_fsm;
+
+    cal_state_e state;
+    cal_state_e resume;  // state that hold returns to
+    int run;  // converged updates in a row
+
+    function new();
+      state  = CAL_OFF;
+      resume = CAL_ACQUIRE;
+      run    = 0;
+    endfunction
+
+    function void disable_cal();
+      state = CAL_OFF;
+      run   = 0;
+    endfunction
+
+    // enable, core reset with calibration enabled, or a mode change
+    function void restart();
+      state  = CAL_ACQUIRE;
+      resume = CAL_ACQUIRE;
+      run    = 0;
+    endfunction
+
+    function ref_cal_events_t update(bit converged, bit rejected);
+      ref_cal_events_t events = '0;
+      if (state == CAL_OFF) return events;
+      if (rejected) begin
+        if (state != CAL_HOLD) begin
+          resume = state;
+          state = CAL_HOLD;
+          events.entered_hold = 1;
+        end
+        run = 0;
+        return events;
+      end
+
+      // hold goes back first, and this update then counts like any other
+      if (state == CAL_HOLD) begin
+        state = resume;
+        events.entered_track = state == CAL_TRACK;
+      end
+      run = converged ? run + 1 : 0;
+      if (state == CAL_ACQUIRE && run >= 2) begin
+        state = CAL_TRACK;
+        events.entered_track = 1;
+      end
+      return events;
+    endfunction
+
+  endclass
 
   // BATCH SCHEDULE
   typedef struct packed {

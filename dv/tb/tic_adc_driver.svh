@@ -21,6 +21,8 @@ class tic_adc_driver;
   logic [15:0] zero_code_at[int unsigned];  // lanes forced to code 0
   bit interf_at[int unsigned];
   logic [191:0] code_at[int unsigned];
+  int phase_step_at[int unsigned];  // phase added to one channel in that cycle
+  int phase_channel_at[int unsigned];
 
   bit running;
 
@@ -64,6 +66,12 @@ class tic_adc_driver;
     zero_code_at[at] = lanes;
   endfunction
 
+  // one channel's phase word moved for one clock, which the skew estimator sees as a slip
+  function void glitch_phase(int unsigned at, int channel, int step);
+    phase_step_at[at] = step;
+    phase_channel_at[at] = channel;
+  endfunction
+
   // CLOCK LOOP
   task automatic run();
     running = 1'b1;
@@ -101,6 +109,8 @@ class tic_adc_driver;
         for (int m = 0; m < 16; m++) if (clip_code_at[k][m]) codes[m] = 12'd4095;
       if (zero_code_at.exists(k))
         for (int m = 0; m < 16; m++) if (zero_code_at[k][m]) codes[m] = 12'd0;
+      if (phase_step_at.exists(k))
+        phases[phase_channel_at[k]] = phases[phase_channel_at[k]] + 16'(phase_step_at[k]);
       vif.adc_code = codes;
       vif.adc_ovr = ovr;
       vif.osc_phase = phases;

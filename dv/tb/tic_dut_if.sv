@@ -41,6 +41,15 @@ interface tic_dut_if (
   logic pslverr;
   logic irq;
 
+  // PROBES (unit ports of doc/units.rst, driven from the testbench top)
+  logic coef_swap;
+  logic coef_bank_sel;
+  logic [7:0] coef_epoch;
+  tic_pkg::store_t coef_store;
+  tic_pkg::bank_t coef_bank_a;
+  tic_pkg::bank_t coef_bank_b;
+  logic guard_start;
+
   // one falling edge, where the testbench changes inputs
   task automatic drive_point();
     @(negedge clk);

@@ -9,12 +9,18 @@ class tic_env;
   // REGISTER IMAGE (host view of the RW registers)
   logic [31:0] image[int];
 
-  // COMMITTED STATE (what the core should hold after the last expected swap)
-  applied_t applied;
-  store_t store;
-  int unsigned commits_expected;
-  int last_clamp_count;  // values clamped by the last expected commit
+  // REQUESTED STATE (the core model in the scoreboard decides when it is applied)
+  applied_t applied;  // settings of the last commit written
+  int unsigned commits_expected;  // host commits, resets included
+  int last_clamp_count;  // values clamped by the last host commit the model has taken
   bit test_mode;
+
+  // CALIBRATION CHECKPOINTS
+  logic [31:0] counter_seen[NUM_COUNTERS];
+  int unsigned counter_cycle[NUM_COUNTERS];
+  bit have_checkpoint;
+  int unsigned last_settings_write;
+  int unsigned irq_clear_cycle;
 
   function new(virtual tic_dut_if vif, longint unsigned seed);
     this.vif = vif;
@@ -23,7 +29,6 @@ class tic_env;
     sb = new();
     mon = new(vif, sb);
     reset_image();
-    store   = ref_neutral_store();
     applied = requested();
   endfunction
 
@@ -118,6 +123,12 @@ class tic_env;
     refused = predict_write(addr, data, strb, value);
     apb.write(12'(addr), data, strb, refused);
     if (!refused) image[addr] = value;
+    if (!refused && (addr == ADDR_BATCH || addr == ADDR_MU || addr == ADDR_CONV ||
+                     addr == ADDR_NOMINAL)) begin
+      last_settings_write = apb.last_end_cycle;
+      sb.settings_write(apb.last_end_cycle, batch_settings(), image[ADDR_NOMINAL][15:0],
+                        image[ADDR_NOMINAL][31:16]);
+    end
   endtask
 
   task automatic restore_bounds();
@@ -148,6 +159,20 @@ class tic_env;
     return req;
   endfunction
 
+  function batch_cfg_t batch_settings();
+    batch_cfg_t cfg;
+    cfg.depth_log2 = DEPTH_LOG2_W'(image[ADDR_BATCH][4:0]);
+    cfg.duty = image[ADDR_BATCH][11:8];
+    cfg.mu_gain = image[ADDR_MU][3:0];
+    cfg.mu_offset = image[ADDR_MU][7:4];
+    cfg.mu_skew = image[ADDR_MU][11:8];
+    cfg.leak_gain = image[ADDR_MU][19:16];
+    cfg.leak_offset = image[ADDR_MU][23:20];
+    cfg.leak_skew = image[ADDR_MU][27:24];
+    cfg.conv_thresh = image[ADDR_CONV][15:0];
+    return cfg;
+  endfunction
+
   function store_t ovr_values();
     store_t ovr;
     for (int m = 0; m < 16; m++) begin
@@ -156,12 +181,6 @@ class tic_env;
       ovr[m].skew   = skew_t'(image[ADDR_OVR_SKEW+4*m]);
     end
     return ovr;
-  endfunction
-
-  static function int fitness(applied_t a);
-    if (a.cal_en) return -1;
-    return int'(a.stages.gain == STAGE_OVERRIDE && a.stages.offset == STAGE_OVERRIDE &&
-                a.stages.skew == STAGE_OVERRIDE);
   endfunction
 
   task automatic set_ctrl(bit cal_en, mode_e mode, bit rollback_auto = 1'b0);
@@ -213,6 +232,8 @@ class tic_env;
     logic [31:0] status;
     int epoch_before;
     int unsigned write_cycle;
+    // an automatic swap between the two STATUS reads would move the epoch
+    if (check_status) wait_quiet(200);
     if (check_status) begin
       apb.read(ADDR_STATUS, status);
       epoch_before = int'(status[15:8]);
@@ -233,8 +254,11 @@ class tic_env;
     end
   endtask
 
-  // returns the cycle that completed the write
+  // returns the cycle that completed the write, never close to a guard start
   task automatic commit_write(output int unsigned write_cycle);
+    wait_quiet(16);
+    // an enabling commit starts a batch, which must not meet a settings write
+    while (vif.cycle < last_settings_write + 12) vif.wait_cycles(1);
     apb.write(ADDR_COMMIT, 32'h1 << COMMIT_APPLY);
     write_cycle = apb.last_end_cycle;
   endtask
@@ -242,18 +266,30 @@ class tic_env;
   // the swap of a commit written earlier, with the register image as it is now
   function void commit_expect(string what, int unsigned write_cycle);
     applied_t next_applied = requested();
-    store_t   next_store = ref_apply_commit(store, next_applied, ovr_values());
-    sb.expect_commit(ref_build_bank(next_store, next_applied), fitness(next_applied), write_cycle,
-                     applied.cal_en, what, next_applied.mode != applied.mode);
-    if (next_applied.mode != applied.mode) begin
-      sb.next_mode = next_applied.mode;
-      sb.allow_gap(write_cycle + 1000);
-    end
-    last_clamp_count = ref_commit_clamp_count(store, next_applied, ovr_values());
+    sb.host_commit(next_applied, ovr_values(), write_cycle, what);
+    last_clamp_count = sb.last_commit_clamps;
     applied = next_applied;
-    store = next_store;
     commits_expected++;
   endfunction
+
+  // Waits until no guard starts within margin clocks and the present batch's update has
+  // swapped, so that a host action does not meet an automatic one.
+  task automatic wait_quiet(int unsigned margin);
+    int unsigned start = vif.cycle;
+    while (sb.sched_on || sb.sched_wait_origin) begin
+      int unsigned now = vif.cycle;
+      int unsigned batch_start = (now > sb.last_at) ? sb.last_at + 1 : sb.guard_at;
+      if (sb.sched_on && sb.next_guard(
+              now
+          ) - now > margin && now - batch_start > GUARD_CLOCKS + LATENCY + 16)
+        break;
+      if (vif.cycle - start > 600000) begin
+        tb_fail("wait_quiet: no quiet point in the batch schedule");
+        break;
+      end
+      vif.wait_cycles(1);
+    end
+  endtask
 
   // polls STATUS until the commit has swapped, then checks the epoch step
   task automatic wait_commit_done(string what, int unsigned max_cycles, int epoch_expected = -1);
@@ -274,7 +310,8 @@ class tic_env;
   // waits until the scoreboard has seen every expected swap on the output
   task automatic wait_swaps_seen(int unsigned max_cycles);
     int unsigned start = vif.cycle;
-    while (sb.pending.size() != 0 || sb.after_reset.size() != 0) begin
+    while (sb.pending.size() != 0 || sb.after_reset.size() != 0 || sb.requests.size() != 0 ||
+           (sb.released && sb.after_reset_requests.size() != 0)) begin
       vif.wait_cycles(1);
       if (vif.cycle - start > max_cycles) begin
         tb_fail($sformatf("swap not seen on the output within %0d clocks", max_cycles));
@@ -284,6 +321,9 @@ class tic_env;
   endtask
 
   task automatic check_live(string what);
+    store_t store;
+    wait_quiet(300);
+    store = sb.live_store();
     for (int m = 0; m < 16; m++) begin
       apb.read_check(12'(ADDR_LIVE_GAIN + 4 * m), 32'($signed(store[m].gain)), '1, $sformatf(
                      "%s LIVE_GAIN[%0d]", what, m));
@@ -316,23 +356,17 @@ class tic_env;
     vif.presetn = 1'b1;
     vif.wait_cycles(6);
     sb.core_reset(0);
+    sb.register_reset(vif.cycle);
   endtask
 
   // releases rst_ni, the core applies the requested settings in one commit
   task automatic release_core(string what = "core reset release");
-    applied_t next_applied = requested();
-    store_t   next_store;
+    // the first guard starts with the release, so settings must not be written just before it
+    while (vif.cycle < last_settings_write + 12) vif.wait_cycles(1);
     vif.drive_point();
     vif.rst_n = 1'b1;
-    sb.next_mode = next_applied.mode;
-    // the reset commit is pending, so the neutral banks are unfit unless calibration decides
-    sb.reset_fitness = next_applied.cal_en ? -1 : 0;
-    applied = next_applied;
-    store = ref_neutral_store();
-    next_store = ref_apply_commit(store, next_applied, ovr_values());
-    sb.expect_commit(ref_build_bank(next_store, next_applied), fitness(next_applied), vif.cycle,
-                     next_applied.cal_en, what);
-    store = next_store;
+    applied   = requested();
+    sb.core_release(applied, ovr_values(), vif.cycle, what);
     commits_expected++;
   endtask
 
@@ -348,19 +382,121 @@ class tic_env;
   task automatic apb_reset_pulse(int unsigned low_cycles);
     vif.drive_point();
     vif.presetn = 1'b0;
+    sb.register_reset(vif.cycle);
     vif.wait_cycles(low_cycles - 1);
     vif.drive_point();
     vif.presetn = 1'b1;
     reset_image();
-    begin
-      applied_t next_applied = requested();
-      store_t   next_store = ref_apply_commit(store, next_applied, ovr_values());
-      sb.expect_commit(ref_build_bank(next_store, next_applied), fitness(next_applied),
-                       vif.cycle + 3, applied.cal_en, "register file reset release");
-      applied = next_applied;
-      store   = next_store;
-      commits_expected++;
-    end
+    applied = requested();
+    sb.host_commit(applied, ovr_values(), vif.cycle + 3, "register file reset release");
+    commits_expected++;
+    have_checkpoint = 1'b0;
   endtask
+
+  // CALIBRATION CHECKPOINT
+  // Reads STATUS, IRQ_STATUS and every counter, then clears IRQ_STATUS. Once the model has
+  // caught up, the state, the counter steps since the last checkpoint and the interrupt bits
+  // since the last clear are compared with the model's events, each allowed the window in which
+  // the specification lets it take effect.
+  task automatic cal_checkpoint(string what);
+    logic [31:0] status;
+    logic [31:0] irq;
+    logic [31:0] counts[NUM_COUNTERS];
+    int unsigned cycles[NUM_COUNTERS];
+    int unsigned status_cycle;
+    int unsigned irq_cycle;
+    int unsigned clear_cycle;
+    cal_state_e expected;
+    apb.read(ADDR_STATUS, status);
+    status_cycle = apb.last_end_cycle;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      apb.read(12'(ADDR_CNT_BASE + 4 * i), counts[i]);
+      cycles[i] = apb.last_end_cycle;
+    end
+    apb.read(ADDR_IRQ_STATUS, irq);
+    irq_cycle = apb.last_end_cycle;
+    apb.write(ADDR_IRQ_STATUS, 32'h3FF);
+    clear_cycle = apb.last_end_cycle;
+    while (sb.model_cycle < clear_cycle + 40) vif.wait_cycles(1);
+
+    // STATE
+    if (!sb.state_possible(status_cycle, cal_state_e'(status[1:0]), expected))
+      tb_fail($sformatf(
+              "%s: STATUS state %0d in cycle %0d, the model has %s",
+              what,
+              status[1:0],
+              status_cycle,
+              expected.name()
+              ));
+
+    // COUNTERS
+    if (have_checkpoint) begin
+      check_counter_step(what, CNT_BATCH, tic_scoreboard::EV_BATCH, counts, cycles);
+      check_counter_step(what, CNT_REJECT, tic_scoreboard::EV_REJECT, counts, cycles);
+      check_counter_step(what, CNT_SLIP, tic_scoreboard::EV_SLIP, counts, cycles);
+      check_counter_step(what, CNT_SWAP, tic_scoreboard::EV_SWAP, counts, cycles);
+      check_counter_step(what, CNT_CLAMP, tic_scoreboard::EV_CLAMP, counts, cycles);
+      for (int i = CNT_ABORT_CLIP; i <= CNT_ABORT_POWER; i++)
+      tb_check(counts[i] == counter_seen[i], $sformatf(
+               "%s: abort counter %0d moved from %0d to %0d", what, i, counter_seen[i], counts[i]));
+      tb_check(counts[CNT_ROLLBACK] == counter_seen[CNT_ROLLBACK], $sformatf(
+               "%s: CNT_ROLLBACK moved to %0d", what, counts[CNT_ROLLBACK]));
+
+      // INTERRUPTS
+      check_irq_bit(what, irq, IRQ_CONVERGED, tic_scoreboard::EV_CONVERGED, irq_cycle);
+      check_irq_bit(what, irq, IRQ_HOLD, tic_scoreboard::EV_HOLD, irq_cycle);
+      check_irq_bit(what, irq, IRQ_SLIP, tic_scoreboard::EV_SLIP, irq_cycle);
+      check_irq_bit(what, irq, IRQ_CLAMP, tic_scoreboard::EV_CLAMP, irq_cycle);
+      check_irq_bit(what, irq, IRQ_DIV_OVF, tic_scoreboard::EV_DIV_OVF, irq_cycle);
+      check_irq_bit(what, irq, IRQ_MODE_DONE, tic_scoreboard::EV_MODE_DONE, irq_cycle);
+      check_irq_bit(what, irq, IRQ_COMMIT_DONE, tic_scoreboard::EV_COMMIT_DONE, irq_cycle);
+      tb_check(!irq[IRQ_ABORT] && !irq[IRQ_ROLLBACK] && !irq[IRQ_CAPTURE_DONE], $sformatf(
+               "%s: IRQ_STATUS 0x%03h has a bit of a part that is not built", what, irq));
+    end
+    counter_seen = counts;
+    counter_cycle = cycles;
+    irq_clear_cycle = clear_cycle;
+    have_checkpoint = 1'b1;
+  endtask
+
+  protected function void check_counter_step(
+      string what, counter_e index, tic_scoreboard::event_e kind, logic [31:0] counts[NUM_COUNTERS],
+      int unsigned cycles[NUM_COUNTERS]);
+    longint least, most;
+    longint step = longint'(counts[index]) - longint'(counter_seen[index]);
+    sb.event_bounds(kind, counter_cycle[index], cycles[index], least, most);
+    if (step < least || step > most)
+      tb_fail($sformatf(
+              "%s: %s rose by %0d between cycles %0d and %0d, the model has %0d to %0d",
+              what,
+              index.name(),
+              step,
+              counter_cycle[index],
+              cycles[index],
+              least,
+              most
+              ));
+  endfunction
+
+  protected function void check_irq_bit(string what, logic [31:0] irq, irq_bit_e bit_index,
+                                        tic_scoreboard::event_e kind, int unsigned read_cycle);
+    longint least, most;
+    sb.event_bounds(kind, irq_clear_cycle, read_cycle, least, most);
+    if (irq[bit_index] && most == 0)
+      tb_fail($sformatf(
+              "%s: IRQ_STATUS.%s set with no event since cycle %0d",
+              what,
+              bit_index.name(),
+              irq_clear_cycle
+              ));
+    if (!irq[bit_index] && least > 0)
+      tb_fail($sformatf(
+              "%s: IRQ_STATUS.%s clear after %0d events since cycle %0d",
+              what,
+              bit_index.name(),
+              least,
+              irq_clear_cycle
+              ));
+  endfunction
 
 endclass

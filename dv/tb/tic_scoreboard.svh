@@ -1,17 +1,101 @@
 // A segment is a run of valid output beats between two gaps (core reset or mode drain). Every
 // gap is long enough to empty the cascade, so each segment starts from a fresh model. Output
 // beats are matched to input clocks by the fixed latency, and their bank comes from the epoch
-// in TUSER and the banks that the testbench committed.
+// in TUSER and the banks that the model expects. The calibration loop is modelled on the same
+// beats, so the banks of automatic updates are predicted from the output stream's own inputs.
 class tic_scoreboard;
 
+  // one expected swap
   typedef struct {
     bank_t bank;
+    store_t store;
     int coef_ok;  // 1, 0, or -1 when the rule gives no answer
-    int unsigned write_cycle;
-    bit cal_en;
+    bit cal_fit;  // coef_ok follows the calibration state
+    int unsigned write_cycle;  // host write, or the guard start of an update alone
+    bit cal_en;  // taken at a guard start
     bit mode_change;
+    bit host;
+    bit update;
+    int unsigned guard;  // guard start that took it
+    int unsigned accum_first;  // input cycle of the first accumulated beat after that guard
+    int batch;  // batch whose update it carries
+    int unsigned seq;  // swaps modelled up to and including this one
+    cal_state_e state_before;
+    cal_state_e state_after;
+    bit rejected;
+    bit entered_track;
+    bit entered_hold;
     string what;
   } commit_t;
+
+  // host commit not yet taken by the core model
+  typedef struct {
+    applied_t applied;
+    store_t ovr;
+    int unsigned write_cycle;
+    bit at_release;
+    string what;
+  } request_t;
+
+  typedef struct {
+    int unsigned cycle;
+    batch_cfg_t  cfg;
+    logic [15:0] nominal_min;
+    logic [15:0] nominal_max;
+  } settings_t;
+
+  typedef struct {
+    int unsigned lo;  // window of input cycles in which the event takes effect
+    int unsigned hi;
+    longint count;
+    bit optional;  // the specification allows it but does not require it
+  } event_t;
+
+  typedef enum int {
+    EV_BATCH,
+    EV_REJECT,
+    EV_SLIP,
+    EV_SWAP,
+    EV_CLAMP,
+    EV_CONVERGED,
+    EV_HOLD,
+    EV_DIV_OVF,
+    EV_COMMIT_DONE,
+    EV_MODE_DONE,
+    EV_COUNT
+  } event_e;
+
+  typedef struct {
+    int unsigned lo;
+    int unsigned hi;
+    cal_state_e  state;
+  } state_change_t;
+
+  // one automatic update as the model applied it
+  typedef struct {
+    int batch;
+    int unsigned guard;  // guard start that applied it
+    int unsigned accum_first;  // first and last accumulated input clock of the batch
+    int unsigned accum_last;
+    batch_cfg_t cfg;  // latched at the batch's own guard start
+    applied_t applied;
+    store_t store_before;  // after the host load of that guard
+    store_t store_after;
+    tic_ref_cal_pkg::ref_stats_t stats;
+    tic_ref_cal_pkg::ref_skew_result_t skew;
+    tic_ref_cal_pkg::ref_update_t update;
+    int clamps;
+    bit host;  // a host commit was merged in the same guard
+    cal_state_e state;  // after the update
+  } update_record_t;
+
+  typedef struct {
+    int unsigned cycle;  // clock after the swap
+    int epoch;
+    bit bank_sel;
+    store_t store;
+    bank_t bank;
+  } design_swap_t;
 
   typedef struct {
     int unsigned cycle;  // output cycle
@@ -22,10 +106,13 @@ class tic_scoreboard;
 
   // INPUT HISTORY
   ref_clock_t inputs[int unsigned];
+  phases_t phases[int unsigned];
 
   // EPOCHS AND BANKS
   bank_t bank_of_epoch[int];
+  store_t store_of_epoch[int];
   int coef_ok_of_epoch[int];
+  bit cal_fit_of_epoch[int];
   int last_epoch;
   int unsigned epoch_first_cycle[int];  // output cycle of the first beat of each epoch
   commit_t pending[$];
@@ -33,13 +120,62 @@ class tic_scoreboard;
   int reset_fitness = -1;  // of the neutral banks after a core reset
   commit_t after_reset[$];
   int unsigned swaps_seen;
+  design_swap_t design_swaps[$];
+  int unsigned seq_of_epoch[int];  // swaps_expected when the epoch's swap was modelled
+  int unsigned unfit_from;  // beats of older epochs stamped from this input cycle are unfit
+  int unsigned unfit_seq;
+  bit unfit_valid;
 
-  // BATCH SCHEDULE
+  // CORE MODEL
+  applied_t applied;
+  store_t store;
+  request_t requests[$];
+  request_t after_reset_requests[$];
+  applied_t release_applied;
+  int unsigned release_cycle;
+  bit released;
+  int last_commit_clamps;  // values clamped by the last host commit taken
+  int unsigned swaps_expected;
+  int unsigned model_cycle;  // last input clock the model has processed
+  settings_t settings[$];  // written, not yet in force
+  settings_t live;
+  int unsigned cfg_changed_cycle;
+
+  // CALIBRATION MODEL
+  tic_ref_cal_pkg::tic_ref_cal_stats stats;
+  tic_ref_cal_pkg::tic_ref_skew_est skew_est;
+  tic_ref_cal_pkg::tic_ref_cal_fsm fsm;
+  bit clock_first;  // next clock is the first of a segment
+  bit sched_on;
+  bit sched_wait_origin;
+  int unsigned enable_cycle;  // write of the commit that enabled calibration
+  int unsigned guard_at;
+  int unsigned accum_at;
+  int unsigned last_at;
+  batch_cfg_t batch_cfg;
+  int batch_index;
+  int unsigned guard_probe[int unsigned];  // guard starts seen at the framer, by input clock
+  bit update_ready;
+  tic_ref_cal_pkg::ref_stats_t update_stats;
+  tic_ref_cal_pkg::ref_skew_result_t update_skew;
+  batch_cfg_t update_cfg;
+  int update_batch;
+  int unsigned update_accum_first;
+  int unsigned update_accum_last;
+  int updates_done;
+  update_record_t update_log[$];
+  bit origin_after_gap;  // the next origin must be the first beat of the next segment
+  int unsigned segment_first_clock;
+
+  // EXPECTED EVENTS
+  event_t events[EV_COUNT][$];
+  state_change_t state_log[$];
+
+  // BATCH SCHEDULE (kept for the tests that read it)
   bit cal_schedule;
-  int unsigned batch_origin;  // input cycle of the first beat of the first batch
+  int unsigned batch_origin;  // input cycle of the first guard of the present run
   int unsigned batch_period;
-  int unsigned cal_period;  // when set, the schedule restarts with the first beat after a core reset
-  bit schedule_restart;
+  int unsigned cal_period;  // not used by the model, the period comes from the latched depth
 
   // SEGMENT
   bit seg_open;
@@ -52,6 +188,7 @@ class tic_scoreboard;
   int unsigned last_valid_cycle;
   seen_t seen[longint];
   int unsigned segments;
+  bit mode_done_due;
 
   // GAPS
   int unsigned gap_until;  // bubbles allowed up to this output cycle
@@ -61,6 +198,8 @@ class tic_scoreboard;
 
   // SELF-CHECK
   bit corrupt_next_bank;  // perturbs the expected bank of the next swap
+  bit corrupt_next_update;  // perturbs the model's store in the next automatic update
+  int unsigned store_mismatches;
 
   // STATS
   longint beats_checked;
@@ -68,20 +207,44 @@ class tic_scoreboard;
   longint sat_expected;
   int unsigned mismatches;
   int unsigned last_cycle;
+  int unsigned store_checks;
 
   function new();
     path = new();
     qual = new();
+    stats = new();
+    skew_est = new();
+    fsm = new();
     core_reset_state();
     next_mode = MODE_16WAY;
     gap_until = 0;
+    live.cycle = 0;
+    live.cfg = default_cfg();
+    live.nominal_min = '0;
+    live.nominal_max = '0;
+    store = ref_neutral_store();
+  endfunction
+
+  static function batch_cfg_t default_cfg();
+    batch_cfg_t cfg = '0;
+    cfg.depth_log2 = DEPTH_LOG2_W'(DEPTH_LOG2_DEFAULT);
+    cfg.mu_gain = 4'h1;
+    cfg.mu_offset = 4'h1;
+    cfg.conv_thresh = 16'd64;
+    return cfg;
   endfunction
 
   function void core_reset_state();
     bank_of_epoch.delete();
+    store_of_epoch.delete();
     coef_ok_of_epoch.delete();
+    cal_fit_of_epoch.delete();
     bank_of_epoch[0] = ref_neutral_bank();
+    store_of_epoch[0] = ref_neutral_store();
     coef_ok_of_epoch[0] = -1;
+    cal_fit_of_epoch[0] = 1'b0;
+    seq_of_epoch[0] = swaps_expected;
+    unfit_valid = 1'b0;
     last_epoch = 0;
     epoch0_after_reset = 1'b1;
     pending.delete();
@@ -95,30 +258,63 @@ class tic_scoreboard;
   // rst_ni falls in this cycle
   function void core_reset(int unsigned cycle);
     reset_pending = 1'b1;
-    reset_cycle   = cycle;
+    released = 1'b0;
+    reset_cycle = cycle;
     allow_gap(cycle + 2000);
   endfunction
 
-  function void expect_commit(bank_t bank, int coef_ok, int unsigned write_cycle, bit cal_en,
-                              string what, bit mode_change = 1'b0);
-    commit_t c;
-    c.mode_change = mode_change;
-    c.bank = bank;
-    c.coef_ok = coef_ok;
-    c.write_cycle = write_cycle;
-    c.cal_en = cal_en;
-    c.what = what;
-    if (reset_pending) after_reset.push_back(c);
-    else pending.push_back(c);
+  // rst_ni rises in this cycle, the core takes the requested settings and has a commit pending
+  function void core_release(applied_t requested, store_t ovr, int unsigned cycle, string what);
+    request_t r;
+    release_applied = requested;
+    release_cycle = cycle;
+    next_mode = requested.mode;
+    r.applied = requested;
+    r.ovr = ovr;
+    r.write_cycle = cycle;
+    r.at_release = 1'b1;
+    r.what = what;
+    // the reset commit is pending, so the neutral banks are never fit
+    reset_fitness = 0;
+    released = 1'b1;
+    after_reset_requests.push_front(r);
+    if (!reset_pending) apply_release();
   endfunction
 
-  // commits expected after a core reset wait until the old segment has been closed
-  protected function void finish_reset();
-    reset_pending = 1'b0;
-    schedule_restart = 1'b1;
-    core_reset_state();
-    pending = after_reset;
-    after_reset.delete();
+  // register file reset: settings back to their reset values
+  function void register_reset(int unsigned cycle);
+    settings_t s;
+    s.cycle = cycle;
+    s.cfg = default_cfg();
+    s.nominal_min = '0;
+    s.nominal_max = '0;
+    settings.push_back(s);
+  endfunction
+
+  function void settings_write(int unsigned cycle, batch_cfg_t cfg, logic [15:0] nominal_min,
+                               logic [15:0] nominal_max);
+    settings_t s;
+    s.cycle = cycle;
+    s.cfg = cfg;
+    s.nominal_min = nominal_min;
+    s.nominal_max = nominal_max;
+    settings.push_back(s);
+  endfunction
+
+  // COMMAND.APPLY written in write_cycle, with the settings and override values it will take
+  function void host_commit(applied_t requested, store_t ovr, int unsigned write_cycle,
+                            string what);
+    request_t r;
+    r.applied = requested;
+    r.ovr = ovr;
+    r.write_cycle = write_cycle;
+    r.at_release = 1'b0;
+    r.what = what;
+    if (reset_pending || !released) after_reset_requests.push_back(r);
+    else begin
+      requests.push_back(r);
+      take_idle_requests();
+    end
   endfunction
 
   function void set_batch_schedule(int unsigned origin, int unsigned period);
@@ -127,17 +323,147 @@ class tic_scoreboard;
     batch_period = period;
   endfunction
 
-  // input cycle of the next guard start after a cycle
+  // input cycle of the next guard start after a cycle, 0 when no batch is framed
   function int unsigned next_guard(int unsigned cycle);
-    return batch_origin + ((cycle - batch_origin) / batch_period + 1) * batch_period;
+    int unsigned g;
+    if (!sched_on) return 0;
+    g = last_at + 1;
+    while (g <= cycle) g += GUARD_CLOCKS + (1 << int'(live.cfg.depth_log2));
+    return g;
+  endfunction
+
+  function store_t live_store();
+    return store_of_epoch[last_epoch];
+  endfunction
+
+  function cal_state_e state();
+    return fsm.state;
+  endfunction
+
+  // store after the last guard start the model has processed
+  function store_t model_store();
+    return store;
+  endfunction
+
+  protected function commit_t blank_commit();
+    commit_t c;
+    c.bank = ref_neutral_bank();
+    c.store = ref_neutral_store();
+    c.coef_ok = -1;
+    c.cal_fit = 1'b0;
+    c.write_cycle = 0;
+    c.cal_en = 1'b0;
+    c.mode_change = 1'b0;
+    c.host = 1'b0;
+    c.update = 1'b0;
+    c.guard = 0;
+    c.accum_first = 0;
+    c.batch = -1;
+    c.seq = 0;
+    c.state_before = fsm.state;
+    c.state_after = fsm.state;
+    c.rejected = 1'b0;
+    c.entered_track = 1'b0;
+    c.entered_hold = 1'b0;
+    c.what = "";
+    return c;
+  endfunction
+
+  // EVENTS
+  protected function void log_event(event_e kind, int unsigned lo, int unsigned hi,
+                                    longint count = 1, bit optional = 1'b0);
+    event_t e;
+    if (count == 0) return;
+    e.lo = lo;
+    e.hi = hi;
+    e.count = count;
+    e.optional = optional;
+    events[kind].push_back(e);
+  endfunction
+
+  // events certainly and possibly in force after cycle first and up to cycle last
+  function void event_bounds(event_e kind, int unsigned first, int unsigned last,
+                             output longint least, output longint most);
+    least = 0;
+    most  = 0;
+    foreach (events[kind][i]) begin
+      event_t e = events[kind][i];
+      if (e.hi > first && e.lo <= last) most += e.count;
+      if (!e.optional && e.lo > first && e.hi <= last) least += e.count;
+    end
+  endfunction
+
+  // events certainly and possibly in force by a cycle, counted from the start of the run
+  function void event_total(event_e kind, int unsigned cycle, output longint least,
+                            output longint most);
+    least = 0;
+    most  = 0;
+    foreach (events[kind][i]) begin
+      event_t e = events[kind][i];
+      if (e.lo <= cycle) most += e.count;
+      if (!e.optional && e.hi <= cycle) least += e.count;
+    end
+  endfunction
+
+  // the state read in a cycle, 1 when it can be right
+  function bit state_possible(int unsigned cycle, cal_state_e seen_state,
+                              output cal_state_e expected);
+    cal_state_e prior = CAL_OFF;
+    expected = CAL_OFF;
+    foreach (state_log[i]) begin
+      if (state_log[i].lo > cycle) break;
+      if (cycle <= state_log[i].hi && seen_state == prior) begin
+        expected = seen_state;
+        return 1;
+      end
+      prior    = state_log[i].state;
+      expected = prior;
+    end
+    return seen_state == expected;
+  endfunction
+
+  protected function void log_state(int unsigned lo, int unsigned hi, cal_state_e next);
+    state_change_t s;
+    s.lo = lo;
+    s.hi = hi;
+    s.state = next;
+    state_log.push_back(s);
+  endfunction
+
+  // DESIGN PROBE
+  // u_coef one clock after swap_o, kept until the output shows the epoch
+  function void design_swap(int unsigned cycle, int epoch, bit bank_sel, store_t design_store,
+                            bank_t design_bank);
+    design_swap_t d;
+    d.cycle = cycle;
+    d.epoch = epoch;
+    d.bank_sel = bank_sel;
+    d.store = design_store;
+    d.bank = design_bank;
+    design_swaps.push_back(d);
+  endfunction
+
+  // u_ingest.guard_start_o, by the cycle in which the first guard beat leaves ingest
+  function void design_guard(int unsigned cycle);
+    guard_probe[cycle] = 1;
+  endfunction
+
+  // the framer started a guard with the beat whose first input clock is c
+  protected function bit guard_seen(int unsigned c);
+    return guard_probe.exists(c + INGEST_LATENCY + ((seg_mode == MODE_8WAY) ? 1 : 0));
   endfunction
 
   // PER CYCLE
-  function void sample (int unsigned cycle, ref_clock_t clock_in, bit tvalid, logic [255:0] tdata,
-                        logic [23:0] tuser);
+  function void sample (int unsigned cycle, ref_clock_t clock_in, phases_t phase_in, bit tvalid,
+                        logic [255:0] tdata, logic [23:0] tuser);
     last_cycle = cycle;
     inputs[cycle] = clock_in;
-    if (cycle >= 4096 && inputs.exists(cycle - 4096)) inputs.delete(cycle - 4096);
+    phases[cycle] = phase_in;
+    if (cycle >= 4096 && inputs.exists(cycle - 4096)) begin
+      inputs.delete(cycle - 4096);
+      phases.delete(cycle - 4096);
+    end
+    if (cycle >= 4096 && guard_probe.exists(cycle - 4096)) guard_probe.delete(cycle - 4096);
 
     if (tvalid) begin
       take_beat(cycle, tdata, tuser);
@@ -145,6 +471,7 @@ class tic_scoreboard;
       bit expected_slot = (seg_mode == MODE_16WAY) || (cycle - last_valid_cycle >= 2);
       if (expected_slot) close_segment(cycle);
     end
+    if (cycle >= LATENCY && cycle - LATENCY > model_cycle) model_cycle = cycle - LATENCY;
   endfunction
 
   protected function void take_beat(int unsigned cycle, logic [255:0] tdata, logic [23:0] tuser);
@@ -153,6 +480,7 @@ class tic_scoreboard;
     bank_t bank;
     seen_t record;
     int coef_ok;
+    int unsigned at = cycle - LATENCY;
 
     if (!seg_open) open_segment(cycle);
     else if (seg_mode == MODE_8WAY && cycle - last_valid_cycle != 2)
@@ -163,7 +491,7 @@ class tic_scoreboard;
               ));
     last_valid_cycle = cycle;
 
-    if (!has_inputs(cycle - LATENCY)) begin
+    if (!has_inputs(at)) begin
       tb_fail($sformatf("sb: output beat in cycle %0d has no input", cycle));
       return;
     end
@@ -172,15 +500,14 @@ class tic_scoreboard;
     if (!bank_of_epoch.exists(epoch)) begin
       tb_fail($sformatf("sb: beat in cycle %0d carries unknown epoch %0d", cycle, epoch));
       bank_of_epoch[epoch] = ref_neutral_bank();
+      store_of_epoch[epoch] = ref_neutral_store();
       coef_ok_of_epoch[epoch] = -1;
+      cal_fit_of_epoch[epoch] = 1'b0;
     end
     bank = bank_of_epoch[epoch];
-    coef_ok = beat_fitness(epoch, cycle - LATENCY);
-    // the pending flag may clear one beat after the new bank starts
-    if (epoch_first_cycle.exists(epoch) && epoch_first_cycle[epoch] == cycle && coef_ok == 1)
-      coef_ok = -1;
+    coef_ok = beat_fitness(epoch, cycle, at);
 
-    beat = input_beat(cycle - LATENCY);
+    beat = input_beat(at);
 
     record.cycle = cycle;
     record.tdata = tdata;
@@ -189,6 +516,10 @@ class tic_scoreboard;
     seen[seg_slots] = record;
     push_slot(1'b1, beat, bank, coef_ok);
     check_ready();
+
+    // the calibration model sees every clock of the beat
+    if (seg_mode == MODE_8WAY) cal_clock(at - 1, 1'b0, '0);
+    cal_clock(at, 1'b1, ref_gocorr_beat(beat.x, bank));
   endfunction
 
   // beat whose last input clock is at, with the 8-way pairing
@@ -202,14 +533,32 @@ class tic_scoreboard;
   endfunction
 
   // Host coefficients are unfit while a commit is pending, which starts in the clock after its
-  // write. Beats stamped within a few clocks of that point may go either way.
-  protected function int beat_fitness(int epoch, int unsigned input_cycle);
+  // write. Beats stamped within a few clocks of that point may go either way, and so may the
+  // first two beats of an epoch whose fitness differs from the one before.
+  protected function int beat_fitness(int epoch, int unsigned cycle, int unsigned input_cycle);
     int fit = coef_ok_of_epoch[epoch];
+    int prior = coef_ok_of_epoch.exists(
+        (epoch + 255) % 256
+    ) ? coef_ok_of_epoch[(epoch+255)%256] : -1;
     if (epoch == 0 && epoch0_after_reset) fit = reset_fitness;
+    // disabling calibration makes the old bank unfit from the commit point on
+    if (unfit_valid && seq_of_epoch.exists(
+            epoch
+        ) && seq_of_epoch[epoch] <= unfit_seq && input_cycle + 2 >= unfit_from)
+      return (input_cycle <= unfit_from + 4) ? -1 : 0;
+    if (epoch_first_cycle.exists(
+            epoch
+        ) && cycle - epoch_first_cycle[epoch] < 2 * slot_clocks() && (fit != prior || fit == 1))
+      return -1;
+    if (cal_fit_of_epoch[epoch]) return fit;
     if (fit != 1 || pending.size() == 0) return fit;
     if (input_cycle + 4 < pending[0].write_cycle) return fit;
     if (input_cycle <= pending[0].write_cycle + 1) return -1;
     return 0;
+  endfunction
+
+  protected function int slot_clocks();
+    return (seg_mode == MODE_8WAY) ? 2 : 1;
   endfunction
 
   protected function void push_slot(bit valid, ref_beat_in_t beat, bank_t bank, int coef_ok);
@@ -228,7 +577,7 @@ class tic_scoreboard;
       return;
     end
     if (pending.size() == 0) begin
-      tb_fail($sformatf("sb: epoch %0d in cycle %0d without a commit", epoch, cycle));
+      tb_fail($sformatf("sb: epoch %0d in cycle %0d without a commit or an update", epoch, cycle));
       last_epoch = epoch;
       return;
     end
@@ -240,14 +589,19 @@ class tic_scoreboard;
       corrupt_next_bank = 1'b0;
     end
     bank_of_epoch[epoch] = c.bank;
+    store_of_epoch[epoch] = c.store;
     coef_ok_of_epoch[epoch] = c.coef_ok;
+    cal_fit_of_epoch[epoch] = c.cal_fit;
+    seq_of_epoch[epoch] = c.seq;
     epoch_first_cycle[epoch] = cycle;
-    $display("[%0d] sb: epoch %0d from output cycle %0d (%s written in cycle %0d)", cycle, epoch,
+    $display("[%0d] sb: epoch %0d from output cycle %0d (%s, written in cycle %0d)", cycle, epoch,
              cycle, c.what, c.write_cycle);
     last_epoch = epoch;
+    check_design_swap(c, epoch);
+    swap_events(c, stamp_cycle);
 
     // swap bound, measured on the input clock of the first beat of the new bank
-    if (stamp_cycle + 2 < c.write_cycle)
+    if (c.host && stamp_cycle + 2 < c.write_cycle)
       tb_fail($sformatf(
               "sb: %s swap reached input cycle %0d before its write in cycle %0d",
               c.what,
@@ -264,39 +618,118 @@ class tic_scoreboard;
               stamp_cycle,
               COMMIT_IDLE_CLOCKS
               ));
-    if (c.cal_en && cal_schedule) begin
-      int unsigned offset = (stamp_cycle - batch_origin) % batch_period;
-      if (stamp_cycle < batch_origin || offset >= GUARD_CLOCKS)
+    if (c.cal_en) begin
+      int unsigned latest;
+      if (c.update) latest = c.accum_first;
+      else if (c.mode_change) latest = c.guard + MODE_DRAIN_CLOCKS + 8;
+      else if (c.state_after == CAL_OFF) latest = c.guard + COMMIT_IDLE_CLOCKS;
+      else latest = c.guard + GUARD_CLOCKS;
+      if (stamp_cycle <= c.guard)
         tb_fail($sformatf(
-                "sb: %s swap at input cycle %0d is %0d clocks into its batch",
+                "sb: %s swap at input cycle %0d, not after its guard start at %0d",
                 c.what,
                 stamp_cycle,
-                offset
+                c.guard
                 ));
-      else if (stamp_cycle - offset <= c.write_cycle)
-        tb_fail($sformatf(
-                "sb: %s swap at input cycle %0d uses the guard that began before its write in cycle %0d",
-                c.what,
-                stamp_cycle,
-                c.write_cycle
-                ));
+      else if (stamp_cycle > latest)
+        // design review finding 17, the update must swap before the next batch accumulates
+        tb_fail(
+        $sformatf(
+            "sb: %s swap at input cycle %0d, %0d clocks after its guard start at %0d, later than %0d",
+            c.what,
+            stamp_cycle,
+            stamp_cycle - c.guard,
+            c.guard,
+            latest
+        ));
     end
+  endfunction
+
+  // u_coef after the swap against the model
+  protected function void check_design_swap(commit_t c, int epoch);
+    design_swap_t d;
+    if (design_swaps.size() == 0) begin
+      tb_fail($sformatf("sb: epoch %0d on the output without a swap of u_coef", epoch));
+      return;
+    end
+    d = design_swaps.pop_front();
+    store_checks++;
+    if (d.epoch != epoch)
+      tb_fail($sformatf(
+              "sb: u_coef epoch_o %0d after the swap in cycle %0d, the output shows epoch %0d",
+              d.epoch,
+              d.cycle,
+              epoch
+              ));
+    if (d.store != c.store || d.bank != c.bank) store_mismatches++;
+    if (d.store != c.store)
+      for (int m = 0; m < NUM_CHANNELS; m++)
+      if (d.store[m] != c.store[m]) begin
+        tb_fail($sformatf(
+                "sb: %s, store of channel %0d after the swap in cycle %0d is gain %0d offset %0d skew %0d, expected %0d %0d %0d",
+                c.what,
+                m,
+                d.cycle,
+                d.store[m].gain,
+                d.store[m].offset,
+                d.store[m].skew,
+                c.store[m].gain,
+                c.store[m].offset,
+                c.store[m].skew
+                ));
+        break;
+      end
+    if (d.bank != c.bank)
+      for (int lane = 0; lane < NUM_LANES; lane++)
+      if (d.bank[lane] != c.bank[lane]) begin
+        tb_fail($sformatf(
+                "sb: %s, active bank lane %0d after the swap in cycle %0d is gain %0d offset %0d r %0d, expected %0d %0d %0d",
+                c.what,
+                lane,
+                d.cycle,
+                d.bank[lane].gain,
+                d.bank[lane].offset,
+                d.bank[lane].r,
+                c.bank[lane].gain,
+                c.bank[lane].offset,
+                c.bank[lane].r
+                ));
+        break;
+      end
+  endfunction
+
+  // counters, interrupts and state that change with a swap, around its first beat
+  protected function void swap_events(commit_t c, int unsigned stamp_cycle);
+    int unsigned lo = (c.host ? c.write_cycle : c.guard);
+    int unsigned hi = stamp_cycle + 4;
+    log_event(EV_SWAP, lo, hi);
+    if (c.host) log_event(EV_COMMIT_DONE, lo, hi);
+    if (c.update) begin
+      log_event(EV_REJECT, lo, hi, longint'(c.rejected));
+      log_event(EV_CONVERGED, lo, hi, longint'(c.entered_track));
+      log_event(EV_HOLD, lo, hi, longint'(c.entered_hold));
+    end
+    if (c.state_after != c.state_before) log_state(lo, hi, c.state_after);
   endfunction
 
   // SEGMENTS
   protected function void open_segment(int unsigned cycle);
     if (segments > 0) last_gap_length = cycle - last_valid_cycle - 1;
     if (reset_pending) finish_reset();
-    if (schedule_restart && cal_period > 0) set_batch_schedule(cycle - LATENCY, cal_period);
-    schedule_restart = 1'b0;
-    seg_open = 1'b1;
-    seg_mode = next_mode;
-    seg_slots = 0;
+    seg_open   = 1'b1;
+    seg_mode   = next_mode;
+    seg_slots  = 0;
     next_check = 0;
     seen.delete();
     path.reset();
     qual.reset();
     segments++;
+    clock_first = 1'b1;
+    stats.restart();
+    segment_first_clock = cycle - LATENCY - ((seg_mode == MODE_8WAY) ? 1 : 0);
+    if (mode_done_due)
+      log_event(EV_MODE_DONE, segment_first_clock - 8, segment_first_clock + LATENCY + 8);
+    mode_done_due = 1'b0;
   endfunction
 
   protected function void close_segment(int unsigned cycle);
@@ -323,6 +756,43 @@ class tic_scoreboard;
     qual.flush();
     check_ready();
     seg_open = 1'b0;
+  endfunction
+
+  // The core model is reset once the old segment has been closed, and leaves reset when the
+  // release has been seen too.
+  protected function void finish_reset();
+    int unsigned old_run = reset_cycle + 3;
+    reset_pending = 1'b0;
+    core_reset_state();
+    pending = after_reset;
+    after_reset.delete();
+    while (design_swaps.size() != 0 && design_swaps[0].cycle <= old_run)
+    void'(design_swaps.pop_front());
+
+    store = ref_neutral_store();
+    requests.delete();
+    skew_est.reset();
+    stats.restart();
+    update_ready = 1'b0;
+    sched_on = 1'b0;
+    sched_wait_origin = 1'b0;
+    fsm.disable_cal();
+    if (released) apply_release();
+  endfunction
+
+  protected function void apply_release();
+    applied = release_applied;
+    store = ref_neutral_store();
+    requests = after_reset_requests;
+    after_reset_requests.delete();
+    if (applied.cal_en) begin
+      fsm.restart();
+      sched_wait_origin = 1'b1;
+      origin_after_gap = 1'b1;
+      enable_cycle = release_cycle;
+    end
+    log_state(reset_cycle, release_cycle + 8, fsm.state);
+    take_idle_requests();
   endfunction
 
   // COMPARISON
@@ -389,6 +859,336 @@ class tic_scoreboard;
     if (qbits[0]) beats_qualified++;
   endfunction
 
+  // CORE MODEL
+  // fitness of the banks after a change of the applied settings or the state
+  protected function void set_fitness(ref commit_t c);
+    c.cal_fit = applied.cal_en;
+    if (applied.cal_en) c.coef_ok = int'(fsm.state == CAL_TRACK);
+    else
+      c.coef_ok = int'(applied.stages.gain == STAGE_OVERRIDE &&
+                       applied.stages.offset == STAGE_OVERRIDE &&
+                       applied.stages.skew == STAGE_OVERRIDE);
+  endfunction
+
+  // Requests are taken in order. With calibration off the commit point follows the write, so a
+  // request is taken at once. While calibrating it waits for the next guard start.
+  protected function void take_idle_requests();
+    while (requests.size() != 0 && !applied.cal_en && !reset_pending) begin
+      request_t r = requests.pop_front();
+      commit_t c = blank_commit();
+      bit mode_change = r.applied.mode != applied.mode;
+      c.write_cycle = r.write_cycle;
+      c.host = 1'b1;
+      c.mode_change = mode_change;
+      c.what = r.what;
+      load_store(r);
+      if (applied.cal_en) begin
+        // enabled, the first batch starts with the first beat after the commit point
+        fsm.restart();
+        sched_wait_origin = 1'b1;
+        origin_after_gap = mode_change;
+        enable_cycle = r.write_cycle;
+      end
+      if (mode_change) begin
+        next_mode = applied.mode;
+        mode_done_due = 1'b1;
+        allow_gap(r.write_cycle + 1000);
+      end
+      c.state_after = fsm.state;
+      c.store = store;
+      c.bank = ref_build_bank(store, applied);
+      set_fitness(c);
+      push_swap(c);
+    end
+  endfunction
+
+  protected function void load_store(request_t r);
+    int unsigned lo = r.write_cycle;
+    last_commit_clamps = ref_commit_clamp_count(store, r.applied, r.ovr);
+    store = ref_apply_commit(store, r.applied, r.ovr);
+    applied = r.applied;
+    log_event(EV_CLAMP, lo, lo + 2 * GUARD_CLOCKS, last_commit_clamps);
+  endfunction
+
+  protected function void push_swap(commit_t c);
+    swaps_expected++;
+    c.seq = swaps_expected;
+    pending.push_back(c);
+  endfunction
+
+  // settings written up to a clock are in force at the framer from that clock on
+  protected function void settings_until(int unsigned c);
+    while (settings.size() != 0 && settings[0].cycle < c) begin
+      if (settings[0].cfg != live.cfg) cfg_changed_cycle = settings[0].cycle;
+      live = settings.pop_front();
+    end
+  endfunction
+
+  // CALIBRATION MODEL
+  // One input clock, in order. The gocorr output is given for the clock that completes a beat.
+  protected function void cal_clock(int unsigned c, bit beat_done, lanes_t g);
+    phase_vec_t vec;
+    tic_ref_cal_pkg::ref_skew_result_t skew_result;
+    tic_ref_cal_pkg::ref_stats_t batch_stats;
+    bit guard, accum, last, first_beat;
+    bit stats_closed, skew_closed;
+    longint slips_before, slips_now;
+    int unsigned first_beat_clock;
+
+    if (!inputs.exists(c) || !phases.exists(c)) return;
+    settings_until(c);
+    skew_est.nominal_min = longint'(live.nominal_min);
+    skew_est.nominal_max = longint'(live.nominal_max);
+
+    // BATCH FRAMING
+    if (sched_wait_origin && guard_seen(c)) begin
+      if (origin_after_gap && c != segment_first_clock)
+        tb_fail($sformatf(
+                "sb: first batch after a reset or mode change starts at input cycle %0d, the first beat is at %0d",
+                c,
+                segment_first_clock
+                ));
+      if (!origin_after_gap && (c < enable_cycle || c > enable_cycle + COMMIT_IDLE_CLOCKS + 8))
+        tb_fail($sformatf(
+                "sb: first batch after enabling calibration in cycle %0d starts at input cycle %0d",
+                enable_cycle,
+                c
+                ));
+      sched_wait_origin = 1'b0;
+      sched_on = 1'b1;
+      batch_origin = c;
+      cal_schedule = 1'b1;
+      guard_start(c);
+    end else if (sched_on && c == last_at + 1) begin
+      guard_start(c);
+    end else if (guard_seen(c)) begin
+      tb_fail($sformatf("sb: the framer starts a guard at input cycle %0d, not expected", c));
+    end
+    if (sched_on && c == guard_at && !guard_seen(c))
+      tb_fail($sformatf("sb: the framer does not start the expected guard at input cycle %0d", c));
+
+    guard = sched_on && c < accum_at;
+    accum = sched_on && c >= accum_at && c <= last_at;
+    last = accum && c == last_at;
+    first_beat_clock = accum_at + ((seg_mode == MODE_8WAY) ? 1 : 0);
+    first_beat = accum && beat_done && c == first_beat_clock;
+
+    // design review finding 17
+    if (first_beat)
+      foreach (pending[i])
+      if (pending[i].update && pending[i].accum_first == c) begin
+        tb_fail($sformatf(
+                "sb: %s has not swapped by the first accumulated beat at input cycle %0d",
+                pending[i].what,
+                c
+                ));
+        pending[i].accum_first = c + 1000000;  // reported once
+      end
+
+    // The estimators are idle while calibration is off, and the guard before the first
+    // accumulation refills everything they carry from one clock to the next.
+    if (!sched_on && !sched_wait_origin) return;
+
+    // SKEW ESTIMATOR
+    vec.valid = inputs[c].adc_valid;
+    vec.mode = seg_mode;
+    vec.first = clock_first;
+    vec.phase = phases[c];
+    clock_first = 1'b0;
+    slips_before = skew_est.slips_so_far();
+    skew_closed = skew_est.push_clock(vec, accum, last, 1'b0, skew_result);
+    slips_now = (skew_closed ? skew_result.slips : skew_est.slips_so_far()) - slips_before;
+    if (slips_now > 0) log_event(EV_SLIP, c, c + 16, slips_now);
+
+    // GAIN AND OFFSET STATISTICS
+    stats_closed = 1'b0;
+    if (beat_done) begin
+      beat_t beat = '0;
+      beat.data = g;
+      beat.side.valid = 1'b1;
+      beat.side.slot = 1'b1;
+      beat.side.mode = seg_mode;
+      beat.side.guard = guard;
+      beat.side.batch_first = first_beat;
+      beat.side.batch_last = last;
+      stats_closed = stats.push_beat(beat, batch_stats);
+    end
+
+    if (last) begin
+      if (!skew_closed || !stats_closed)
+        tb_fail($sformatf("sb: model statistics did not close at input cycle %0d", c));
+      log_event(EV_BATCH, c, c + 16);
+      update_ready = 1'b1;
+      update_stats = batch_stats;
+      update_skew  = skew_result;
+      update_cfg   = batch_cfg;
+      update_batch = batch_index;
+      update_accum_first = accum_at;
+      update_accum_last = last_at;
+    end
+  endfunction
+
+  // commit point, the update of the batch that just ended, and the start of the next batch
+  protected function void guard_start(int unsigned c);
+    commit_t entry = blank_commit();
+    bit took = 1'b0;
+    bit mode_change = 1'b0;
+    bit disabled = 1'b0;
+    string took_what = "";
+
+    // HOST COMMITS
+    while (requests.size() != 0 && (requests[0].write_cycle < c || requests[0].at_release)) begin
+      request_t r = requests.pop_front();
+      if (!r.at_release && r.write_cycle + 8 >= c)
+        tb_fail($sformatf(
+                "sb: %s written in cycle %0d, within 8 clocks of the guard start at %0d, is not predicted",
+                r.what,
+                r.write_cycle,
+                c
+                ));
+      mode_change |= r.applied.mode != applied.mode;
+      disabled |= !r.applied.cal_en;
+      took_what = (took_what == "") ? r.what : {took_what, " + ", r.what};
+      entry.write_cycle = r.write_cycle;
+      load_store(r);
+      took = 1'b1;
+    end
+    if (requests.size() != 0 && requests[0].write_cycle < c + 8)
+      tb_fail($sformatf(
+              "sb: %s written in cycle %0d, within 8 clocks after the guard start at %0d, is not predicted",
+              requests[0].what,
+              requests[0].write_cycle,
+              c
+              ));
+
+    foreach (settings[i])
+    if (settings[i].cycle < c + 8 && settings[i].cfg != live.cfg)
+      tb_fail($sformatf(
+              "sb: batch settings written in cycle %0d, within 8 clocks of the guard start at %0d, are not predicted",
+              settings[i].cycle,
+              c
+              ));
+    if (cfg_changed_cycle + 8 >= c)
+      tb_fail($sformatf(
+              "sb: batch settings written in cycle %0d, within 8 clocks of the guard start at %0d, are not predicted",
+              cfg_changed_cycle,
+              c
+              ));
+
+    // UPDATE OF THE BATCH THAT ENDED
+    entry.host = took;
+    if (update_ready && !mode_change && !disabled) begin
+      cal_update(entry, c);
+    end else if (update_ready) begin
+      // the update is dropped, its divisions may still report an overflow
+      tic_ref_cal_pkg::ref_update_t dropped = tic_ref_cal_pkg::ref_cal_update(
+          store, applied, update_cfg, update_stats, update_skew, 3'b000
+      );
+      log_event(EV_DIV_OVF, c, c + GUARD_CLOCKS, longint'(dropped.gain_ovf || dropped.skew_ovf),
+                1'b1);
+    end
+    update_ready = 1'b0;
+
+    if (disabled) begin
+      fsm.disable_cal();
+      unfit_valid = 1'b1;
+      unfit_from  = c;
+      unfit_seq   = swaps_expected;
+    end else if (mode_change) fsm.restart();
+
+    // NEXT BATCH
+    if (!disabled && !mode_change) begin
+      batch_index++;
+      batch_cfg = live.cfg;
+      guard_at = c;
+      accum_at = c + GUARD_CLOCKS;
+      last_at = accum_at + (1 << int'(batch_cfg.depth_log2)) - 1;
+      batch_period = GUARD_CLOCKS + (1 << int'(batch_cfg.depth_log2));
+    end
+
+    if (took || entry.update) begin
+      entry.host = took;
+      entry.cal_en = 1'b1;
+      entry.guard = c;
+      entry.accum_first = accum_at + ((seg_mode == MODE_8WAY) ? 1 : 0);
+      entry.mode_change = mode_change;
+      if (!took) entry.write_cycle = c;
+      if (!took) entry.what = $sformatf("update of batch %0d", entry.batch);
+      else if (entry.update)
+        entry.what = $sformatf("%s with the update of batch %0d", took_what, entry.batch);
+      else entry.what = took_what;
+      entry.state_after = fsm.state;
+      entry.store = store;
+      entry.bank = ref_build_bank(store, applied);
+      set_fitness(entry);
+      push_swap(entry);
+    end
+
+    if (disabled || mode_change) begin
+      sched_on = 1'b0;
+      sched_wait_origin = !disabled;
+      origin_after_gap = 1'b1;
+      if (mode_change) begin
+        next_mode = applied.mode;
+        mode_done_due = 1'b1;
+        allow_gap(model_cycle + LATENCY + 1000);
+      end
+      take_idle_requests();
+    end
+  endfunction
+
+  // the update of the last batch, on the store after the host load
+  protected function void cal_update(ref commit_t entry, input int unsigned c);
+    tic_ref_cal_pkg::ref_update_t update;
+    tic_ref_cal_pkg::ref_cal_events_t outcome;
+    update_record_t record;
+    int clamps;
+    record.batch = update_batch;
+    record.guard = c;
+    record.accum_first = update_accum_first;
+    record.accum_last = update_accum_last;
+    record.cfg = update_cfg;
+    record.applied = applied;
+    record.store_before = store;
+    record.stats = update_stats;
+    record.skew = update_skew;
+    record.host = entry.host;
+    update = tic_ref_cal_pkg::ref_cal_update(store, applied, update_cfg, update_stats, update_skew,
+                                             3'b000);
+    clamps = tic_ref_cal_pkg::ref_cal_clamp_count(store, update, applied);
+    store = tic_ref_cal_pkg::ref_cal_apply(store, update, applied);
+    if (corrupt_next_update) begin
+      store[3].gain += 1;
+      corrupt_next_update = 1'b0;
+    end
+    log_event(EV_CLAMP, c, c + GUARD_CLOCKS, clamps);
+    log_event(EV_DIV_OVF, c, c + GUARD_CLOCKS, longint'(update.gain_ovf || update.skew_ovf));
+    // with the skew result not ok the skew divisions may or may not run
+    if (!update_skew.ok) begin
+      tic_ref_cal_pkg::chan_sums_t steps;
+      bit overflow;
+      tic_ref_cal_pkg::ref_skew_steps(update_skew, store, int'(update_cfg.mu_skew), steps,
+                                      overflow);
+      log_event(EV_DIV_OVF, c, c + GUARD_CLOCKS, longint'(overflow), 1'b1);
+    end
+    entry.update = 1'b1;
+    entry.batch = update_batch;
+    entry.rejected = update.rejected;
+    outcome = fsm.update(update.converged, update.rejected);
+    entry.entered_track = outcome.entered_track;
+    entry.entered_hold = outcome.entered_hold;
+    updates_done++;
+    record.update = update;
+    record.clamps = clamps;
+    record.store_after = store;
+    record.state = fsm.state;
+    update_log.push_back(record);
+    $display(
+        "[%0d] sb: update of batch %0d at guard %0d, converged %0d, rejected %0d, state %s, slips %0d, skipped %0d, clamps %0d, host commit %0d",
+        last_cycle, update_batch, c, update.converged, update.rejected, fsm.state.name(),
+        update_skew.slips, update_skew.skipped, clamps, entry.host);
+  endfunction
+
   // end of test, checks the open segment up to its last beat
   function void finish();
     if (seg_open) begin
@@ -402,10 +1202,14 @@ class tic_scoreboard;
       end
       check_ready();
     end
-    if (pending.size() != 0)
+    // a swap may still be on its way to the output
+    if (pending.size() != 0 && pending[0].guard + GUARD_CLOCKS + LATENCY < last_cycle &&
+        pending[0].write_cycle + COMMIT_IDLE_CLOCKS + MODE_DRAIN_CLOCKS + LATENCY + 8 < last_cycle)
       tb_fail($sformatf(
-              "sb: %0d commits never reached the output, first: %s", pending.size(), pending[0].what
+              "sb: %0d swaps never reached the output, first: %s", pending.size(), pending[0].what
               ));
+    $display("sb: %0d updates modelled, %0d swaps checked against u_coef", updates_done,
+             store_checks);
   endfunction
 
 endclass

@@ -12,6 +12,8 @@ class tic_stream_monitor;
   bit irq_at[int unsigned];
   int unsigned keep_cycles = 4096;
   bit apb_trace;
+  bit swap_cycle_valid;  // u_coef swapped in the previous cycle
+  int unsigned reset_clocks;  // clocks with both reset pins low, up to the power-up bound
 
   function new(virtual tic_dut_if vif, tic_scoreboard sb);
     this.vif = vif;
@@ -32,6 +34,13 @@ class tic_stream_monitor;
       clock_in.ovr = vif.adc_ovr;
       clock_in.interf = interf_sync.step(vif.ext_interf);
       if (vif.rst_n !== 1'b1) interf_sync.reset();
+
+      // Outputs carry no meaning at power-up until both domains have entered reset, three
+      // clocks after the pins fall, so nothing is checked before the pins were low for four.
+      if (reset_clocks < 4) begin
+        reset_clocks = (vif.rst_n === 1'b0 && vif.presetn === 1'b0) ? reset_clocks + 1 : 0;
+        continue;
+      end
 
       tvalid_at[k] = (vif.tvalid === 1'b1);
       tdata_at[k] = vif.tdata;
@@ -60,7 +69,14 @@ class tic_stream_monitor;
             vif.pslverr,
             vif.prdata
         );
-      sb.sample(k, clock_in, vif.tvalid === 1'b1, vif.tdata, vif.tuser);
+      // u_coef is read one clock after its swap, when select, epoch and store have settled
+      if (swap_cycle_valid)
+        sb.design_swap(k, int'(vif.coef_epoch), vif.coef_bank_sel, vif.coef_store,
+                       vif.coef_bank_sel ? vif.coef_bank_b : vif.coef_bank_a);
+      swap_cycle_valid = (vif.coef_swap === 1'b1) && (vif.rst_n === 1'b1);
+      if (vif.guard_start === 1'b1) sb.design_guard(k);
+
+      sb.sample(k, clock_in, vif.osc_phase, vif.tvalid === 1'b1, vif.tdata, vif.tuser);
       vif.stream_8way = sb.seg_open && sb.seg_mode == tic_pkg::MODE_8WAY;
     end
   endtask

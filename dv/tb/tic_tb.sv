@@ -44,6 +44,15 @@ module tic_tb;
       .irq_o          (dut_if.irq)
   );
 
+  // PROBES
+  assign dut_if.coef_swap = u_dut.u_coef.swap_o;
+  assign dut_if.coef_bank_sel = u_dut.u_coef.bank_sel_o;
+  assign dut_if.coef_epoch = u_dut.u_coef.epoch_o;
+  assign dut_if.coef_store = u_dut.u_coef.store_o;
+  assign dut_if.coef_bank_a = u_dut.u_coef.bank_a_o;
+  assign dut_if.coef_bank_b = u_dut.u_coef.bank_b_o;
+  assign dut_if.guard_start = u_dut.u_ingest.guard_start_o;
+
   // PORT PROTOCOL
   bit started;  // resets have been driven
 
@@ -69,13 +78,24 @@ module tic_tb;
   assert property (@(posedge clk) disable iff (!started) !dut_if.presetn [* 4] |-> !dut_if.pready)
   else tb_fail("pready high during register file reset");
 
-  // WATCHDOG
-  int unsigned max_cycles = 100000;
-
+  // DESIGN ASSERTIONS FROM RESET
+  // Flops start random and the synchronized resets assert three clocks after the pins fall, so
+  // the design's assertions are armed only once both pins have been low for four clocks.
   initial begin
-    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    wait (dut_if.cycle >= max_cycles);
-    $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
+    int low_clocks = 0;
+    $assertoff(0, u_dut);
+    while (low_clocks < 4) begin
+      @(posedge clk);
+      low_clocks = (dut_if.rst_n === 1'b0 && dut_if.presetn === 1'b0) ? low_clocks + 1 : 0;
+    end
+    $asserton(0, u_dut);
+  end
+
+  // WATCHDOG
+  initial begin
+    void'($value$plusargs("MAX_CYCLES=%d", tb_watchdog_cycles));
+    wait (dut_if.cycle >= tb_watchdog_cycles);
+    $fatal(1, "watchdog: test still running after %0d cycles", tb_watchdog_cycles);
   end
 
   // TEST

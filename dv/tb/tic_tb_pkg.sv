@@ -7,6 +7,7 @@ package tic_tb_pkg;
   // ERROR COUNT
   int unsigned tb_errors;
   int unsigned tb_error_print_limit = 30;
+  int unsigned tb_watchdog_cycles = 100000;  // a long test may raise it
 
   function automatic void tb_fail(string message);
     tb_errors++;

@@ -1,11 +1,3 @@
-// waits until a write now would be well clear of the next guard start
-task automatic wait_clear_of_guard(tic_env env, int unsigned margin);
-  while (env.sb.next_guard(
-      env.vif.cycle
-  ) - env.vif.cycle < margin || (env.vif.cycle - env.sb.batch_origin) % env.sb.batch_period < 8)
-    env.vif.wait_cycles(1);
-endtask
-
 task automatic test_cal_commit(tic_env env);
   localparam int DEPTH = 12;
   int unsigned period = GUARD_CLOCKS + (1 << DEPTH);
@@ -13,7 +5,6 @@ task automatic test_cal_commit(tic_env env);
   logic [31:0] value;
 
   use_tone(env, 0.7, 211);
-  env.sb.cal_period = period;
   env.start();
   env.set_ctrl(1'b1, MODE_16WAY);
   env.write_reg(ADDR_BATCH, DEPTH);
@@ -23,13 +14,14 @@ task automatic test_cal_commit(tic_env env);
   env.wait_swaps_seen(period);
   tb_check(env.sb.cal_schedule, "batch schedule not started");
   env.check_live("first commit");
+  env.cal_checkpoint("first commit");
 
   for (int k = 0; k < 4; k++) begin
     string what = $sformatf("calibration commit %0d", k);
     int unsigned write_cycle;
     int unsigned guard;
     env.vif.wait_cycles($urandom_range(100, period - 400));
-    wait_clear_of_guard(env, 300);
+    env.wait_quiet(300);
     guard = env.sb.next_guard(env.vif.cycle);
     case (k)
       1: begin
@@ -58,11 +50,20 @@ task automatic test_cal_commit(tic_env env);
     env.wait_commit_done(what, period + 200);
     env.wait_swaps_seen(period);
     env.check_live(what);
+    env.cal_checkpoint(what);
   end
 
+  // every batch swaps, so the count is that of the model, not of the commits
+  env.wait_quiet(300);
   env.read_counter(CNT_SWAP, swaps);
-  tb_check(swaps == env.commits_expected, $sformatf(
-           "CNT_SWAP %0d after %0d commits", swaps, env.commits_expected));
+  tb_check(swaps == env.sb.swaps_expected, $sformatf(
+           "CNT_SWAP %0d after %0d commits, the model has %0d swaps",
+           swaps,
+           env.commits_expected,
+           env.sb.swaps_expected
+           ));
+  tb_check(env.sb.updates_done >= 4, $sformatf(
+           "only %0d automatic updates in the test", env.sb.updates_done));
   for (int i = CNT_ABORT_CLIP; i <= CNT_ABORT_POWER; i++) begin
     env.apb.read(12'(ADDR_CNT_BASE + 4 * i), value);
     if (value != 0) $display("note: abort counter %0d is %0d", i, value);

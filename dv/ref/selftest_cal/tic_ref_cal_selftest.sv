@@ -488,7 +488,10 @@ module tic_ref_cal_selftest;
     update = ref_cal_update(store, applied, cfg, stats, flat_skew(MODE_16WAY, 0), '0);
     check(update.converged, "a rejected skew step does not count");
     update = ref_cal_update(store, applied, cfg, stats, flat_skew(MODE_16WAY, 0), 3'b011);
-    check(update.en[0] == 3'b000 && !update.converged, "nothing enabled is not converged");
+    check(update.en[0] == 3'b000 && update.converged, "an update of nothing is converged");
+    check(update.rejected, "rejected gain and offset make the batch rejected");
+    update = ref_cal_update(store, applied, cfg, stats, flat_skew(MODE_16WAY, 1), '0);
+    check(!update.rejected, "a clean batch is not rejected");
 
     // enable rules
     applied.stages.gain = STAGE_FREEZE;
@@ -501,6 +504,11 @@ module tic_ref_cal_selftest;
     for (int m = 0; m < NUM_CHANNELS; m++) stats.highpass[m] = 0;
     update = ref_cal_update(store, applied, cfg, stats, flat_skew(MODE_16WAY, 1), '0);
     check(update.gain_ovf && update.en[3] == 3'b010, "gain overflow and skew override");
+    check(update.rejected, "a gain overflow in automatic mode rejects the batch");
+    applied.stages.gain = STAGE_FREEZE;
+    update = ref_cal_update(store, applied, cfg, stats, flat_skew(MODE_16WAY, 0), '0);
+    check(!update.rejected, "overflow and skew result of stages not in automatic mode");
+    applied.stages.gain = STAGE_AUTO;
     applied.stages.skew = STAGE_BYPASS;
     update = ref_cal_update(store, applied, cfg, stats, flat_skew(MODE_16WAY, 1), '0);
     check(update.en[3][2] == 1'b0, "bypassed skew");
@@ -521,6 +529,42 @@ module tic_ref_cal_selftest;
     update = ref_cal_update(store, applied, cfg, stats, flat_skew(MODE_16WAY, 1), '0);
     check_eq(update.cand[2].gain, 66473, "leakage after a zero step");
     check_eq(update.gain_step[2], 0, "the step excludes leakage");
+  endtask
+
+  // STATE MACHINE
+  task automatic test_fsm();
+    tic_ref_cal_fsm  fsm = new();
+    ref_cal_events_t events;
+    check(fsm.state == CAL_OFF, "off after reset");
+    fsm.restart();
+    events = fsm.update(1, 0);
+    check(fsm.state == CAL_ACQUIRE && events == '0, "one converged update stays in acquire");
+    events = fsm.update(0, 0);
+    events = fsm.update(1, 0);
+    check(fsm.state == CAL_ACQUIRE, "a run broken by an unconverged update");
+    events = fsm.update(1, 0);
+    check(fsm.state == CAL_TRACK && events.entered_track, "two converged updates reach track");
+    events = fsm.update(0, 0);
+    check(fsm.state == CAL_TRACK && events == '0, "track keeps an unconverged update");
+    events = fsm.update(1, 1);
+    check(fsm.state == CAL_HOLD && events.entered_hold, "a rejected batch holds");
+    events = fsm.update(1, 1);
+    check(fsm.state == CAL_HOLD && events == '0, "hold entered once");
+    events = fsm.update(0, 0);
+    check(fsm.state == CAL_TRACK && events.entered_track, "hold returns to track");
+
+    // a short cut through hold from acquire must not reach track
+    fsm.restart();
+    events = fsm.update(1, 0);
+    events = fsm.update(1, 1);
+    check(fsm.state == CAL_HOLD, "hold from acquire");
+    events = fsm.update(1, 0);
+    check(fsm.state == CAL_ACQUIRE && fsm.run == 1, "back to acquire with a run of one");
+    events = fsm.update(1, 0);
+    check(fsm.state == CAL_TRACK && events.entered_track, "track after one more");
+    fsm.disable_cal();
+    events = fsm.update(1, 0);
+    check(fsm.state == CAL_OFF && events == '0, "off ignores updates");
   endtask
 
   // END TO END
@@ -636,6 +680,7 @@ module tic_ref_cal_selftest;
     test_sequencer();
     test_steps();
     test_update();
+    test_fsm();
     // Gain and offset halve at mu = 1/2, so seven updates leave at most 1/128 of the largest
     // initial spread (6 % and 2 % of full scale), and skew is one batch's estimate, within a
     // few times the 6e-5 Ts rms of the float model's worst channel.
