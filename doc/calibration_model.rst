@@ -3,11 +3,13 @@ Float model of the loop
 
 ``scripts/calibration_model.py`` runs the whole calibration loop together
 with a converter model, from reset, in floating point. It uses the default
-registers in 16-way mode: depth 2^14, step shifts of 1 for gain and offset
-and 0 for skew (mu = 1/2, 1/2 and 1), a convergence threshold of 64, no
-leakage and a guard of 256 clocks, so a batch period is 16,640 clocks. We use it to check the convergence budget before the RTL
-loop is connected. ``make calmodel`` runs it in about a minute. It prints
-the spur of every case after 0 to 7 updates with the defaults and a summary
+registers: depth 2^14, step shifts of 1 for gain and offset and 0 for skew
+(mu = 1/2, 1/2 and 1), a convergence threshold of 64, no leakage and a guard
+of 256 clocks, so a batch period is 16,640 clocks in either mode. We used it
+to check the convergence budget before the RTL loop was connected, and the
+top-level convergence tests hold the RTL to it. ``make calmodel`` runs it in
+about a minute and a half. It prints the spur of every case after 0 to 7
+updates with the defaults, in 16-way mode and in 8-way mode, and a summary
 per mu schedule, and writes every figure to ``build/calmodel/results.csv``. It
 fails, naming the case, when any case with the default registers is at or
 above -60 dBc in the FFT window that ends at sample 131,072 per channel. It
@@ -21,6 +23,8 @@ Converter
   magnitude is at the limit.
 * Skews of +-0.1 Ts in the patterns of ``make spur``: alternating, split,
   period 4 and two random draws. Each draw has its own gains and offsets.
+  In 8-way mode the patterns, gains and offsets are drawn over the eight
+  even channels, and skew stays in 16-way sample periods.
 * A sine at 0.89 of full scale on an odd bin of the 16,384-point window, at
   0.05, 0.15, 0.30, 0.45, 0.60, 0.75 and 0.85 of Nyquist, thermal noise of
   0.5 LSB rms, 12-bit codes and ``x = (code - 2048) * 16``.
@@ -56,11 +60,14 @@ accumulated nor measured.
   samples, before the skew cascade: the ``(1 - z^-1) / 2`` highpass power of
   each channel's own sequence, whose first sample uses the guard's last
   sample, and the sample sum.
-* The skew target follows tic_skew_est in integer arithmetic. Differences
-  from the predecessor are taken modulo 2^16, a clock with a difference
-  outside ``R +- R/4`` of the previous batch's mean interval is rejected, and
-  the mean-removed position error is divided by ``2 S``. A batch with a slip
-  gives no skew update.
+* The skew target follows tic_skew_est (``doc/units.rst``) in integer
+  arithmetic. Differences from the predecessor are taken modulo 2^16, and
+  with a reference R held a clock with a difference outside
+  ``R +- floor(R/4)`` slips. The reference is the mean interval of the last
+  batch with no slipped clock, two batches in a row with a slip clear it, and
+  without one every difference passes (``NOMINAL`` is off at reset). A batch
+  with a slip gives no skew update. Otherwise the mean-removed position error
+  is divided by ``2 S``.
 * The store is kept in its own LSBs and updated as in "Update arithmetic"
   (``doc/calibration.rst``), including the divider rounding, ``rnd``, the
   slew limits and the bound clamps at their reset values.
@@ -69,7 +76,40 @@ accumulated nor measured.
   coefficients. ``make spur`` shows the bit-accurate cascade within 0.3 dB of
   the float one.
 
-8-way mode, qualification, leakage and disturbances are not modelled.
+Qualification, leakage and disturbances are not modelled.
+
+8-way mode
+~~~~~~~~~~
+
+The model takes the even columns of the converter and of the phase words, so
+the odd channels play no part. Each active channel still gives one sample per
+clock, and the batch timing is the one of 16-way mode. The update follows
+"Update arithmetic" (``doc/calibration.rst``) with C = 8.
+
+* The predecessor of channel 0 is channel 14 of the previous clock, and the
+  slip window is centred on 2R. The reference is the mean interval halved,
+  so it stays per 16-way period.
+* The position error is divided by S instead of ``2 S``, which gives the
+  target in 16-way periods, and the floor of the mean of the stored skews of
+  the even channels is added to it.
+* Gain and offset references are the means over the eight channels.
+* The bank skew is ``(rs + 1) >>> 1``, in 8-way periods, and the cascade runs
+  on the 3.84 GS/s stream.
+
+Parameter files
+~~~~~~~~~~~~~~~
+
+``--params FILE`` runs one case from a file of ``key values`` lines instead
+of the sweep, and ``--report FILE`` writes its figures as ``key value``
+lines. The top-level convergence tests write the file with the converter
+model's own draw: 16 gain errors, offsets and skews, the noise, the tone's
+amplitude, frequency (cycles per 16-way sample period) and phase, and the
+oscillator's rate, walk, capture jitter and drift. The optional key
+``channels`` selects 8-way mode with 8. The noise and the oscillator are
+drawn from the model's own seed, so the case matches the RTL run in its
+statistics, not sample for sample. The report gives the SNDR and the worst
+spur of the window ending at sample 131,072 per channel, the batches with
+slips and rejected skew parts, and the skew estimate error.
 
 Spur window
 -----------
@@ -83,7 +123,12 @@ after seven updates. This is the count of seven updates in the design review.
 A window of 16K samples per channel would start at 114,688, before the
 seventh update, and leave only six.
 
-Besides that window, the model measures the last 1,024 samples per channel of
+In 8-way mode the 16,384 points of the 3.84 GS/s stream are 2,048 samples
+per channel, samples 129,024 to 131,071. A batch period is 16,640 clocks in
+this mode too and each channel gives one sample per clock, so the window
+again lies in the eighth batch period and follows seven updates.
+
+Besides that window, the model measures the last 16,384 output samples of
 every batch period, which gives the spur after n updates for n = 0 to 11.
 "Needed" is the smallest n from which every later period is below -60 dBc.
 "Track" is the update after which the CONV rule (reset value 64) would move
@@ -92,13 +137,16 @@ the state from acquire to track.
 Skew estimate error
 -------------------
 
-Over the 420 batches of a run (35 cases of 12 batches), the skew target of
-one default batch differs from the true skews less their mean by
-5.2e-5 Ts rms, and by 5.6e-5 Ts rms on the worst channel. The budget is
-5e-4 Ts rms per channel. No clock slipped.
+Over the 420 batches of a run in 16-way mode (35 cases of 12 batches), the
+skew target of one default batch differs from the true skews less their mean
+by 5.2e-5 Ts rms, and by 5.6e-5 Ts rms on the worst channel. In 8-way mode
+the figures are 5.2e-5 and 5.5e-5 Ts rms. The budget is 5e-4 Ts rms per
+channel. No clock slipped.
 
 ``scripts/calibration_model.py --jitter-sweep`` repeats the estimate over 24
-batches of the alternating pattern with other accumulated jitters. Without
+batches of the alternating pattern with other accumulated jitters. The
+windowed estimate here is formed from the accepted clocks even when some
+slipped, which tic_skew_est would reject, to show the bias. Without
 the slip window the estimate would still be within budget at 12 LSB
 (3.1e-4 Ts rms), but the window is much tighter. Alternating +-0.1 Ts skews
 give differences of 1.2 Ts against a window edge at 1.25 Ts, which leaves
@@ -145,8 +193,10 @@ Results
 
 With the reset values every case is below -60 dBc after four updates, and the
 worst case in the window ending at sample 131,072 per channel is -67.5 dBc,
-where the cascade's own residue limits it. Per case figures are in
-``build/calmodel/results.csv`` after a run.
+where the cascade's own residue limits it. In 8-way mode every case is below
+-60 dBc after four updates as well, and the worst at sample 131,072 is
+-78.2 dBc, because the same skews are half as large in 8-way periods. Per
+case figures are in ``build/calmodel/results.csv`` after a run.
 
 The skew loop sets the pace. Its target is a direct measurement of the skew
 rather than a residual error, so a step of mu = 1 sets the store to one
@@ -183,6 +233,11 @@ first planned, the residual only halves at every update. That schedule leaves
      - -68.5
      - -68.2
      - 3
+     - 8
+   * - Reset values, 8-way mode
+     - -73.1
+     - -78.2
+     - 4
      - 8
 
 With a threshold of 64 the state reaches track after update 8, when every

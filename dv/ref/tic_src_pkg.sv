@@ -11,6 +11,24 @@ package tic_src_pkg;
   localparam real FULL_SCALE_CODES = 2048.0;  // input amplitude 1.0
   localparam real PHASE_MOD = 65536.0;
 
+  // REFERENCE CONVERTER
+  // The float loop model uses the same figures, so the two stay comparable.
+  localparam real REF_NOISE_RMS = 0.5;  // LSB of the 12-bit code
+  localparam real REF_AMPLITUDE = 0.89;  // of full scale
+  localparam real REF_GAIN_MAX = 0.03;
+  localparam real REF_OFFSET_MAX = 0.01;  // of full scale
+  localparam real REF_SKEW_MAX = 0.1;  // 16-way sample periods
+  localparam int WINDOW_POINTS = 16384;  // interleaved output samples in one spur window
+  localparam int WINDOW_IMAGE_CLEAR = 16;  // bins between a tone and its images
+
+  // REFERENCE OSCILLATOR
+  localparam real OSC_RESOLUTION = 300.0;  // LSB per 16-way sample period
+  localparam real OSC_PART_SPREAD = 0.02;  // frequency error of the part, uniform
+  localparam real OSC_WALK_RMS = 1.5;  // accumulated jitter, LSB per sample period
+  localparam real OSC_CAPTURE_RMS = 1.0;  // white jitter of every captured word, LSB
+  localparam real OSC_DRIFT_RMS = 1e-4;  // relative frequency walk per batch period
+  localparam int OSC_DRIFT_CLOCKS = 16640;  // default batch period
+
   // RANDOM NUMBERS
   class tic_rng;
 
@@ -88,6 +106,24 @@ package tic_src_pkg;
     // frequency that puts a whole number of cycles in a record
     static function real coherent_freq(int cycles, int record);
       return real'(cycles) / real'(record);
+    endfunction
+
+    // Odd bin of the spur window nearest a fraction of Nyquist whose images stay clear of it.
+    // The rule is the one of the spur sweep, so both pick the same bins.
+    static function int window_bin(real fraction, int points = WINDOW_POINTS,
+                                   int channels = NUM_CHANNELS);
+      int step = points / channels;
+      int target = int'(fraction * real'(points) / 2.0);
+      int best = -1;
+      for (int b = target - 40; b <= target + 40; b++) begin
+        int folded = b % step;
+        if (b % 2 == 0) continue;
+        if (folded <= WINDOW_IMAGE_CLEAR || step - folded <= WINDOW_IMAGE_CLEAR) continue;
+        if (best < 0 || (b > target ? b - target : target - b) <
+                        (best > target ? best - target : target - best))
+          best = b;
+      end
+      return best;
     endfunction
 
     virtual function real value(real t);
@@ -217,45 +253,66 @@ package tic_src_pkg;
   endclass
 
   // OSCILLATOR
-  // Phase in LSB of a 16-bit word. The rate walks by rate_step_rms each clock, and every sampled
-  // word gets white jitter_rms.
+  // Phase in LSB of a 16-bit word. Each sample period adds the rate plus a step of walk_rms (the
+  // accumulated jitter), the rate walks by rate_step_rms every clock, and every captured word
+  // gets white jitter_rms on top.
   class tic_osc_model;
 
     real nominal;  // LSB per 16-way sample period
     real rate_step_rms;
+    real walk_rms;
     real jitter_rms;
     protected real rate;
-    protected real phase_base;  // phase at the start of the current clock
+    protected real phase_base;  // phase at the first instant of the current clock, before the walk
+    protected real walk[NUM_CHANNELS];  // accumulated jitter at each instant of the clock
     protected longint clock_base;
     protected tic_rng rng;
 
     function new(tic_rng rng, real nominal, real rate_step_rms = 0.0, real jitter_rms = 0.0,
-                 real start_phase = 0.0);
+                 real start_phase = 0.0, real walk_rms = 0.0);
       this.rng = rng;
       this.nominal = nominal;
       this.rate_step_rms = rate_step_rms;
       this.jitter_rms = jitter_rms;
+      this.walk_rms = walk_rms;
       rate = nominal;
       phase_base = start_phase;
       clock_base = 0;
+      draw_walk();
+    endfunction
+
+    // new nominal rate from the present clock on
+    function void retune(real value);
+      nominal = value;
+      rate = value;
     endfunction
 
     function real current_rate();
       return rate;
     endfunction
 
-    // t is the instant within the clock, in periods from its start
-    function phase_t sample (real t);
-      real phase = phase_base + rate * t + jitter_rms * rng.gauss();
+    protected function void draw_walk();
+      real total = 0.0;
+      foreach (walk[m]) begin
+        if (walk_rms > 0.0) total += walk_rms * rng.gauss();
+        walk[m] = total;
+      end
+    endfunction
+
+    // word captured at instant m + offset of the present clock, in periods from its start
+    function phase_t capture(int m, real offset);
+      real phase = phase_base + rate * (real'(m) + offset) + walk[m];
+      if (jitter_rms > 0.0) phase += jitter_rms * rng.gauss();
       phase = phase - PHASE_MOD * $floor(phase / PHASE_MOD);
       return phase_t'(longint'($floor(phase)) & 64'hFFFF);
     endfunction
 
     function void next_clock();
-      phase_base += rate * real'(NUM_CHANNELS);
+      phase_base += rate * real'(NUM_CHANNELS) + walk[NUM_CHANNELS-1];
       phase_base = phase_base - PHASE_MOD * $floor(phase_base / PHASE_MOD);
       rate += rate_step_rms * rng.gauss();
       clock_base++;
+      draw_walk();
     endfunction
 
   endclass
@@ -277,7 +334,8 @@ package tic_src_pkg;
     protected tic_rng osc_rng;
     protected longint clock;
 
-    function new(longint unsigned seed, tic_source source = null, real osc_nominal = 2048.0);
+    function new(longint unsigned seed, tic_source source = null,
+                 real osc_nominal = OSC_RESOLUTION);
       rng = new(seed);
       osc_rng = new(seed ^ 64'h5EED_05C1_11A7_0000);
       this.source = source;
@@ -310,6 +368,83 @@ package tic_src_pkg;
       end
     endfunction
 
+    // Thermal noise and the oscillator of the float loop model, with the part's frequency error
+    // drawn from the seed.
+    function void use_reference_setup();
+      real resolution = OSC_RESOLUTION * (1.0 + osc_rng.uniform_range(
+          -OSC_PART_SPREAD, OSC_PART_SPREAD
+      ));
+      noise_rms = REF_NOISE_RMS;
+      osc.retune(resolution);
+      osc.walk_rms = OSC_WALK_RMS;
+      osc.jitter_rms = OSC_CAPTURE_RMS;
+      osc.rate_step_rms = resolution * OSC_DRIFT_RMS / $sqrt(real'(OSC_DRIFT_CLOCKS));
+    endfunction
+
+    // Gains and offsets are drawn uniform and scaled so that the largest magnitude sits at its
+    // limit. Skews follow a named pattern: alternating (+ on even channels), split (+ on the
+    // first half), period4 (+ on channels 4k and 4k + 1) or random (uniform, scaled likewise).
+    function bit draw_mismatch(string pattern, real skew_max = REF_SKEW_MAX,
+                               real gain_max = REF_GAIN_MAX, real offset_max = REF_OFFSET_MAX);
+      real gain  [NUM_CHANNELS];
+      real offset[NUM_CHANNELS];
+      real skew  [NUM_CHANNELS];
+      foreach (gain[m]) begin
+        gain[m]   = rng.uniform_range(-1.0, 1.0);
+        offset[m] = rng.uniform_range(-1.0, 1.0);
+        skew[m]   = rng.uniform_range(-1.0, 1.0);
+      end
+      scale_to_limit(gain, gain_max);
+      scale_to_limit(offset, offset_max);
+      case (pattern)
+        "alternating": foreach (skew[m]) skew[m] = (m % 2 == 0) ? skew_max : -skew_max;
+        "split": foreach (skew[m]) skew[m] = (m < NUM_CHANNELS / 2) ? skew_max : -skew_max;
+        "period4": foreach (skew[m]) skew[m] = (m % 4 < 2) ? skew_max : -skew_max;
+        "random": scale_to_limit(skew, skew_max);
+        default: return 0;
+      endcase
+      foreach (channel[m]) set_channel(m, gain[m], offset[m], skew[m]);
+      return 1;
+    endfunction
+
+    protected function void scale_to_limit(ref real values[NUM_CHANNELS], real limit);
+      real largest = 0.0;
+      foreach (values[m])
+      if ((values[m] < 0.0 ? -values[m] : values[m]) > largest)
+        largest = values[m] < 0.0 ? -values[m] : values[m];
+      foreach (values[m]) values[m] = (largest > 0.0) ? values[m] * limit / largest : 0.0;
+    endfunction
+
+    // skew of channel m less the mean over the channels, which is what the estimator measures
+    function real relative_skew(int m);
+      real mean = 0.0;
+      foreach (channel[k]) mean += channel[k].skew / real'(NUM_CHANNELS);
+      return channel[m].skew - mean;
+    endfunction
+
+    // Parameter file for the float loop model (scripts/calibration_model.py --params), one key
+    // and its values a line.
+    function bit write_params(string path, tic_src_tone tone);
+      int fd = $fopen(path, "w");
+      if (fd == 0) return 0;
+      $fwrite(fd, "gain_error");
+      foreach (channel[m]) $fwrite(fd, " %0.17g", channel[m].gain_error);
+      $fwrite(fd, "\noffset");
+      foreach (channel[m]) $fwrite(fd, " %0.17g", channel[m].offset);
+      $fwrite(fd, "\nskew");
+      foreach (channel[m]) $fwrite(fd, " %0.17g", channel[m].skew);
+      $fwrite(fd, "\nnoise_rms %0.17g\n", noise_rms);
+      $fwrite(fd, "amplitude %0.17g\n", tone.amplitude);
+      $fwrite(fd, "freq %0.17g\n", tone.freq);
+      $fwrite(fd, "phase %0.17g\n", tone.phase);
+      $fwrite(fd, "osc_resolution %0.17g\n", osc.nominal);
+      $fwrite(fd, "osc_walk_rms %0.17g\n", osc.walk_rms);
+      $fwrite(fd, "osc_capture_rms %0.17g\n", osc.jitter_rms);
+      $fwrite(fd, "osc_rate_step_rms %0.17g\n", osc.rate_step_rms);
+      $fclose(fd);
+      return 1;
+    endfunction
+
     // instant of channel m in clock t
     function real sample_time(longint t, int m);
       return real'(NUM_CHANNELS * t + m) + channel[m].skew;
@@ -328,7 +463,7 @@ package tic_src_pkg;
         longint level = longint'($floor(v + 0.5));
         ovr[m]   = (level < 0) || (level > 4095);
         code[m]  = code_t'((level < 0) ? 0 : (level > 4095) ? 4095 : level);
-        phase[m] = osc.sample(real'(m) + channel[m].skew);
+        phase[m] = osc.capture(m, channel[m].skew);
       end
       osc.next_clock();
       clock++;

@@ -1,0 +1,21 @@
+// SKEW CORNER
+// Split skews of +-0.15 Ts slip against the reference window after the first batch, so the skew
+// part is rejected in most batches and the store keeps the estimates of the accepted ones. The
+// spur is held to the float loop model of the same draw.
+localparam real SKEW_LIMIT_MARGIN_DB = 1.5;
+
+task automatic test_skew_limit(tic_env env);
+  converge_case_t run;
+  tic_src_tone tone;
+  run.name = "skew_limit";
+  run.channels = NUM_CHANNELS;
+  run.seed = test_seed();
+  run.pattern = "split";
+  run.skew_max = 0.15;
+  run.fraction = 0.90;
+  void'($value$plusargs("PATTERN=%s", run.pattern));
+  tone = converge_source(env, run);
+  converge_start(env, run);
+  converge_check(env, run, tone, 0.0, SKEW_LIMIT_MARGIN_DB);
+  env.vif.wait_cycles(200);
+endtask
