@@ -5,10 +5,10 @@ FILE_LIST := rtl/tic_top.f
 BUILD     := build/top
 WAIVERS   := syn/verilator_waivers.vlt
 
-.PHONY: lint lint-verilator lint-slang elab test test-units test-top spur calmodel filters mutants synth clean
+.PHONY: lint lint-verilator lint-slang elab test test-units test-top spur calmodel converge filters mutants synth clean
 
 # LINT
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall $(WAIVERS) -f $(FILE_LIST) --top-module $(TOP)
@@ -16,6 +16,18 @@ lint-verilator:
 # The two extra warnings catch undriven variables, which the elaboration sees only as X.
 lint-slang:
 	slang -f $(FILE_LIST) --top $(TOP) -Wunassigned-variable -Wundriven-net -Werror
+
+# Verible layout of every RTL file. To reformat, run
+#   verible-verilog-format --flagfile=syn/verible.flags --inplace <files>
+# The syntax pass is needed because --verify passes a file that does not parse. The formatter
+# takes several files only with --inplace, which writes nothing under --verify.
+VERIBLE_FLAGS := syn/verible.flags
+RTL_SOURCES   := $(sort $(wildcard rtl/*.sv rtl/*.svh rtl/lib/*.sv rtl/lib/*.svh))
+
+.PHONY: lint-format
+lint-format:
+	verible-verilog-syntax $(RTL_SOURCES)
+	verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify --inplace $(RTL_SOURCES)
 
 # ELABORATION
 # Front end only, about 40 s. Fails on latches outside the clock gate, logic loops, and
@@ -25,10 +37,16 @@ elab:
 	FILE_LIST=$(FILE_LIST) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # TESTS
-# Unit testbenches and generated-file checks, then the top-level tests. Each script prints
-# its own summary line, and the target fails when either has a failure.
+# Unit testbenches and generated-file checks run beside the top-level build and tests, and their
+# report is printed after the top-level one. Each script prints its own summary line, and the
+# target fails when either has a failure.
 test:
-	@status=0; dv/run_units.sh || status=1; dv/run_tests.sh || status=1; exit $$status
+	@mkdir -p build; status=0; \
+	dv/run_units.sh > build/test-units.log 2>&1 & units=$$!; \
+	dv/run_tests.sh || status=1; \
+	wait $$units || status=1; \
+	cat build/test-units.log; \
+	exit $$status
 
 test-units:
 	dv/run_units.sh
@@ -43,6 +61,11 @@ spur:
 # Float model of the whole calibration loop from reset, about a minute
 calmodel:
 	python3 scripts/calibration_model.py
+
+# Convergence sweep from reset, not run in CI: every tone and skew pattern in both modes, and
+# the skew estimate error on every pattern. About 40 s a run.
+converge:
+	BUILD=build/converge LIST=dv/tests/sweep.txt dv/run_tests.sh
 
 # Regenerates rtl/tic_filter_pkg.sv
 filters:
@@ -70,7 +93,7 @@ clean:
 # Every unit synthesized as its own top at the slow corner, then timed with OpenSTA on the
 # netlist. Three runs at a time, results in build/synth/<unit>, timing in doc/timing.rst.
 SYNTH_UNITS := tic_gocorr tic_coef tic_ingest tic_reg_file tic_core_ctrl tic_qual tic_div \
-  tic_gain_est tic_off_est tic_skew_est skew_filter_d skew_stage_4
+  tic_gain_est tic_off_est tic_skew_est tic_lms skew_filter_d skew_stage_4
 
 .PHONY: synth-units
 synth-units:

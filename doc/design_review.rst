@@ -38,8 +38,8 @@ into ``doc/calibration.rst``.
        two.
      - serious
      - The gain error is normalized on the shared divider.
-     - planned: convergence at reference powers just below and above a power
-       of two
+     - ``test_cal_ref_power`` (every gain step equals ``-rnd(E, 2 + MU.gain)``
+       at reference powers 4 % below and 4 % above 2^38)
    * - 3
      - A slew-limited channel winds up the estimator store, then overshoots.
        Rollback of a bank but not the store applies a correction twice.
@@ -47,8 +47,9 @@ into ``doc/calibration.rst``.
      - Bounds and slew apply on the way into the store, which always equals
        what is in use. Rollback restores the store and rebuilds.
      - ``dv/unit/coef`` (clamp and slew into the store, rebuild from the
-       store), ``test_bounds``. Slew-limited convergence and rollback are
-       planned.
+       store), ``test_bounds``, ``test_cal_slew`` (a channel that needs +3 %
+       gain rises by at most the slew limit per batch and settles without
+       overshoot). Rollback is planned.
    * - 4
      - Rollback after a mode switch or a bound change restores a bank built
        for the old mode or outside the new bounds.
@@ -85,8 +86,9 @@ into ``doc/calibration.rst``.
      - serious
      - Only stages in automatic mode, not frozen and not rejected, are
        updated.
-     - ``test_bypass`` (bypass is bit-exact), planned: store held while
-       bypassed, overridden or frozen
+     - ``test_bypass`` (bypass is bit-exact), ``test_cal_stage_ctrl`` (each
+       stage bypassed, overridden or frozen while calibrating keeps its store
+       values, and the loop resumes on release)
    * - 9
      - Eight batch periods do not fit 128K samples per channel, so only seven
        updates count.
@@ -97,8 +99,9 @@ into ``doc/calibration.rst``.
      - A depth or mu written in mid-batch is read by that batch's update.
      - minor
      - Batch settings are latched at the batch's first beat.
-     - ``dv/unit/ingest`` (settings latched at the guard start), planned:
-       mu changed in mid-batch
+     - ``dv/unit/ingest`` (settings latched at the guard start),
+       ``test_cal_mu_midbatch`` (MU written in mid-batch applies from the
+       next batch's update)
    * - 11
      - A host commit just after a swap lands inside the next batch's
        accumulation.
@@ -116,7 +119,10 @@ into ``doc/calibration.rst``.
        scale.
      - minor
      - Power sums are 49 bits.
-     - planned: depth 2^18 with one channel stuck at full scale
+     - ``test_cal_depth`` (depths 2^12 and 2^18, one channel stuck at code 0,
+       squared-difference sums of the other channels above 2^48, updates
+       bit-exact). The stuck channel's broadband sum reaches exactly 2^48 but
+       feeds no update until qualification is built.
    * - 14
      - Gain bounds that exclude 1 make bypass either not a pass-through or a
        bound violation.
@@ -128,7 +134,9 @@ into ``doc/calibration.rst``.
        slip.
      - minor
      - Differences spanning an invalid clock are skipped.
-     - planned: valid drop while tracking with the slip counter checked
+     - ``test_cal_valid_drop`` (one invalid clock while tracking, in
+       mid-batch, in the last guard clock and in the last accumulated clock,
+       with ``CNT_SLIP`` at 0 and the updates bit-exact)
    * - 16
      - Skew estimates with 1e-3 Ts rms error give a median spur of -59 dBc.
      - budget

@@ -17,7 +17,10 @@ self-test, the filter package and register header checks, and the spur
 sweep) and then ``dv/run_tests.sh`` (the top-level tests on fixed seeds). A
 test listed in ``dv/tests/known_issues.txt`` still runs and is reported, but
 does not fail the run. ``make mutants`` runs the deliberate test bugs of
-``dv/mutants/mutants.tsv``.
+``dv/mutants/mutants.tsv``. Every testbench is built with Verilator's
+``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2`` on its seed, so flops without a reset and
+uninitialized variables start from random values.
 
 Top-level tests
 ---------------
@@ -43,6 +46,38 @@ Top-level tests
    * - ``cal_commit``
      - with calibration on, a commit swaps in the next guard and never in
        an accumulated beat, merged commits give one swap
+   * - ``cal_states``
+     - the closed loop from reset with 2^12 batches through acquire, track, a
+       slip on a frozen and on an automatic skew stage, a merged commit, a
+       mode change and a disable. ``STATUS``, the counters and the interrupt
+       bits are compared with the scoreboard's model after every batch.
+   * - ``cal_phase_wrap``
+     - an oscillator that wraps between every pair of channels in each batch
+       gives no slip, and four skew updates match the model
+   * - ``cal_valid_drop``
+     - ``adc_valid`` low for one clock in mid-batch, in the last guard clock
+       and in the last accumulated clock skips differences without a slip,
+       and the loop stays in track
+   * - ``cal_mu_midbatch``
+     - ``MU`` written in the middle of a batch is used from the next batch on,
+       and the update of the batch in progress keeps the old value
+   * - ``cal_depth``
+     - a full-scale square wave at depth 2^12 and then 2^18, with one channel
+       stuck at code 0, so that the power sums pass 2^48
+   * - ``cal_ref_power``
+     - a reference power just below and just above 2^38, with every gain step
+       equal to ``-rnd(E, 2 + MU.gain)`` of the divider's quotient
+   * - ``cal_slew``
+     - one channel that needs +3 % gain with ``SLEW_GAIN = 300`` rises at the
+       limit without overshoot and settles within 0.1 % of the needed ratio
+   * - ``cal_stage_ctrl``
+     - bypass, override and freeze per stage while calibrating, no drift of a
+       stage that is not automatic, ``COMMIT_DONE``, and a bit-exact
+       pass-through with every stage bypassed
+   * - ``cal_slip``
+     - a phase jump in track leaves the skew store alone, counts one slip and
+       one rejected batch, sets ``SLIP`` and ``HOLD``, and the next clean
+       batch returns to track
    * - ``latency``
      - latency of 53 clocks in both modes and after each reset
    * - ``reset_core``, ``reset_apb``
@@ -58,6 +93,38 @@ Top-level tests
      - a random mix of the above on two seeds
    * - ``sb_selfcheck``
      - the scoreboard reports a deliberately wrong bank
+   * - ``converge``
+     - calibration from reset with the default registers, the converter model
+       with the float loop model's noise and oscillator, a mismatch draw and
+       one coherent tone. The 16,384 samples ending at input clock 131,072
+       (counted from the first valid beat) carry epoch 8, every interleaving
+       spur in them is below -60 dBc (``scripts/spur_fft.py``, four-term
+       Blackman-Harris window, seven bins per tone), and their SNDR is within
+       1.0 dB of the float loop model run on the same converter parameters.
+       CI runs six tone and pattern pairs, ``make converge`` all 7 tones by
+       5 patterns.
+   * - ``converge_8way``
+     - the same in 8-way mode. Calibration starts from reset in 16-way mode,
+       and a commit of ``CTRL.MODE = 1`` follows at once with every other
+       register at its default. It lands in the next guard, so the update of
+       the first 16-way batch is dropped. Clocks count from the first clock of
+       the first 8-way beat. The mismatch patterns run over the even channels,
+       with skews of +-0.1 Ts (16-way periods) and a tone up to 0.85 of the
+       8-way Nyquist, while the odd channels get scrambled codes and flags and
+       skews of +-0.4 Ts. A batch period is still 16,640 clocks, so the
+       16,384 output samples (2,048 clocks) ending at clock 131,072 follow
+       seven updates and carry epoch 9, one more for the mode commit. The
+       spur limit and the SNDR margin are those of ``converge``, against the
+       float loop model in 8-way mode. CI runs two seeds.
+   * - ``skew_error``
+     - ``LIVE_SKEW`` after each of seven updates from reset against the
+       converter's skews less their mean, at most 5e-4 Ts rms per channel,
+       one epoch step per batch, no slip and no rejected batch.
+       ``make converge`` repeats it on every skew pattern.
+   * - ``skew_limit``
+     - split skews of +-0.15 Ts and a tone at 0.9 of Nyquist from reset. The
+       worst spur of the window may be at most 1.5 dB above the float loop
+       model's for the same draw, and the SNDR must be within 1.0 dB of it.
 
 Planned tests
 -------------
@@ -65,15 +132,7 @@ Planned tests
 These tests belong to parts that are not built yet. Their rules are in
 ``doc/calibration.rst``.
 
-* Convergence from reset with default registers, FFT window ending by sample
-  131,072 per channel, several tones and mismatch draws, in both modes.
-* Phase wrap between two channels in one clock, valid drop of one clock
-  without a slip, skew estimate error at the default depth.
-* mu changed in mid-batch, depths 2^12 and 2^18 with one channel stuck at full
-  scale, reference power just below and above a power of two, a
-  slew-limited channel that needs +3 % gain.
-* Bypass, override and freeze per stage while calibrating, with the store
-  checked against the model.
+* Skew estimate error at the default depth.
 * An abort in acquire followed by an accepted batch must not reach track, and
   neither may an 8-to-16 switch without two converged batches.
 * A tone at fs/16 of 0.5 % of full scale in track must be rejected by the

@@ -23,9 +23,32 @@ TESTS=(
   "soak 127"
   "soak 227"
   "sb_selfcheck 131"
+  "cal_states 139"
+  "cal_phase_wrap 307"
+  "cal_valid_drop 311"
+  "cal_mu_midbatch 313"
+  "cal_depth 317"
+  "cal_ref_power 331"
+  "cal_slew 337"
+  "cal_stage_ctrl 347"
+  "cal_slip 349"
+  "converge 706"
+  "converge 707"
+  "converge 711"
+  "converge 719"
+  "converge 724"
+  "converge 729"
+  "converge_8way 776"
+  "converge_8way 783"
+  "skew_error 747"
+  "skew_limit 751"
 )
 
-# An optional ONLY list (names separated by spaces) runs a subset.
+# LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
+# list (names separated by spaces) runs a subset.
+if [[ -n "${LIST:-}" ]]; then
+  mapfile -t TESTS < <(grep -v '^#' "${LIST}" | grep .)
+fi
 if [[ -n "${ONLY:-}" ]]; then
   selected=()
   for entry in "${TESTS[@]}"; do
@@ -41,14 +64,15 @@ mkdir -p "${BUILD}/logs"
 cd "${ROOT}"
 build_start=$(date +%s)
 # The generated C++ is large, so it is split into many files and built with -O1 to keep the
-# build short.
+# build short. Flops without a reset and uninitialized variables start random, from the seed.
 if ! verilator --binary --timing --assert -j "${JOBS}" --build-jobs "${JOBS}" \
     --top-module tic_tb --Mdir "${BUILD}/obj" -o tic_tb \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 300 \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+    --x-assign unique --x-initial unique \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     -f rtl/tic_top.f \
     +incdir+dv/tb +incdir+dv/tests \
-    dv/ref/tic_ref_pkg.sv dv/ref/tic_src_pkg.sv \
+    dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
     dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
     > "${BUILD}/build.log" 2>&1; then
   tail -n 40 "${BUILD}/build.log"
@@ -64,9 +88,13 @@ run_one() {
   local log="${BUILD}/logs/${name}_${seed}.log"
   local start status
   start=$(date +%s)
+  # calibration runs from reset need about 135,000 clocks, and tests write files under +OUT
+  local cycles=()
+  [[ " converge converge_8way skew_error skew_limit " == *" ${name} "* ]] && cycles=(+MAX_CYCLES=300000)
   # design assertions must not stop the run, they are counted from the log
   timeout "${TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
-    +verilator+seed+"${seed}" +verilator+error+limit+100000 > "${log}" 2>&1
+    +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100000 +OUT="${BUILD}/out" "${cycles[@]}" \
+    > "${log}" 2>&1
   status=$?
   echo "${name} ${status} $(( $(date +%s) - start ))" > "${BUILD}/logs/${name}_${seed}.result"
 }

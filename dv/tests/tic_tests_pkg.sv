@@ -83,6 +83,19 @@ package tic_tests_pkg;
   `include "test_mode_8way.svh"
   `include "test_soak.svh"
   `include "test_sb_selfcheck.svh"
+  `include "test_cal_states.svh"
+  `include "test_cal_loop.svh"
+  `include "test_cal_phase_wrap.svh"
+  `include "test_cal_valid_drop.svh"
+  `include "test_cal_mu_midbatch.svh"
+  `include "test_cal_depth.svh"
+  `include "test_cal_ref_power.svh"
+  `include "test_cal_slew.svh"
+  `include "test_cal_stage_ctrl.svh"
+  `include "test_cal_slip.svh"
+  `include "test_converge.svh"
+  `include "test_skew_error.svh"
+  `include "test_skew_limit.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -103,6 +116,19 @@ package tic_tests_pkg;
       "mode_8way": test_mode_8way(env);
       "soak": test_soak(env);
       "sb_selfcheck": test_sb_selfcheck(env);
+      "cal_states": test_cal_states(env);
+      "cal_phase_wrap": test_cal_phase_wrap(env);
+      "cal_valid_drop": test_cal_valid_drop(env);
+      "cal_mu_midbatch": test_cal_mu_midbatch(env);
+      "cal_depth": test_cal_depth(env);
+      "cal_ref_power": test_cal_ref_power(env);
+      "cal_slew": test_cal_slew(env);
+      "cal_stage_ctrl": test_cal_stage_ctrl(env);
+      "cal_slip": test_cal_slip(env);
+      "converge": test_converge(env);
+      "converge_8way": test_converge_8way(env);
+      "skew_error": test_skew_error(env);
+      "skew_limit": test_skew_limit(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
