@@ -8,9 +8,9 @@ JOBS="${JOBS:-4}"
 
 # NAME AND COMMAND
 CHECKS=(
+  "coef|bash dv/unit/coef/run.sh"
   "ingest|bash dv/unit/ingest/run.sh"
   "gocorr|bash dv/unit/gocorr/run.sh"
-  "coef|bash dv/unit/coef/run.sh"
   "skewcorr|bash dv/unit/skewcorr/run.sh"
   "regs|bash dv/unit/regs/run.sh"
   "qual|bash dv/unit/qual/run.sh"
@@ -63,8 +63,8 @@ for entry in "${CHECKS[@]}"; do
     printf 'PASS   %-16s %4s s\n' "${name}" "${seconds}"
   else
     failed=$((failed + 1))
-    printf 'FAIL   %-16s %4s s   exit %s, log in build/units/%s.log\n' "${name}" "${seconds}" \
-      "${status}" "${name}"
+    printf 'FAIL   %-16s %4s s   exit %s, log in %s/%s.log\n' "${name}" "${seconds}" \
+      "${status}" "${LOGS#"${ROOT}"/}" "${name}"
   fi
 done
 echo "${passed} passed, ${failed} failed"

@@ -178,12 +178,24 @@ def locate(lines, row):
     return min(matches, key=lambda index: abs(index - hint))
 
 
-def run_one(row, timeout):
-    copy = WORK / f"m{row['id']}"
+def make_copy(name):
+    copy = WORK / name
     if copy.exists():
         shutil.rmtree(copy)
     for part in ("rtl", "dv", "scripts", "syn"):
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("mutants"))
+    return copy
+
+
+def child_env(**values):
+    env = dict(os.environ)
+    env["JOBS"] = "1"
+    env.update(values)
+    return env
+
+
+def run_one(row, timeout):
+    copy = make_copy(f"m{row['id']}")
     target = copy / row["file"]
     lines = target.read_text().splitlines()
     index = locate(lines, row)
@@ -194,7 +206,7 @@ def run_one(row, timeout):
     target.write_text("\n".join(lines) + "\n")
     try:
         result = subprocess.run(["bash", str(copy / row["test"])], cwd=copy, capture_output=True,
-                                text=True, timeout=timeout)
+                                text=True, timeout=timeout, env=child_env())
     except subprocess.TimeoutExpired:
         return row, "survived (wall-clock time-out)"
     if result.returncode == 0:
@@ -207,12 +219,197 @@ def run_one(row, timeout):
     return row, "killed"
 
 
-def prove(row):
-    """Runs the row's equivalence proof against its surviving copy."""
+# SHARED BUILDS
+# The mutants of one test are built into one copy of the RTL, each mutated line switched at run
+# time by +tic_mutant=N, so the copy is built once and run once per mutant. With no mutant
+# selected the copy must pass its test. A row whose line cannot be switched in place, a copy
+# that does not build, and an unexpected survivor are all run again on a copy of their own.
+SELECTOR = """
+// Mutant switch of the shared mutant build, 0 for none.
+package tic_mutant_pkg;
+  function automatic int unsigned pick();
+    int unsigned value;
+    if (!$value$plusargs("tic_mutant=%d", value)) value = 0;
+    return value;
+  endfunction
+  int unsigned active = pick();
+endpackage
+"""
+SELECTOR_FILE = "rtl/tic_pkg.sv"
+DECLARATION = re.compile(r"^(assign|logic|bit|int|integer|longint|shortint|byte|reg|wire|var|"
+                         r"automatic|static|const|genvar|localparam|parameter|typedef)\b|"
+                         r"^[A-Za-z_][\w:]*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*\s*(=|;|\[)|"
+                         r"^\w+\s*:(?!:)")
+
+
+def split_comment(text):
+    code = code_part(text)
+    return code.rstrip(), text[len(code):]
+
+
+def parenthesized(text, start):
+    """Index just past the parenthesis that closes the one at start, or None."""
+    depth = 0
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return index + 1
+    return None
+
+
+def split_top(text, mark):
+    parts, depth, begin = [], 0, 0
+    for index, char in enumerate(text):
+        depth += {"(": 1, ")": -1, "[": 1, "]": -1, "{": 1, "}": -1}.get(char, 0)
+        if char == mark and depth == 0:
+            parts.append(text[begin:index])
+            begin = index + 1
+    return parts + [text[begin:]]
+
+
+def switched(old, new, select):
+    """One line that behaves as new when select holds and as old otherwise, or None."""
+    old, comment = split_comment(old)
+    new, _ = split_comment(new)
+    pattern = re.compile(r"assign\s+(.+?)\s=\s(.+);$")
+    old_assign, new_assign = pattern.match(old), pattern.match(new)
+    if old_assign and new_assign:
+        if old_assign.group(1) != new_assign.group(1):
+            return None
+        return (f"assign {old_assign.group(1)} = ({select}) ? ({new_assign.group(2)}) : "
+                f"({old_assign.group(2)});{comment}")
+    header = re.compile(r"((?:end\s+)?(?:else\s+)?)(if|for)\s*\(")
+    old_header, new_header = header.match(old), header.match(new)
+    if old_header and new_header and old_header.group(0) == new_header.group(0):
+        old_end = parenthesized(old, old_header.end() - 1)
+        new_end = parenthesized(new, new_header.end() - 1)
+        if old_end and new_end and old[old_end:] == new[new_end:] and \
+                re.match(r"\s*begin\b", old[old_end:]):
+            old_inner = old[old_header.end():old_end - 1]
+            new_inner = new[new_header.end():new_end - 1]
+            if old_header.group(2) == "if":
+                inner = f"({select}) ? ({new_inner}) : ({old_inner})"
+            else:
+                old_parts, new_parts = split_top(old_inner, ";"), split_top(new_inner, ";")
+                if len(old_parts) != 3 or len(new_parts) != 3 or old_parts[0] != new_parts[0] or \
+                        old_parts[2] != new_parts[2]:
+                    return None
+                inner = f"{old_parts[0]}; ({select}) ? ({new_parts[1].strip()}) : " \
+                        f"({old_parts[1].strip()});{old_parts[2]}"
+            return f"{old_header.group(0)}{inner}){old[old_end:]}{comment}"
+    if old.endswith(";") and new.endswith(";") and not DECLARATION.match(old) and \
+            not DECLARATION.match(new):
+        return f"if ({select}) begin {new} end else begin {old} end{comment}"
+    return None
+
+
+def shared_copy(test, rows):
+    """Writes the switched copy for one test and returns the rows it holds and those left over."""
+    copy = make_copy(f"shared-{Path(test).parent.name}")
+    held, left = [], []
+    changed = {}
+    for row in rows:
+        target = copy / row["file"]
+        lines = changed.get(row["file"]) or target.read_text().splitlines()
+        index = locate(lines, row)
+        line = switched(row["old"], row["new"], f"tic_mutant_pkg::active == {row['id']}") \
+            if index is not None else None
+        if line is None:
+            left.append(row)
+            continue
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + line
+        changed[row["file"]] = lines
+        held.append(row)
+    for name, lines in changed.items():
+        (copy / name).write_text("\n".join(lines) + "\n")
+    selector = copy / SELECTOR_FILE
+    selector.write_text(selector.read_text() + SELECTOR)
+    return copy, held, left
+
+
+def shared_step(copy, test, timeout, steps, tag="", mutant=0):
+    env = child_env(UNIT_STEPS=steps, UNIT_TAG=tag, UNIT_PLUSARGS=f"+tic_mutant={mutant}")
+    try:
+        result = subprocess.run(["bash", str(copy / test)], cwd=copy, capture_output=True,
+                                text=True, timeout=timeout, env=env)
+    except subprocess.TimeoutExpired:
+        return None
+    (copy / "build").mkdir(exist_ok=True)
+    (copy / "build" / f"{steps}{'-' + tag if tag else ''}.log").write_text(
+        result.stdout + result.stderr)
+    return result.returncode
+
+
+def prepare_group(test, rows, timeout):
+    """Builds one shared copy and runs it with no mutant; returns the copy, held and left rows."""
+    copy, held, left = shared_copy(test, rows)
+    if not held:
+        return copy, [], left
+    if shared_step(copy, test, timeout, "build") != 0 or \
+            shared_step(copy, test, timeout, "run", "base", 0) != 0:
+        return copy, [], rows
+    return copy, held, left
+
+
+def run_shared(copy, row, timeout):
+    status = shared_step(copy, row["test"], timeout, "run", f"m{row['id']}", int(row["id"]))
+    if status is None:
+        return row, "survived (wall-clock time-out)"
+    return row, "survived" if status == 0 else "killed"
+
+
+def mutant_copy(row):
+    """Leaves the row's own mutated copy for its equivalence proof."""
+    copy = make_copy(f"m{row['id']}")
+    target = copy / row["file"]
+    lines = target.read_text().splitlines()
+    index = locate(lines, row)
+    if index is None:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    return True
+
+
+def prove(row, jobs):
+    """Runs the row's equivalence proof against its own mutated copy."""
+    if not mutant_copy(row):
+        return False
     script = row["waiver"].split(":", 1)[0].split()[1]
-    result = subprocess.run(["eqy", "-f", "-d", str(WORK / f"eqy-{row['id']}"), script], cwd=ROOT,
-                            capture_output=True, text=True)
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(WORK / f"eqy-{row['id']}"),
+                             script], cwd=ROOT, capture_output=True, text=True)
     return result.returncode == 0
+
+
+def outcomes(rows, args):
+    """Outcome of every row, from the shared builds where they apply."""
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        separate = list(rows)
+        if not args.separate:
+            groups = {}
+            for row in rows:
+                groups.setdefault(row["test"], []).append(row)
+            prepared = pool.map(lambda item: (item[0], *prepare_group(*item, args.timeout)),
+                                groups.items())
+            shared = []
+            separate = []
+            for test, copy, held, left in prepared:
+                shared += [(copy, row) for row in held]
+                separate += left
+                if left:
+                    print(f"{test}: {len(left)} rows run on copies of their own")
+            for row, outcome in pool.map(lambda item: run_shared(*item, args.timeout), shared):
+                expected = row["waiver"].startswith(("eqy ", "waived:"))
+                if outcome.startswith("survived") and not expected:
+                    separate.append(row)
+                else:
+                    results[row["id"]] = outcome
+        for row, outcome in pool.map(lambda row: run_one(row, args.timeout), separate):
+            results[row["id"]] = outcome
+    return results
 
 
 def run(args):
@@ -226,20 +423,26 @@ def run(args):
     if len(waived_rows) > MAX_WAIVED:
         print(f"FAIL more than {MAX_WAIVED} waived rows in the table")
         failed += 1
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda row: run_one(row, args.timeout), rows):
-            note = ""
-            good = outcome == "killed"
-            if outcome.startswith("survived") and row["waiver"].startswith("eqy "):
-                good = prove(row)
-                note = " (equivalent, proof passed)" if good else " (equivalence proof failed)"
-            elif outcome.startswith("survived") and row["waiver"].startswith("waived:"):
-                good = True
-                note = f" ({row['waiver']})"
-            passed += good
-            failed += not good
-            print(f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['unit']} "
-                  f"{row['file']}:{row['line']} {outcome}{note}")
+    results = outcomes(rows, args)
+    proofs = [row for row in rows
+              if results[row["id"]].startswith("survived") and row["waiver"].startswith("eqy ")]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(proofs))) as pool:
+        proved = dict(zip([row["id"] for row in proofs],
+                          pool.map(lambda row: prove(row, args.jobs), proofs)))
+    for row in rows:
+        outcome = results[row["id"]]
+        note = ""
+        good = outcome == "killed"
+        if row["id"] in proved:
+            good = proved[row["id"]]
+            note = " (equivalent, proof passed)" if good else " (equivalence proof failed)"
+        elif outcome.startswith("survived") and row["waiver"].startswith("waived:"):
+            good = True
+            note = f" ({row['waiver']})"
+        passed += good
+        failed += not good
+        print(f"{'PASS' if good else 'FAIL'} mutant {row['id']} {row['unit']} "
+              f"{row['file']}:{row['line']} {outcome}{note}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -252,8 +455,11 @@ def main():
     draw_parser.add_argument("--seed", default="1")
     draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int,
+                            default=int(os.environ.get("JOBS") or len(os.sched_getaffinity(0))))
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--separate", action="store_true",
+                            help="build every mutant on a copy of its own")
     run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)

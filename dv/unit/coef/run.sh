@@ -6,21 +6,41 @@ set -euo pipefail
 
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
 seed="${1:-1}"
-cd "${root}"
 
-run_variant() {
-  local name="$1"
+cd "${root}"
+source dv/unit/verilator.sh
+
+# The testbench checks every lane of both banks in every clock. Loops left rolled keep its
+# initial block from unrolling into one C++ function too large to compile quickly.
+build_variant() {
+  local build="${root}/build/coef/$1"
   shift
-  local build="${root}/build/coef/${name}"
-  mkdir -p "${build}"
-  verilator --binary --timing --assert -Wno-fatal \
-    -Irtl --top-module tb_coef -Mdir "${build}/obj" -o tb_coef "$@" \
+  unit_build "${build}" tb_coef \
+    -Wno-fatal \
+    --unroll-count 4 \
+    -Irtl \
+    "$@" \
     dv/unit/coef/lint.vlt \
-    rtl/tic_pkg.sv rtl/tic_coef_builder.sv rtl/tic_coef.sv dv/unit/coef/tb_coef.sv \
-    > "${build}/build.log" 2>&1
-  "${build}/obj/tb_coef" +seed="${seed}" | tee "${build}/run.log"
-  grep -q '^PASS$' "${build}/run.log"
+    rtl/tic_pkg.sv rtl/tic_coef_builder.sv rtl/tic_coef.sv dv/unit/coef/tb_coef.sv
 }
 
+run_variant() {
+  local build="${root}/build/coef/$1"
+  if unit_step run; then
+    unit_sim "${build}" tb_coef "${seed}" +seed="${seed}"
+    grep -q '^PASS$' "$(unit_log "${build}")"
+  fi
+}
+
+# BUILD BOTH, THEN RUN
+build_variant coef &
+first=$!
+build_variant coef_window -GREAD_ONLY_CLOCKS=60 &
+second=$!
+status=0
+wait "${first}" || status=1
+wait "${second}" || status=1
+[[ ${status} -eq 0 ]]
+
 run_variant coef
-run_variant coef_window -GREAD_ONLY_CLOCKS=60
+run_variant coef_window

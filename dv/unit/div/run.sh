@@ -6,13 +6,16 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/div"
 seed="${1:-1}"
 
-mkdir -p "${build}"
 cd "${root}"
+source dv/unit/verilator.sh
 
-verilator --binary --timing --assert -Wno-fatal -j 0 \
-  -Irtl --top-module tb_div -Mdir "${build}/obj" -o tb_div \
+unit_build "${build}" tb_div \
+  -Wno-fatal \
+  -Irtl \
   dv/unit/div/lint.vlt \
-  rtl/tic_pkg.sv rtl/tic_div.sv dv/unit/div/tb_div.sv > "${build}/build.log" 2>&1
+  rtl/tic_pkg.sv rtl/tic_div.sv dv/unit/div/tb_div.sv
 
-"${build}/obj/tb_div" +seed="${seed}" | tee "${build}/run.log"
-grep -q '^PASS$' "${build}/run.log"
+if unit_step run; then
+  unit_sim "${build}" tb_div "${seed}" +seed="${seed}"
+  grep -q '^PASS$' "$(unit_log "${build}")"
+fi

@@ -6,13 +6,16 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/coef/gocorr"
 seed="${1:-1}"
 
-mkdir -p "${build}"
 cd "${root}"
+source dv/unit/verilator.sh
 
-verilator --binary --timing --assert -Wno-fatal \
-  -Irtl --top-module tb_gocorr -Mdir "${build}/obj" -o tb_gocorr \
+unit_build "${build}" tb_gocorr \
+  -Wno-fatal \
+  -Irtl \
   dv/unit/gocorr/lint.vlt \
-  rtl/tic_pkg.sv rtl/tic_gocorr.sv dv/unit/gocorr/tb_gocorr.sv > "${build}/build.log" 2>&1
+  rtl/tic_pkg.sv rtl/tic_gocorr.sv dv/unit/gocorr/tb_gocorr.sv
 
-"${build}/obj/tb_gocorr" +seed="${seed}" | tee "${build}/run.log"
-grep -q '^PASS$' "${build}/run.log"
+if unit_step run; then
+  unit_sim "${build}" tb_gocorr "${seed}" +seed="${seed}"
+  grep -q '^PASS$' "$(unit_log "${build}")"
+fi

@@ -6,14 +6,16 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/ingest"
 seed="${1:-1}"
 
-mkdir -p "${build}"
 cd "${root}"
+source dv/unit/verilator.sh
 
-verilator --binary --timing --assert -j 0 \
-  -Irtl --top-module tb_ingest -Mdir "${build}/obj" -o tb_ingest \
+unit_build "${build}" tb_ingest \
+  -Irtl \
   dv/unit/ingest/lint.vlt \
   rtl/tic_pkg.sv rtl/lib/tic_sync2.sv rtl/tic_framer.sv rtl/tic_ingest.sv \
-  dv/unit/ingest/tb_ingest.sv > "${build}/build.log"
+  dv/unit/ingest/tb_ingest.sv
 
-"${build}/obj/tb_ingest" +seed="${seed}" | tee "${build}/run.log"
-grep -q '^PASS$' "${build}/run.log"
+if unit_step run; then
+  unit_sim "${build}" tb_ingest "${seed}" +seed="${seed}"
+  grep -q '^PASS$' "$(unit_log "${build}")"
+fi

@@ -6,20 +6,20 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/top/unit/lib"
 seed="${1:-1}"
 
-mkdir -p "${build}"
 cd "${root}"
+source dv/unit/verilator.sh
 
 status=0
 for unit in rst_sync clock_gate ram_sp; do
-  verilator --binary --timing --assert --timescale 1ns/1ps \
-    -Irtl --top-module "tb_${unit}" -Mdir "${build}/${unit}" -o "tb_${unit}" \
-    "rtl/lib/tic_${unit}.sv" "dv/unit/lib/tb_${unit}.sv" > "${build}/${unit}_build.log" 2>&1
-
-  # flops start from random values, as after power-up
-  if ! "${build}/${unit}/tb_${unit}" +verilator+seed+"${seed}" +verilator+rand+reset+2 \
-      > "${build}/${unit}_run.log" 2>&1; then
-    status=1
+  unit_build "${build}/${unit}" "tb_${unit}" \
+    --timescale 1ns/1ps \
+    -Irtl \
+    "rtl/lib/tic_${unit}.sv" "dv/unit/lib/tb_${unit}.sv"
+  if unit_step run; then
+    if ! unit_sim "${build}/${unit}" "tb_${unit}" "${seed}" > /dev/null; then
+      status=1
+    fi
+    grep -E "passed|Error|Fatal" "$(unit_log "${build}/${unit}")" || true
   fi
-  grep -E "passed|Error|Fatal" "${build}/${unit}_run.log" || true
 done
 exit "${status}"

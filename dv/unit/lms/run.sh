@@ -7,18 +7,24 @@ build="${root}/build/lms"
 seed="${1:-1}"
 rtl=(rtl/tic_pkg.sv rtl/tic_div.sv rtl/tic_lms_step.sv rtl/tic_lms.sv)
 
-mkdir -p "${build}"
 cd "${root}"
+source dv/unit/verilator.sh
 
-verilator --lint-only -Wall -Irtl syn/verilator_waivers.vlt dv/unit/lms/lint.vlt \
-  rtl/tic_pkg.sv rtl/tic_lms_step.sv rtl/tic_lms.sv --top-module tic_lms
-slang -q -Irtl rtl/tic_pkg.sv rtl/tic_lms_step.sv rtl/tic_lms.sv --top tic_lms \
-  -Wunassigned-variable -Wundriven-net -Werror
+if unit_step lint; then
+  verilator --lint-only -Wall -Irtl syn/verilator_waivers.vlt dv/unit/lms/lint.vlt \
+    rtl/tic_pkg.sv rtl/tic_lms_step.sv rtl/tic_lms.sv --top-module tic_lms
+  slang -q -Irtl rtl/tic_pkg.sv rtl/tic_lms_step.sv rtl/tic_lms.sv --top tic_lms \
+    -Wunassigned-variable -Wundriven-net -Werror
+fi
 
-verilator --binary --timing --assert -Wno-fatal -j 0 \
-  -Irtl --top-module tb_lms -Mdir "${build}/obj" -o tb_lms \
+unit_build "${build}" tb_lms \
+  -Wno-fatal \
+  -Irtl \
   dv/unit/lms/lint.vlt \
-  "${rtl[@]}" dv/unit/lms/tb_lms.sv > "${build}/build.log" 2>&1
+  "${rtl[@]}" \
+  dv/unit/lms/tb_lms.sv
 
-"${build}/obj/tb_lms" +seed="${seed}" | tee "${build}/run.log"
-grep -q '^PASS$' "${build}/run.log"
+if unit_step run; then
+  unit_sim "${build}" tb_lms "${seed}" +seed="${seed}"
+  grep -q '^PASS$' "$(unit_log "${build}")"
+fi

@@ -6,14 +6,18 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/regs"
 seed="${1:-1}"
 
-mkdir -p "${build}"
 cd "${root}"
+source dv/unit/verilator.sh
 
-verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 4 \
-  -Irtl --top-module tb_regs -Mdir "${build}/obj" -o tb_regs \
+unit_build "${build}" tb_regs \
+  -Wno-fatal \
+  --timescale 1ns/1ps \
+  -Irtl \
   dv/unit/regs/lint.vlt \
   rtl/tic_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_reg_file.sv rtl/tic_core_ctrl.sv \
-  dv/unit/regs/tb_regs.sv > "${build}/build.log" 2>&1
+  dv/unit/regs/tb_regs.sv
 
-"${build}/obj/tb_regs" +seed="${seed}" | tee "${build}/run.log"
-grep -q '^PASS$' "${build}/run.log"
+if unit_step run; then
+  unit_sim "${build}" tb_regs "${seed}" +seed="${seed}"
+  grep -q '^PASS$' "$(unit_log "${build}")"
+fi

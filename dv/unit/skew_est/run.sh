@@ -6,14 +6,18 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/skew_est"
 seed="${1:-1}"
 
-mkdir -p "${build}"
 cd "${root}"
+source dv/unit/verilator.sh
 
-verilator --binary --timing --assert -j 0 \
-  -Irtl --top-module tb_skew_est -Mdir "${build}/obj" -o tb_skew_est \
+# Loops left rolled shrink the testbench's initial blocks, whose C++ dominates the build.
+unit_build "${build}" tb_skew_est \
+  --unroll-count 4 \
+  -Irtl \
   dv/unit/skew_est/lint.vlt \
   rtl/tic_pkg.sv rtl/tic_skew_est_seq.sv rtl/tic_skew_est.sv \
-  dv/unit/skew_est/tb_skew_est.sv > "${build}/build.log"
+  dv/unit/skew_est/tb_skew_est.sv
 
-"${build}/obj/tb_skew_est" +seed="${seed}" | tee "${build}/run.log"
-grep -q '^PASS$' "${build}/run.log"
+if unit_step run; then
+  unit_sim "${build}" tb_skew_est "${seed}" +seed="${seed}"
+  grep -q '^PASS$' "$(unit_log "${build}")"
+fi

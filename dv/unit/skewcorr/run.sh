@@ -1,4 +1,5 @@
 #!/usr/bin/env bash
+# Build and run the tic_skewcorr unit testbench. Usage: run.sh [lint|build|sim|all] [seed]
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -19,22 +20,29 @@ rtl=(
 )
 
 cd "$root"
-mkdir -p "$out"
+source dv/unit/verilator.sh
+case $step in
+  lint) UNIT_STEPS=lint ;;
+  build) UNIT_STEPS=build ;;
+  sim) UNIT_STEPS=run ;;
+esac
 
-if [[ $step == lint || $step == all ]]; then
+if unit_step lint; then
   verilator --lint-only -Wall -Irtl dv/unit/skewcorr/lint.vlt "${rtl[@]}" --top-module tic_skewcorr
   slang -q -Irtl "${rtl[@]}" --top tic_skewcorr
   echo "lint clean"
 fi
 
-if [[ $step == build || $step == all ]]; then
-  verilator --binary --timing --assert -j 0 -fno-inline -MAKEFLAGS "OPT_FAST=-O1" \
-    -Irtl --top-module tb_skewcorr --Mdir "$out/obj" -o tb_skewcorr \
-    "${rtl[@]}" dv/unit/skewcorr/tb_skewcorr.sv
-fi
+# The generated C++ is large, so it is compiled in parallel pieces, and loops are left rolled.
+unit_build "$out" tb_skewcorr \
+  -fno-inline \
+  --unroll-count 4 \
+  -MAKEFLAGS VM_PARALLEL_BUILDS=1 \
+  -Irtl \
+  "${rtl[@]}" \
+  dv/unit/skewcorr/tb_skewcorr.sv
 
-if [[ $step == sim || $step == all ]]; then
-  "$out/obj/tb_skewcorr" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 |
-    tee "$out/sim_$seed.log"
-  grep -q "^PASS tb_skewcorr" "$out/sim_$seed.log"
+if unit_step run; then
+  unit_sim "$out" tb_skewcorr "$seed" +seed="$seed"
+  grep -q "^PASS tb_skewcorr" "$(unit_log "$out")"
 fi
