@@ -20,6 +20,7 @@ CHECKS=(
   "off_est|bash dv/unit/off_est/run.sh"
   "skew_est|bash dv/unit/skew_est/run.sh"
   "lms|bash dv/unit/lms/run.sh"
+  "capture|bash dv/unit/capture/run.sh"
   "ref_model|bash dv/ref/selftest/run.sh"
   "ref_cal_model|bash dv/ref/selftest_cal/run.sh"
   "filter_package|python3 scripts/design_filters.py --check"
