@@ -13,20 +13,21 @@ endfunction
 task automatic test_cal_mu_midbatch(tic_env env);
   localparam int DEPTH = 12;
   localparam logic [31:0] MU_NEW = 32'h0000_0232;
+  tic_cal_steps cal = new(env);
   logic [31:0] mu_old;
   cal_record_t record;
 
-  cal_setup(env, DEPTH, 0.6, 0.02, 0.004, 0.06);
+  cal.setup(DEPTH, 0.6, 0.02, 0.004, 0.06);
   env.release_core("core release with calibration");
-  cal_wait_updates(env, 2);
-  cal_check_store(env, "before the MU write");
+  cal.wait_updates(2);
+  cal.check_store("before the MU write");
   mu_old = env.image[ADDR_MU];
 
   // MU WRITTEN IN THE MIDDLE OF A BATCH
-  cal_wait_offset(env, GUARD_CLOCKS + 2000);
+  cal.wait_offset(GUARD_CLOCKS + 2000);
   env.write_reg(ADDR_MU, MU_NEW);
-  cal_wait_updates(env, 1);
-  record = cal_last(env);
+  cal.wait_updates(1);
+  record = cal.last();
   tb_check(record.cfg.mu_gain == mu_old[3:0] && record.cfg.mu_skew == mu_old[11:8], $sformatf(
            "model took MU %0h %0h %0h for the batch in progress",
            record.cfg.mu_skew,
@@ -35,19 +36,19 @@ task automatic test_cal_mu_midbatch(tic_env env);
            ));
   tb_check(cal_update_with_mu(record, MU_NEW) != record.store_after,
            "the new MU gives the same store, stimulus cannot tell them apart");
-  cal_check_store(env, "update of the batch that saw the MU write");
+  cal.check_store("update of the batch that saw the MU write");
 
   // NEXT BATCH USES THE NEW VALUE
-  cal_wait_updates(env, 1);
-  record = cal_last(env);
+  cal.wait_updates(1);
+  record = cal.last();
   tb_check(
       record.cfg.mu_gain == MU_NEW[3:0] && record.cfg.mu_offset == MU_NEW[7:4] &&
                record.cfg.mu_skew == MU_NEW[11:8],
       "model did not latch the new MU");
   tb_check(cal_update_with_mu(record, mu_old) != record.store_after,
            "the old MU gives the same store, stimulus cannot tell them apart");
-  cal_check_store(env, "first update with the new MU");
-  cal_wait_updates(env, 1);
-  cal_check_store(env, "second update with the new MU");
-  cal_check_final(env, "mu midbatch end");
+  cal.check_store("first update with the new MU");
+  cal.wait_updates(1);
+  cal.check_store("second update with the new MU");
+  cal.check_final("mu midbatch end");
 endtask

@@ -33,13 +33,14 @@ endclass
 task automatic test_cal_phase_wrap(tic_env env);
   localparam int DEPTH = 12;
   localparam int UPDATES = 4;
+  tic_cal_steps cal = new(env);
   tic_rng osc_rng = new(64'h0A5E_2049);
   tic_cal_wrap_count wrap_count = new(env);
 
   // 2049 LSB per sample moves the wrap by 32 LSB every two clocks, so every channel pair and
   // the step from channel 15 to the next clock's channel 0 see a wrap in each batch
   env.drv.conv.osc = new(osc_rng, 2049.0, 0.0, 1.5, real'($urandom_range(0, 65535)));
-  cal_setup(env, DEPTH, 0.6, 0.01, 0.002, 0.05);
+  cal.setup(DEPTH, 0.6, 0.01, 0.002, 0.05);
   fork
     wrap_count.run();
   join_none
@@ -49,15 +50,15 @@ task automatic test_cal_phase_wrap(tic_env env);
   for (int k = 0; k < UPDATES; k++) begin
     string what = $sformatf("phase wrap update %0d", k);
     cal_record_t record;
-    cal_wait_updates(env, 1);
-    record = cal_last(env);
+    cal.wait_updates(1);
+    record = cal.last();
     wrap_count.scan(record.accum_first, record.accum_last);
     tb_check(record.skew.ok && record.skew.slips == 0, $sformatf(
              "%s: model saw %0d slips, stimulus is wrong", what, record.skew.slips));
     tb_check(record.update.en[0][2], $sformatf("%s: model did not update skew", what));
     tb_check(cal_moved(record, 2), $sformatf("%s: no skew value moved", what));
-    cal_check_store(env, what);
-    cal_check_counter(env, CNT_SLIP, what);
+    cal.check_store(what);
+    cal.check_counter(CNT_SLIP, what);
     tb_check(env.sb.events[tic_scoreboard::EV_SLIP].size() == 0, $sformatf(
              "%s: model counted a slip", what));
   end
@@ -66,5 +67,5 @@ task automatic test_cal_phase_wrap(tic_env env);
     tb_check(wrap_count.wraps[m] > 0, $sformatf(
              "no accumulated clock wrapped after channel %0d, stimulus is wrong", m));
   $display("phase wraps per position: %p", wrap_count.wraps);
-  cal_check_final(env, "phase wrap end");
+  cal.check_final("phase wrap end");
 endtask

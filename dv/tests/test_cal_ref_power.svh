@@ -4,6 +4,7 @@ task automatic test_cal_ref_power(tic_env env);
   // full scale over 2^12 samples gives P_ref = 2^38.
   localparam int POWER_LOG2 = 38;
   localparam real TONE_FREQ = 13.0 / 64.0;
+  tic_cal_steps cal = new(env);
   real amplitude[2] = '{0.49, 0.51};
   int mu_gain[2] = '{1, 2};
   tic_src_tone tone;
@@ -11,7 +12,7 @@ task automatic test_cal_ref_power(tic_env env);
   store_t after;
   int unsigned guard;
 
-  cal_setup(env, DEPTH, amplitude[0], 0.015, 0.002, 0.05);
+  cal.setup(DEPTH, amplitude[0], 0.015, 0.002, 0.05);
   tone = new(amplitude[0], TONE_FREQ, 0.4);
   env.drv.set_source(tone);
   env.release_core("core release with calibration");
@@ -19,14 +20,14 @@ task automatic test_cal_ref_power(tic_env env);
 
   foreach (amplitude[side]) begin
     if (side > 0) begin
-      cal_wait_offset(env, GUARD_CLOCKS + 1000);
+      cal.wait_offset(GUARD_CLOCKS + 1000);
       env.write_reg(ADDR_MU, {env.image[ADDR_MU][31:4], 4'(mu_gain[side])});
-      cal_wait_guard(env, guard);
+      cal.wait_guard(guard);
       tone = new(amplitude[side], TONE_FREQ, 0.4);
       env.drv.set_source(tone);
-      cal_wait_model(env, guard);
-      cal_wait_updates(env, 0);
-      cal_read_live(env, old_store);
+      cal.wait_model(guard);
+      cal.wait_updates(0);
+      cal.read_live(old_store);
     end
     for (int k = 0; k < 3; k++) begin
       string what = $sformatf(
@@ -37,9 +38,9 @@ task automatic test_cal_ref_power(tic_env env);
       longint power_ref;
       real ratio;
 
-      cal_wait_updates(env, 1);
-      record = cal_last(env);
-      cal_read_live(env, after);
+      cal.wait_updates(1);
+      record = cal.last();
+      cal.read_live(after);
       tb_check(int'(record.cfg.mu_gain) == mu_gain[side], $sformatf(
                "%s: model latched MU.gain %0d", what, record.cfg.mu_gain));
 
@@ -80,10 +81,10 @@ task automatic test_cal_ref_power(tic_env env);
                  e.quot
                  ));
       end
-      cal_compare_store(env, after, what);
+      cal.compare_store(after, what);
       $display("%s: P_ref %0d (%.4f of 2^%0d)", what, power_ref, ratio, POWER_LOG2);
       old_store = after;
     end
   end
-  cal_check_final(env, "reference power end");
+  cal.check_final("reference power end");
 endtask

@@ -3,6 +3,7 @@ task automatic test_cal_slew(tic_env env);
   localparam int SLEW = 300;
   localparam int UPDATES = 16;
   localparam real NEEDED = 1.03;
+  tic_cal_steps cal = new(env);
   int channel = $urandom_range(0, 15);
   int slewed = 0;
   gain_t gains[$];
@@ -11,7 +12,7 @@ task automatic test_cal_slew(tic_env env);
   real ratio;
 
   // only one channel is off, its gain has to rise by 3 %
-  cal_setup(env, DEPTH, 0.5, 0.0, 0.0, 0.0);
+  cal.setup(DEPTH, 0.5, 0.0, 0.0, 0.0);
   env.drv.conv.set_channel(channel, 1.0 / NEEDED - 1.0, 0.0, 0.0);
   env.write_reg(ADDR_SLEW_GAIN, SLEW);
   env.release_core("core release with calibration");
@@ -20,9 +21,9 @@ task automatic test_cal_slew(tic_env env);
     string  what = $sformatf("slew update %0d", k);
     longint previous = (k == 0) ? longint'(GAIN_ONE) : longint'(gains[$]);
     longint step;
-    cal_wait_updates(env, 1);
-    cal_read_live(env, live);
-    cal_compare_store(env, live, what);
+    cal.wait_updates(1);
+    cal.read_live(live);
+    cal.compare_store(live, what);
     step = longint'(live[channel].gain) - previous;
     tb_check(step >= 0 && step <= SLEW, $sformatf(
              "%s: channel %0d gain moved by %0d, expected 0 to %0d", what, channel, step, SLEW));
@@ -46,5 +47,5 @@ task automatic test_cal_slew(tic_env env);
       ratio > NEEDED - 0.001 && ratio < NEEDED + 0.001, $sformatf(
       "channel %0d settled at %.5f of the other channels, expected %.3f", channel, ratio, NEEDED));
   $display("channel %0d gains %p, settled ratio %.5f", channel, gains, ratio);
-  cal_check_final(env, "slew end");
+  cal.check_final("slew end");
 endtask

@@ -9,15 +9,16 @@ task automatic test_cal_stage_ctrl(tic_env env);
       '{STAGE_BYPASS, STAGE_BYPASS, STAGE_BYPASS},
       '{STAGE_AUTO, STAGE_AUTO, STAGE_AUTO}
   };
+  tic_cal_steps cal = new(env);
   logic [31:0] irq;
 
-  cal_setup(env, DEPTH, 0.6, 0.02, 0.004, 0.06);
+  cal.setup(DEPTH, 0.6, 0.02, 0.004, 0.06);
   // noise and jitter keep every automatic parameter moving after the skew has settled
   env.drv.conv.noise_rms = 0.5;
   env.drv.conv.osc.jitter_rms = 2.0;
   env.release_core("core release with calibration");
-  cal_wait_updates(env, 1);
-  cal_check_store(env, "all automatic");
+  cal.wait_updates(1);
+  cal.check_store("all automatic");
 
   foreach (plan[i]) begin
     string what = $sformatf(
@@ -33,19 +34,19 @@ task automatic test_cal_stage_ctrl(tic_env env);
     env.commit(what);
 
     // the commit point loads the store, then the update of the batch before it
-    cal_wait_updates(env, 1);
-    tb_check(cal_last(env).host, $sformatf("%s: model did not merge the commit", what));
+    cal.wait_updates(1);
+    tb_check(cal.last().host, $sformatf("%s: model did not merge the commit", what));
     env.apb.read(ADDR_IRQ_STATUS, irq);
     tb_check(irq[IRQ_COMMIT_DONE], $sformatf("%s: COMMIT_DONE clear after the commit", what));
     env.apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
-    cal_read_live(env, held);
-    cal_compare_store(env, held, {what, " commit"});
+    cal.read_live(held);
+    cal.compare_store(held, {what, " commit"});
 
     // NO DRIFT WHILE NOT AUTOMATIC
     for (int k = 0; k < 1 + int'(i == 6); k++) begin
-      cal_wait_updates(env, 1);
-      cal_read_live(env, live);
-      cal_compare_store(env, live, $sformatf("%s update %0d", what, k));
+      cal.wait_updates(1);
+      cal.read_live(live);
+      cal.compare_store(live, $sformatf("%s update %0d", what, k));
       foreach (live[m]) begin
         if (plan[i][0] != STAGE_AUTO)
           tb_check(live[m].gain == held[m].gain, $sformatf(
@@ -77,7 +78,7 @@ task automatic test_cal_stage_ctrl(tic_env env);
                "%s update %0d: COMMIT_DONE set by a swap without a commit", what, k));
       for (int p = 0; p < 3; p++)
       if (plan[i][p] == STAGE_AUTO)
-        tb_check(cal_moved(cal_last(env), p), $sformatf(
+        tb_check(cal_moved(cal.last(), p), $sformatf(
                  "%s: automatic parameter %0d did not move, stimulus is wrong", what, p));
     end
 
@@ -103,5 +104,5 @@ task automatic test_cal_stage_ctrl(tic_env env);
       tb_check(checked == 250, $sformatf("%s: %0d beats of 250 were valid", what, checked));
     end
   end
-  cal_check_final(env, "stage control end");
+  cal.check_final("stage control end");
 endtask
