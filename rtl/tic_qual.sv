@@ -1,91 +1,630 @@
-// Per-beat qualification flag from the sideband, aligned with the skewcorr output.
+// Batch qualification: sample flags, aborts and holds for the framer, and batch-end rejects.
 `include "tic_assert.svh"
 
 module tic_qual
   import tic_pkg::*;
-(
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */  // needs only the strobes, flags and mode
-    input  beat_side_t side_i,
+  import tic_qual_pkg::*;
+#(
+    localparam int POWER_W = 49,
+    localparam int OFFSET_SUM_W = 34,
+    localparam int SKEW_SUM_W = 48,
+    localparam int COUNT_W = $clog2(NUM_LANES + 1)
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  beat_t                                            beat_i,           // gocorr output
+    input  cal_state_e                                       cal_state_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the depth is read
+    input  batch_cfg_t                                       batch_cfg_i,      // framed settings
     /* verilator lint_on UNUSEDSIGNAL */
-    output lane_mask_t qual_o
+    input  qual_cfg_t                                        qual_cfg_i,
+    input  logic                                             slip_i,
+    input  logic                                             gain_valid_i,
+    input  logic        [NUM_CHANNELS-1:0][     POWER_W-1:0] highpass_sum_i,
+    input  logic                                             offset_valid_i,
+    input  logic        [NUM_CHANNELS-1:0][OFFSET_SUM_W-1:0] offset_sum_i,
+    input  logic                                             skew_valid_i,
+    input  logic        [NUM_CHANNELS-1:0][  SKEW_SUM_W-1:0] skew_sum_i,
+    output lane_mask_t                                       qual_o,
+    output logic                                             abort_o,
+    output logic                                             hold_o,
+    output cause_mask_t                                      cause_o,
+    output logic        [     COUNT_W-1:0]                   impulse_count_o,
+    output logic                                             reject_valid_o,
+    output part_mask_t                                       reject_o
 );
 
-  localparam int REACH = QUAL_REACH_BEATS;
-  localparam int WINDOW = 2 * REACH + 1;  // beat slots
+  localparam int HALF_LANES = NUM_LANES / 2;
+  localparam int DIFF_W = SAMPLE_W + 1;
+  localparam int DIFF_SQ_W = 2 * SAMPLE_W;
+  localparam int SAMPLE_SQ_W = 2 * SAMPLE_W - 1;
+  localparam int HP_W = DIFF_SQ_W + SUBBLOCK_LOG2 + 1;
+  localparam int BB_W = SAMPLE_SQ_W + SUBBLOCK_LOG2;
+  localparam int FLAG_DELAY = 3;
+  localparam int TAG_W = 3;
+  localparam int TAG_IN_BATCH = 0;
+  localparam int TAG_BATCH_LAST = 1;
+  localparam int TAG_DIRTY = 2;
+  localparam int SUBBLOCK_W = SUBBLOCK_LOG2;
 
-  // The verdict on a beat is known when the slot REACH beats after it arrives, which is REACH
-  // clocks later in 16-way mode and 2 * REACH in 8-way mode. It enters the delay line at a
-  // mode-dependent depth so that it leaves exactly SKEWCORR_LATENCY clocks after the beat.
-  localparam int DEPTH_16WAY = SKEWCORR_LATENCY - REACH - 1;
-  localparam int DEPTH_8WAY = SKEWCORR_LATENCY - 2 * REACH - 1;
-  localparam int LINE_LEN = DEPTH_16WAY + 1;
+  localparam cause_mask_t BATCH_CAUSES = ~(cause_mask_t'(1) << CAUSE_SLIP);
+  localparam cause_mask_t SAMPLE_CAUSES = BATCH_CAUSES &
+      ~(cause_mask_t'(1) << CAUSE_TONE) & ~(cause_mask_t'(1) << CAUSE_POWER);
 
-  logic [REACH:0] good_d;  // valid with coefficients fit, newest slot in bit 0
-  logic [REACH-1:0] good_q;
-  logic [WINDOW-1:0] bad_d;  // bubble or flagged
-  logic [WINDOW-2:0] bad_q;
-  logic [LINE_LEN-1:0] line_d, line_q;
-  logic slot_bad;
-  logic verdict;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic [QUAL_COUNT_W-1:0] count_t;
+  typedef logic [SUBBLOCK_W-1:0] subblock_t;
 
-  // SLOT WINDOW
-  assign slot_bad = ~side_i.valid | (|side_i.clip) | (|side_i.invalid) | (|side_i.interf);
+  logic calibrating;
 
-  assign good_d = {good_q, side_i.valid & side_i.coef_ok};
-  assign bad_d = {bad_q, slot_bad};
+  assign calibrating = cal_state_i != CAL_OFF;
 
-  assign verdict = side_i.slot & good_d[REACH] & ~(|bad_d);
+  // INPUT STAGE
+  // The slip of a clock arrives one clock ahead of its beat, and in 8-way mode the first clock
+  // of a pair one clock earlier still, so a slip waits for the next slot.
+  beat_side_t side_1_q;
+  lanes_t data_1_q;
+  logic slip_0_q;
+  logic slip_1_q;
+  logic slip_wait_q;
+  logic slip_1;
 
-  // Reset fills the window with bubbles, so the first beats after a reset are not qualified.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      good_q <= '0;
-      bad_q  <= '1;
-    end else if (side_i.slot) begin
-      good_q <= good_d[REACH-1:0];
-      bad_q  <= bad_d[WINDOW-2:0];
+      side_1_q <= '0;
+      slip_0_q <= 1'b0;
+      slip_1_q <= 1'b0;
+      slip_wait_q <= 1'b0;
+    end else begin
+      side_1_q <= beat_i.side;
+      slip_0_q <= slip_i;
+      slip_1_q <= slip_0_q;
+      if (side_1_q.slot) begin
+        slip_wait_q <= 1'b0;
+      end else if (slip_1_q) begin
+        slip_wait_q <= 1'b1;
+      end
     end
   end
 
-  // DELAY LINE
+  always_ff @(posedge clk_i) begin
+    data_1_q <= beat_i.data;
+  end
+
+  assign slip_1 = side_1_q.slot && (slip_1_q || slip_wait_q);
+
+  // IMPULSE THRESHOLD
+  // Latched at each guard start, and followed directly while no batch can run.
+  logic guard_prev_1_q;
+  logic guard_start_1;
+  logic [SAMPLE_W-1:0] thresh_q;
+  logic hold_q;
+
+  assign guard_start_1 = side_1_q.valid && side_1_q.guard && !guard_prev_1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_prev_1_q <= 1'b0;
+      thresh_q <= '0;
+    end else begin
+      if (side_1_q.slot) begin
+        guard_prev_1_q <= side_1_q.guard;
+      end
+      if (guard_start_1 || !calibrating || hold_q) begin
+        thresh_q <= qual_cfg_i.impulse_thresh;
+      end
+    end
+  end
+
+  // HIGHPASS
+  // In 8-way mode lane j + 8 follows lane j of its own beat, and lane j follows lane j + 8 of
+  // the previous beat. A sample without a known predecessor gets a difference of 0.
+  logic history_q;
+  mode_e history_mode_q;
+  lanes_t prev_data_q;
+  lanes_t earlier;
+  lane_mask_t known;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= 1'b0;
+      history_mode_q <= MODE_16WAY;
+    end else if (side_1_q.valid) begin
+      history_q <= 1'b1;
+      history_mode_q <= side_1_q.mode;
+    end else if (side_1_q.slot) begin
+      history_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (side_1_q.valid) begin
+      prev_data_q <= data_1_q;
+    end
+  end
+
   always_comb begin
-    line_d = {1'b0, line_q[LINE_LEN-1:1]};
-    if (side_i.mode == MODE_8WAY) begin
-      line_d[DEPTH_8WAY] = verdict;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      earlier[lane] = prev_data_q[lane];
+      known[lane]   = side_1_q.valid && history_q && history_mode_q == side_1_q.mode;
+      if (side_1_q.mode == MODE_8WAY) begin
+        if (lane < HALF_LANES) begin
+          earlier[lane] = prev_data_q[lane+HALF_LANES];
+        end else begin
+          earlier[lane] = data_1_q[lane-HALF_LANES];
+          known[lane]   = side_1_q.valid;
+        end
+      end
+    end
+  end
+
+  beat_side_t side_2_q;
+  lanes_t data_2_q;
+  diff_t [NUM_LANES-1:0] diff_2_q;
+  logic slip_2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_2_q <= '0;
+      slip_2_q <= 1'b0;
     end else begin
-      line_d[DEPTH_16WAY] = verdict;
+      side_2_q <= side_1_q;
+      slip_2_q <= slip_1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    data_2_q <= data_1_q;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      diff_2_q[lane] <= known[lane] ? DIFF_W'(data_1_q[lane]) - DIFF_W'(earlier[lane]) : '0;
+    end
+  end
+
+  // SQUARES AND IMPULSES
+  beat_side_t side_3_q;
+  logic slip_3_q;
+  lane_mask_t impulse_3_q;
+  logic [COUNT_W-1:0] clip_pop_3_q;
+  logic [NUM_LANES-1:0][DIFF_SQ_W-1:0] hp_sq_3_q;
+  logic [NUM_LANES-1:0][SAMPLE_SQ_W-1:0] bb_sq_3_q;
+  logic signed [DIFF_W:0] thresh_twice;
+  logic [COUNT_W-1:0] clip_pop;
+
+  assign thresh_twice = {1'b0, thresh_q, 1'b0};
+
+  always_comb begin
+    clip_pop = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      clip_pop = clip_pop + COUNT_W'(side_2_q.clip[lane]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_q <= '0;
+      side_3_q <= '0;
+      slip_3_q <= 1'b0;
+      impulse_3_q <= '0;
+      clip_pop_3_q <= '0;
     end else begin
-      line_q <= line_d;
+      side_3_q <= side_2_q;
+      slip_3_q <= slip_2_q;
+      clip_pop_3_q <= clip_pop;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        impulse_3_q[lane] <= side_2_q.valid && (thresh_q != '0) &&
+            ((DIFF_W + 1)'(diff_2_q[lane]) > thresh_twice ||
+             (DIFF_W + 1)'(diff_2_q[lane]) < -thresh_twice);
+      end
     end
   end
 
-  assign qual_o = {NUM_LANES{line_q[0]}};
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      hp_sq_3_q[lane] <= DIFF_SQ_W'((2 * DIFF_W)'(diff_2_q[lane]) * (2 * DIFF_W)'(diff_2_q[lane]));
+      bb_sq_3_q[lane] <= SAMPLE_SQ_W'(
+          (2 * SAMPLE_W)'(data_2_q[lane]) * (2 * SAMPLE_W)'(data_2_q[lane]));
+    end
+  end
+
+  // SAMPLE FLAGS
+  tic_qual_flags #(
+      .DELAY(FLAG_DELAY)
+  ) u_flags (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .side_i   (side_3_q),
+      .impulse_i(impulse_3_q),
+      .qual_o   (qual_o)
+  );
+
+  // BATCH WINDOW
+  logic accum_3;
+
+  tic_batch_window u_window (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .side_i (side_3_q),
+      .accum_o(accum_3),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // SUB-BLOCKS
+  // A sub-block restarts at each guard start and batch start, so the guard is one sub-block
+  // and a batch is a whole number of them. A bubble drops the partial sub-block.
+  logic guard_prev_3_q;
+  logic sub_start_3;
+  logic sub_last_3;
+  logic bubble_3;
+  subblock_t sub_count_q;
+  subblock_t sub_base;
+  subblock_t sub_final;
+  logic [NUM_LANES-1:0][HP_W-1:0] hp_acc_q;
+  logic [NUM_LANES-1:0][BB_W-1:0] bb_acc_q;
+  logic [NUM_LANES-1:0][HP_W-1:0] hp_sum;
+  logic [NUM_LANES-1:0][BB_W-1:0] bb_sum;
+  logic [NUM_LANES-1:0][HP_W-1:0] hp_snap_q;
+  logic [NUM_LANES-1:0][BB_W-1:0] bb_snap_q;
+
+  assign bubble_3 = side_3_q.slot && !side_3_q.valid;
+  assign sub_start_3 = side_3_q.valid &&
+      ((side_3_q.guard && !guard_prev_3_q) || side_3_q.batch_first);
+  assign sub_base = sub_start_3 ? '0 : sub_count_q;
+  assign sub_final = (side_3_q.mode == MODE_8WAY) ?
+      subblock_t'(SUBBLOCK_SAMPLES / 2 - 1) : subblock_t'(SUBBLOCK_SAMPLES - 1);
+  assign sub_last_3 = side_3_q.valid && sub_base == sub_final;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      hp_sum[lane] = (sub_start_3 ? '0 : hp_acc_q[lane]) + HP_W'(hp_sq_3_q[lane]);
+      bb_sum[lane] = (sub_start_3 ? '0 : bb_acc_q[lane]) + BB_W'(bb_sq_3_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_prev_3_q <= 1'b0;
+      sub_count_q <= '0;
+      hp_acc_q <= '0;
+      bb_acc_q <= '0;
+    end else begin
+      if (side_3_q.slot) begin
+        guard_prev_3_q <= side_3_q.guard;
+      end
+      if (bubble_3) begin
+        sub_count_q <= '0;
+        hp_acc_q <= '0;
+        bb_acc_q <= '0;
+      end else if (side_3_q.valid) begin
+        sub_count_q <= sub_last_3 ? '0 : sub_base + subblock_t'(1);
+        hp_acc_q <= sub_last_3 ? '0 : hp_sum;
+        bb_acc_q <= sub_last_3 ? '0 : bb_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sub_last_3) begin
+      hp_snap_q <= hp_sum;
+      bb_snap_q <= bb_sum;
+    end
+  end
+
+  // EVENT STAGE
+  /* verilator lint_off UNUSEDSIGNAL */  // only the markers, mode and flags are read
+  beat_side_t side_4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic accum_4_q;
+  logic slip_4_q;
+  logic sub_start_4_q;
+  logic sub_last_4_q;
+  logic guard_start_4_q;
+  logic [COUNT_W-1:0] clip_pop_4_q;
+  logic [COUNT_W-1:0] impulse_pop_4_q;
+  logic [COUNT_W-1:0] impulse_pop;
+
+  always_comb begin
+    impulse_pop = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      impulse_pop = impulse_pop + COUNT_W'(impulse_3_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_4_q <= '0;
+      accum_4_q <= 1'b0;
+      slip_4_q <= 1'b0;
+      sub_start_4_q <= 1'b0;
+      sub_last_4_q <= 1'b0;
+      guard_start_4_q <= 1'b0;
+      clip_pop_4_q <= '0;
+      impulse_pop_4_q <= '0;
+    end else begin
+      side_4_q <= side_3_q;
+      accum_4_q <= accum_3;
+      slip_4_q <= slip_3_q;
+      sub_start_4_q <= sub_start_3 || bubble_3;
+      sub_last_4_q <= sub_last_3;
+      guard_start_4_q <= side_3_q.valid && side_3_q.guard && !guard_prev_3_q;
+      clip_pop_4_q <= clip_pop_3_q;
+      impulse_pop_4_q <= impulse_pop;
+    end
+  end
+
+  // SETTINGS OF THE BATCH
+  qual_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else if (guard_start_4_q || !calibrating || hold_q) begin
+      cfg_q <= qual_cfg_i;
+    end
+  end
+
+  // SUB-BLOCK TESTS
+  logic [TAG_W-1:0] power_tag;
+  logic [TAG_W-1:0] verdict_tag;
+  logic verdict_valid;
+  logic verdict_tone;
+  logic verdict_power;
+  logic sub_dirty_q;
+  logic sub_dirty_d;
+  mode_e snap_mode_q;
+  logic snap_valid_q;
+  logic [TAG_W-2:0] snap_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_valid_q <= 1'b0;
+      snap_mode_q  <= MODE_16WAY;
+      snap_tag_q   <= '0;
+    end else begin
+      snap_valid_q <= sub_last_3;
+      if (sub_last_3) begin
+        snap_mode_q <= side_3_q.mode;
+        snap_tag_q[TAG_IN_BATCH] <= accum_3;
+        snap_tag_q[TAG_BATCH_LAST] <= accum_3 && side_3_q.batch_last;
+      end
+    end
+  end
+
+  // The sample events of the sub-block's last beat are known with the snapshot, so its dirty
+  // flag joins the tag there.
+  assign power_tag = {sub_dirty_d, snap_tag_q};
+
+  tic_qual_power u_power (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (snap_valid_q),
+      .mode_i         (snap_mode_q),
+      .tag_i          (power_tag),
+      .highpass_i     (hp_snap_q),
+      .broadband_i    (bb_snap_q),
+      .tone_fraction_i(cfg_q.tone_fraction),
+      .tone_shift_i   (cfg_q.tone_shift),
+      .power_floor_i  (cfg_q.power_floor),
+      .valid_o        (verdict_valid),
+      .tag_o          (verdict_tag),
+      .tone_o         (verdict_tone),
+      .power_o        (verdict_power)
+  );
+
+  // COUNTS
+  // Batch counts run over accumulated beats and abort when they reach their limit. Sub-block
+  // counts only keep a hold from ending.
+  count_t batch_clip_q;
+  count_t batch_impulse_q;
+  count_t sub_clip_q;
+  count_t sub_impulse_q;
+  count_t batch_clip_d;
+  count_t batch_impulse_d;
+  count_t sub_clip_d;
+  count_t sub_impulse_d;
+  logic   batch_clip_hit;
+  logic   batch_impulse_hit;
+  logic   sub_clip_hit;
+  logic   sub_impulse_hit;
+
+  function automatic count_t count_add(count_t base, logic [COUNT_W-1:0] step);
+    logic [QUAL_COUNT_W:0] sum;
+    sum = (QUAL_COUNT_W + 1)'(base) + (QUAL_COUNT_W + 1)'(step);
+    return sum[QUAL_COUNT_W] ? '1 : sum[QUAL_COUNT_W-1:0];
+  endfunction
+
+  function automatic logic count_hit(count_t base, count_t next, count_t limit);
+    return (limit != '0) && (base < limit) && (next >= limit);
+  endfunction
+
+  always_comb begin
+    batch_clip_d = batch_clip_q;
+    batch_impulse_d = batch_impulse_q;
+    batch_clip_hit = 1'b0;
+    batch_impulse_hit = 1'b0;
+    if (accum_4_q) begin
+      batch_clip_d = count_add(side_4_q.batch_first ? '0 : batch_clip_q, clip_pop_4_q);
+      batch_impulse_d = count_add(side_4_q.batch_first ? '0 : batch_impulse_q, impulse_pop_4_q);
+      batch_clip_hit =
+          count_hit(side_4_q.batch_first ? '0 : batch_clip_q, batch_clip_d, cfg_q.clip_limit);
+      batch_impulse_hit = count_hit(side_4_q.batch_first ? '0 : batch_impulse_q, batch_impulse_d,
+                                    cfg_q.impulse_limit);
+    end
+
+    sub_clip_d = count_add(sub_start_4_q ? '0 : sub_clip_q, clip_pop_4_q);
+    sub_impulse_d = count_add(sub_start_4_q ? '0 : sub_impulse_q, impulse_pop_4_q);
+    sub_clip_hit = count_hit(sub_start_4_q ? '0 : sub_clip_q, sub_clip_d, cfg_q.clip_limit);
+    sub_impulse_hit =
+        count_hit(sub_start_4_q ? '0 : sub_impulse_q, sub_impulse_d, cfg_q.impulse_limit);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      batch_clip_q <= '0;
+      batch_impulse_q <= '0;
+      sub_clip_q <= '0;
+      sub_impulse_q <= '0;
+    end else begin
+      batch_clip_q <= batch_clip_d;
+      batch_impulse_q <= batch_impulse_d;
+      sub_clip_q <= sub_last_4_q ? '0 : sub_clip_d;
+      sub_impulse_q <= sub_last_4_q ? '0 : sub_impulse_d;
+    end
+  end
+
+  // EVENTS
+  cause_mask_t events;
+  logic slip_event;
+  logic batch_slipped_q;
+  logic sample_dirty;
+
+  always_comb begin
+    events = '0;
+    events[CAUSE_CLIP] = batch_clip_hit;
+    events[CAUSE_IMPULSE] = batch_impulse_hit;
+    events[CAUSE_INTERF] = side_4_q.valid && (side_4_q.interf != '0);
+    events[CAUSE_INVALID] = side_4_q.valid && (side_4_q.invalid != '0);
+    events[CAUSE_TONE] = verdict_valid && verdict_tone;
+    events[CAUSE_POWER] = verdict_valid && verdict_power;
+  end
+
+  assign slip_event = accum_4_q && slip_4_q && (side_4_q.batch_first || !batch_slipped_q);
+  assign sample_dirty = (events[CAUSE_CLIP] || events[CAUSE_IMPULSE] || events[CAUSE_INTERF] ||
+      events[CAUSE_INVALID] || sub_clip_hit || sub_impulse_hit);
+  assign sub_dirty_d = sub_dirty_q || sample_dirty;
+
+  // HOLD AND ABORT
+  // A hold ends with the verdict of a clean sub-block, and only while the sub-block that
+  // follows it has no event yet.
+  logic abort_d;
+  logic hold_d;
+  logic release_hold;
+  cause_mask_t cause_d;
+
+  assign release_hold = verdict_valid && !verdict_tag[TAG_DIRTY] && !verdict_tone &&
+      !verdict_power && !sub_dirty_q && !sample_dirty;
+  assign abort_d = calibrating && !hold_q && ((events & BATCH_CAUSES) != '0);
+
+  always_comb begin
+    cause_d = abort_d ? (events & BATCH_CAUSES) : '0;
+    cause_d[CAUSE_SLIP] = calibrating && slip_event;
+
+    hold_d = hold_q;
+    if (!calibrating) begin
+      hold_d = 1'b0;
+    end else if ((events & BATCH_CAUSES) != '0) begin
+      hold_d = 1'b1;
+    end else if (release_hold) begin
+      hold_d = 1'b0;
+    end
+  end
+
+  logic abort_q;
+  cause_mask_t cause_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sub_dirty_q <= 1'b0;
+      batch_slipped_q <= 1'b0;
+      hold_q <= 1'b0;
+      abort_q <= 1'b0;
+      cause_q <= '0;
+    end else begin
+      sub_dirty_q <= sub_last_4_q ? 1'b0 : sub_dirty_d;
+      if (accum_4_q) begin
+        batch_slipped_q <= (side_4_q.batch_first ? 1'b0 : batch_slipped_q) || slip_4_q;
+      end
+      hold_q  <= hold_d;
+      abort_q <= abort_d;
+      cause_q <= cause_d;
+    end
+  end
+
+  // BATCH VERDICT
+  // A batch that reaches its last beat although an abort cause hit it (because the framer had
+  // already closed it) is rejected as a whole.
+  logic batch_bad_q;
+  logic batch_bad_d;
+  logic collect_start;
+  mode_e batch_mode_q;
+  logic [DEPTH_LOG2_W-1:0] batch_depth_q;
+
+  assign collect_start = accum_4_q && side_4_q.batch_last;
+
+  always_comb begin
+    batch_bad_d = batch_bad_q;
+    if (accum_4_q && side_4_q.batch_first) begin
+      batch_bad_d = 1'b0;
+    end
+    if (accum_4_q && (events & SAMPLE_CAUSES) != '0) begin
+      batch_bad_d = 1'b1;
+    end
+    if (verdict_valid && verdict_tag[TAG_IN_BATCH] && (verdict_tone || verdict_power)) begin
+      batch_bad_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      batch_bad_q   <= 1'b0;
+      batch_mode_q  <= MODE_16WAY;
+      batch_depth_q <= '0;
+    end else begin
+      batch_bad_q <= batch_bad_d;
+      if (accum_4_q && side_4_q.batch_first) begin
+        batch_mode_q  <= side_4_q.mode;
+        batch_depth_q <= batch_cfg_i.depth_log2;
+      end
+    end
+  end
+
+  // BATCH-END REJECTS
+  logic verdict_ends_batch;
+  logic in_track;
+
+  assign verdict_ends_batch = verdict_valid && verdict_tag[TAG_BATCH_LAST];
+  assign in_track = cal_state_i == CAL_TRACK;
+
+  tic_qual_reject #(
+      .POWER_W     (POWER_W),
+      .OFFSET_SUM_W(OFFSET_SUM_W),
+      .SKEW_SUM_W  (SKEW_SUM_W)
+  ) u_reject (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .collect_i     (collect_start),
+      .sub_end_i     (sub_last_4_q),
+      .verdict_i     (verdict_ends_batch),
+      .bad_i         (batch_bad_q),
+      .slipped_i     (batch_slipped_q),
+      .mode_i        (batch_mode_q),
+      .depth_i       (batch_depth_q),
+      .cfg_i         (cfg_q),
+      .track_i       (in_track),
+      .gain_valid_i  (gain_valid_i),
+      .highpass_sum_i(highpass_sum_i),
+      .offset_valid_i(offset_valid_i),
+      .offset_sum_i  (offset_sum_i),
+      .skew_valid_i  (skew_valid_i),
+      .skew_sum_i    (skew_sum_i),
+      .reject_valid_o(reject_valid_o),
+      .reject_o      (reject_o)
+  );
+
+  // OUTPUTS
+  assign abort_o = abort_q;
+  assign hold_o = hold_q;
+  assign cause_o = cause_q;
+  assign impulse_count_o = impulse_pop_4_q;
 
   // ASSERTIONS
-  `TIC_ASSERT_INIT(latency_covers_reach, DEPTH_8WAY >= 1)
-  `TIC_ASSERT(valid_has_slot, clk_i, rst_ni, side_i.valid |-> side_i.slot)
-  `TIC_ASSERT(qual_all_lanes, clk_i, rst_ni, (qual_o == '0) || (qual_o == '1))
-  /* verilator lint_off TICKCOUNT */  // assertion only
-  `TIC_ASSERT(qual_needs_valid, clk_i, rst_ni, qual_o[0] |-> $past(side_i.valid & side_i.coef_ok,
-                                                                   SKEWCORR_LATENCY))
-  /* verilator lint_on TICKCOUNT */
-
-  // a bubble or flag clears every verdict within reach
-  for (genvar offset = -REACH; offset <= REACH; offset++) begin : g_reach
-    `TIC_ASSERT(bad_clears_16way, clk_i, rst_ni,
-                side_i.slot && slot_bad && side_i.mode == MODE_16WAY
-                |-> ##(SKEWCORR_LATENCY + offset) !qual_o[0])
-    `TIC_ASSERT(bad_clears_8way, clk_i, rst_ni,
-                side_i.slot && slot_bad && side_i.mode == MODE_8WAY
-                |-> ##(SKEWCORR_LATENCY + 2 * offset) !qual_o[0])
-  end
+  `TIC_ASSERT(abort_raises_hold, clk_i, rst_ni, abort_o |-> hold_o)
+  `TIC_ASSERT(abort_only_at_onset, clk_i, rst_ni, abort_o |-> !$past(hold_o))
+  `TIC_ASSERT(abort_has_cause, clk_i, rst_ni, abort_o == ((cause_o & BATCH_CAUSES) != '0))
+  `TIC_ASSERT(hold_ends_at_verdict, clk_i, rst_ni, $fell(hold_o) |-> $past
+                                                   (verdict_valid || !calibrating))
+  `TIC_ASSERT(no_hold_when_off, clk_i, rst_ni, !calibrating |=> !hold_o)
+  `TIC_ASSERT(batch_ends_sub_block, clk_i, rst_ni, collect_start |-> sub_last_4_q)
+  `TIC_ASSERT(one_sub_block_at_a_time, clk_i, rst_ni, snap_valid_q |-> !verdict_valid)
 
 endmodule

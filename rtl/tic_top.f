@@ -3,6 +3,7 @@ rtl/tic_pkg.sv
 rtl/tic_filter_pkg.sv
 rtl/tic_reg_pkg.sv
 rtl/tic_skew_pkg.sv
+rtl/tic_qual_pkg.sv
 rtl/lib/tic_sync2.sv
 rtl/lib/tic_rst_sync.sv
 rtl/lib/tic_clock_gate.sv
@@ -18,6 +19,10 @@ rtl/tic_skew_stage.sv
 rtl/tic_skewcorr.sv
 rtl/tic_coef_builder.sv
 rtl/tic_coef.sv
+rtl/tic_qual_flags.sv
+rtl/tic_qual_power.sv
+rtl/tic_qual_spread.sv
+rtl/tic_qual_reject.sv
 rtl/tic_qual.sv
 rtl/tic_batch_window.sv
 rtl/tic_gain_est.sv

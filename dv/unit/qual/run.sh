@@ -6,12 +6,17 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/top/unit/qual"
 seed="${1:-1}"
 
-mkdir -p "${build}"
 cd "${root}"
+source dv/unit/verilator.sh
 
-verilator --binary --timing --assert --timescale 1ns/1ps \
-  -Irtl --top-module tb_qual -Mdir "${build}/obj" -o tb_qual \
-  rtl/tic_pkg.sv rtl/tic_qual.sv dv/unit/qual/tb_qual.sv > "${build}/build.log" 2>&1
+unit_build "${build}" tb_qual \
+  --timescale 1ns/1ps \
+  -Irtl \
+  rtl/tic_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_batch_window.sv rtl/tic_qual_flags.sv \
+  rtl/tic_qual_power.sv rtl/tic_qual_spread.sv rtl/tic_qual_reject.sv rtl/tic_qual.sv \
+  dv/unit/qual/tb_qual.sv
 
-"${build}/obj/tb_qual" +verilator+seed+"${seed}" | tee "${build}/run.log"
-grep -q " 0 failed$" "${build}/run.log"
+if unit_step run; then
+  unit_sim "${build}" tb_qual "${seed}"
+  grep -q " 0 failed$" "$(unit_log "${build}")"
+fi
