@@ -83,26 +83,150 @@ not bypassed) and not rejected get candidates.
 Qualification and rejection
 ---------------------------
 
-* qual aborts a batch as soon as a condition makes it useless: clip or impulse
-  count over threshold, external interference, invalid input, a slip (skew
-  part only), or, on sub-blocks of 256 samples per channel, a channel whose
-  highpass power falls below a set fraction of its broadband power, or total
-  power below a floor.
-* At batch end qual rejects a parameter whose spread across channels exceeds
-  its threshold. In track the offset update has a second, much tighter spread
-  limit on the corrected channel means, set from the expected drift and the
-  estimator noise. A weak tone at a multiple of fs/16, which passes the power
-  tests, is then rejected instead of being learned as channel offsets.
-* The highpass, the impulse detector and the sub-block power checks are never
-  clock gated. The estimator duty cycle gates only the batch accumulators and
-  the update logic, so the qualified flag stays valid for every sample in
-  every batch period.
+tic_qual watches the gocorr output, the skew estimator's slips and the
+statistics of each finished batch. It has three jobs: it marks every sample as
+qualified or not, it stops the framer while the input is unfit for estimation,
+and it rejects parts of a finished batch whose statistics disagree too much
+across channels. Every threshold is a ``QUAL_*`` field (see "Registers" in
+``doc/interface.rst``), and a field of 0 turns its check off. With the reset
+values only interference and invalid input abort a batch, and nothing is
+rejected.
+
+We form the highpass ``h = (x - x_prev) / 2`` of each channel's own sequence
+inside tic_qual instead of reading it from tic_gain_est. The highpass, the
+impulse detector and the sub-block tests are never clock gated. A later
+estimator duty cycle gates only the batch accumulators and the update logic, so
+the qualified bit and the abort causes stay valid for every sample in every
+batch period. The predecessor of a sample follows tic_gain_est (lane j of the
+previous valid beat, and in 8-way mode lane j + 8 of the previous beat for
+lane j and lane j of the same beat for lane j + 8). A sample whose predecessor
+is unknown, after a bubble or a mode change, gets a difference of 0.
+
+Sample flags
+~~~~~~~~~~~~
+
+A sample is an impulse when ``|h| > QUAL_IMPULSE.THRESH``, which is tested
+exactly as ``|x - x_prev| > 2 THRESH``. A beat is flagged when it is a
+bubble or any of its samples is clipped, invalid, interfered or an impulse.
+Its qualified bit is set only when no flagged beat lies within six beat slots
+before or after it and its coefficients are fit (track, or the host-owned case
+of "Qualification flag" in ``doc/interface.rst``). A core reset and a mode
+change always pass bubbles through the stream, so the window of a qualified
+beat never holds a beat from before such a restart. With ``THRESH = 0`` the
+qualified bit is exactly that of the interface specification.
+
+Abort causes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+     - Threshold
+   * - clip
+     - the clipped samples in the accumulated beats of the batch reach the limit
+     - ``QUAL_CLIP.LIMIT``
+   * - impulse
+     - the impulses in the accumulated beats of the batch reach the limit
+     - ``QUAL_IMPULSE.LIMIT``
+   * - interference
+     - a valid beat has an interference flag
+     - none
+   * - invalid input
+     - a valid beat has an invalid flag
+     - none
+   * - slip
+     - the first slip of an accumulated batch, skew part only
+     - none
+   * - tone
+     - in a sub-block, an active channel has ``P_hp < F 2^-S P_bb``
+     - ``QUAL_TONE.FRACTION`` (F), ``QUAL_TONE.SHIFT`` (S)
+   * - power
+     - in a sub-block, the mean of ``x^2`` over the samples of all active
+       channels is below the floor
+     - ``QUAL_FLOOR.FLOOR``
+
+The batch and sub-block counts are 16 bits wide and saturate. We chose not
+to abort on a slip. tic_skew_est already leaves the skew part of a slipped
+batch without a result, and the gain and offset statistics of that batch are
+still good, so a slip rejects only the skew part at the batch end and neither
+aborts nor holds.
+
+A sub-block is 256 samples of each channel (256 beats in 16-way mode, 128 in
+8-way mode). Sub-blocks restart at the first beat of every guard and of every
+accumulation, so a guard is one sub-block and a batch is ``N / 256`` of them,
+and a bubble drops the partial sub-block. With ``P_hp`` the sum of ``h^2`` and
+``P_bb`` the sum of ``x^2`` of a channel over the sub-block, the tone test is
+computed without rounding as ``sum (x - x_prev)^2 2^S < 4 F sum x^2``, and the
+power test as ``sum x^2 < FLOOR 256 C`` summed over the C active channels. A
+tone at exactly ``k fs/16`` is constant on every channel, so its highpass
+power is the noise alone and it fails the tone test.
+
+Aborts and holds
+~~~~~~~~~~~~~~~~
+
+While the calibration state is not off, the first abort cause raises
+``abort_o`` for one clock together with ``hold_o``. The framer abandons the
+batch in progress on the abort and starts no batch while the hold is high.
+Further causes keep the hold high without new aborts. A sub-block is dirty when
+it holds a beat with a sample cause, when its own clip or impulse count reaches
+the batch limit, or when it fails the tone or power test. The hold ends with
+the test result of a clean sub-block, provided the sub-block after it has had
+no event yet. Calibration turned off ends the hold at once.
+
+``hold_o`` therefore falls at most 522 clocks after the last disturbed beat
+leaves gocorr, which is two sub-blocks of 256 clocks and the 11 clocks of the
+sub-block test. The framer starts a guard on the next beat, so the first batch
+after a disturbance has its last beat at most ``778 + N`` clocks after the
+last disturbed beat (17,162 clocks at the default depth), one batch period
+after the hold ends, and its update swaps at most 177 clocks later.
+
+A cause can reach tic_qual after the framer has already closed its batch,
+because the abort takes about 11 clocks to come back to the framer. Such a
+batch still reaches its last beat, and tic_qual rejects all three of its
+parts. The abort then restarts the next batch's guard, which is harmless.
+
+Batch-end rejects
+~~~~~~~~~~~~~~~~~
+
+At the end of every batch that reaches its last beat, tic_qual compares the
+largest and smallest value of each statistic over the C active channels. No
+mean is formed, so the limits are applied as below with k the batch depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Statistic
+     - Rejected when
+   * - gain
+     - highpass sums of tic_gain_est
+     - ``(max - min) 256 C > GAIN sum``
+   * - skew
+     - interval sums of tic_skew_est
+     - ``(max - min) 256 C > SKEW sum``, or a slip in the batch
+   * - offset
+     - sample sums of tic_off_est
+     - ``max - min > OFFSET 16 2^k``, or in track
+       ``(max - min) 16 > OFFSET_TRACK 2^k``
+
+``GAIN`` and ``SKEW`` are limits on the spread relative to the mean in units
+of 1/256. ``OFFSET`` limits the spread of the channel means in units of 16
+output LSBs and ``OFFSET_TRACK`` in units of 1/16 LSB, all fields of
+``QUAL_SPREAD``. The state for the track limit is the one in force when
+tic_qual takes the batch's last beat. Every part is rejected when an abort
+cause hit an accumulated beat of the batch or a sub-block of the batch failed
+its tone or power test. A weak tone at a multiple of fs/16 that passes the
+tone test in track shows as a spread of the channel means and is then rejected
+by ``OFFSET_TRACK`` instead of being learned as channel offsets.
 
 Commits and rollback
 --------------------
 
 Every batch that reaches its last accumulated beat while calibration stays
-enabled and the mode unchanged gives exactly one update. After the batch's
+enabled and the mode unchanged gives exactly one update, unless a host
+rollback drops it at the next commit point. After the batch's
 last beat the skew estimator issues its divisions, the gain divisions of
 tic_lms follow on the same divider, the candidates enter tic_coef through the
 slew limit and the bound clamp, and one build and one swap follow, even when
@@ -124,7 +248,8 @@ and that update are merged as follows.
 * With no update pending (the first batch after an enable, a core reset or a
   mode change) the build follows the load at once.
 * A commit that changes the mode or disables calibration drops the update in
-  flight and follows the drain rule or the rule for a disabled loop.
+  flight and follows the drain rule or the rule for a disabled loop. A host
+  rollback drops it as well (see "Rollback" below).
 
 A swap that carries only an update does not raise ``COMMIT_DONE``.
 
@@ -168,13 +293,73 @@ starts to accumulate while the previous batch's update has not swapped.
 Rollback
 ~~~~~~~~
 
-* Rollback copies the last-good store back only for stages in automatic mode
-  and not frozen. Stages in override, freeze or bypass keep their present store
-  values, so host values survive an automatic rollback.
-* Whenever no batch is accumulating, because calibration is off or the framer
-  is held off by a disturbance, host commits and rollbacks take effect within
-  the same 128 clocks as when calibration is disabled. An automatic rollback on
-  an abort follows the same rule.
+tic_coef keeps two copies of the store next to the store itself.
+
+* The batch copy is taken in the clock after the first accumulated beat of
+  every batch leaves the framer. The store then equals the banks in use and
+  does not change until the batch's last beat.
+* When the update of that batch swaps without a rejected part, the batch copy
+  becomes last-good in the clock after the swap. Last-good is therefore the
+  store that corrected the latest accepted batch, not the store that its
+  update produced.
+* An update with a rejected part and a dropped update leave last-good as it
+  was. A core reset sets both copies to neutral.
+
+A rollback writes last-good into the store and then builds and swaps like a
+commit.
+
+* Only stages in automatic mode take their last-good values. Stages in freeze,
+  override or bypass keep their present store values, so host values survive
+  a rollback.
+* Every store value passes the bound clamp with the bounds in force. The slew
+  limit does not apply. A clamped value counts in ``CNT_CLAMP`` and raises
+  ``CLAMP`` as on any other way into the store.
+* The bank is built from the restored store for the mode in force, so a
+  rollback after a mode change maps the lanes and halves the skew of the
+  present mode.
+* The rollback has one build and one swap, which steps the epoch once and
+  counts once in ``CNT_SWAP``. That swap counts in ``CNT_ROLLBACK`` and raises
+  ``ROLLBACK``.
+
+A write of 1 to ``COMMIT.ROLLBACK`` requests a host rollback. It waits for
+the same commit point as ``COMMIT.APPLY``.
+
+* While calibrating, the commit point is the first beat of the next guard.
+  The rollback drops the update of the batch that has just ended, and its
+  build follows at once. We drop the update rather than apply it to the
+  restored store because its gain and offset statistics were measured on
+  samples corrected by the store that the rollback replaces, so its steps do
+  not fit last-good. The dropped batch still counts in ``CNT_BATCH``, and the
+  calibration state and the convergence run stay as they were.
+* While calibration is off, the swap follows within the 128 clocks of the
+  idle commit rule.
+* ``COMMIT.APPLY`` and ``COMMIT.ROLLBACK`` in one write act at one commit
+  point, the rollback first and the load second, with one build and one swap.
+  Both use the settings applied at that point, so a stage that the write puts
+  in override takes its ``OVR_*`` values, a stage that it puts in automatic
+  mode takes last-good, and every value is clamped to the new bounds. A write
+  that also changes the mode drops the update, and the rollback waits with the
+  load for the mode switch in the drain.
+* A rollback alone neither sets ``STATUS.COMMIT_PENDING`` nor raises
+  ``COMMIT_DONE``. A rollback written before the swap of the previous one gets
+  a swap of its own.
+
+When ``CTRL.ROLLBACK_AUTO`` is applied, a rollback replaces the update of a
+batch with a rejected part. It is issued in the clock after tic_lms reports
+the update done, together with the update's build, so it overwrites the
+candidates just written into the automatic stages and the batch still gives
+one swap. The update's outcome is taken as usual, so the state moves to hold
+and ``CNT_REJECT`` counts. Without ``ROLLBACK_AUTO`` the rejected update keeps
+the candidates of its accepted parameters.
+
+The following rules bind the parts that are not built yet.
+
+* Whenever no batch is accumulating because the framer is held off by a
+  disturbance, host commits and rollbacks take effect within the same 128
+  clocks as when calibration is disabled.
+* An aborted batch rolls back like a batch with a rejected part when
+  ``ROLLBACK_AUTO`` is applied, and that rollback follows the same 128-clock
+  rule.
 
 Resets
 ------

@@ -341,7 +341,9 @@ Each reset pin is synchronized in both directions by three flops. Its domain
 enters reset three clocks after the pin falls and leaves it three clocks after
 the pin rises, so a reset pulse must last at least four clocks with the clock
 running. One clock before a domain's internal reset asserts, the other domain
-starts to ignore it, and keeps ignoring it until the reset ends.
+starts to ignore it, and keeps ignoring it until the reset ends. At power-up
+the outputs are undefined until both domains have entered reset, so both pins
+must be held low for at least four clocks before the first use.
 
 .. list-table::
    :header-rows: 1
@@ -365,6 +367,122 @@ starts to ignore it, and keeps ignoring it until the reset ends.
      - The register file requests a commit of its reset values, exactly as a
        host write of ``COMMIT.APPLY``. The first APB transfer may start in the
        first clock after release.
+
+Capture
+-------
+
+Three buffers let the host look at the stream and at the coefficient history
+while the core runs. Each is a RAM of 256 words of 256 bits:
+
+* the raw buffer holds beats before correction, as converted from the inputs,
+* the corrected buffer holds the same beats as they leave on
+  ``m_axis_tdata_o``,
+* the history buffer holds one record of the active bank per swap, as a ring
+  of 64 records.
+
+Beat words have the layout of ``m_axis_tdata_o``, sample j in bits
+``16 j + 15 : 16 j``. Capture never changes the output stream.
+
+Triggers
+~~~~~~~~
+
+A capture is started by any trigger whose enable in ``CAP_CTRL`` is set: a
+write of 1 to ``COMMIT.CAPTURE``, a batch abort, or an accumulation clock that
+the skew estimator marks as a slip. Raw capture starts with the beat slot of
+the clock in which the trigger reaches the capture unit, or with the next slot
+when that clock has none, and stores 256 consecutive beat slots at addresses 0
+to 255. Bubbles are stored as they are, as zero. Corrected capture follows
+exactly 53 clocks (the latency) behind and stores the output of the same
+slots, so word a of both buffers is one beat before and after correction. A
+capture fills the raw buffer in 256 clocks in 16-way mode and in 512 clocks in
+8-way mode.
+
+A capture ends when its last corrected word is written. ``CAP_STATUS.BUSY``
+then falls, ``DONE`` rises and ``IRQ_STATUS.CAPTURE_DONE`` is set.
+``SOURCE`` shows every enabled trigger of the clock that started the capture.
+A start clears ``DONE`` and ``MISSED``.
+
+An enabled trigger in a clock where ``BUSY`` is set, including the clock of the
+last corrected write, is ignored and sets ``MISSED``. The capture in progress
+goes on unchanged. There is no arming step, so the next trigger after a
+capture overwrites both buffers. To keep a capture, the host clears the
+trigger enables before it reads the buffers.
+
+Coefficient history
+~~~~~~~~~~~~~~~~~~~
+
+While ``CAP_CTRL.HISTORY`` is set, every swap writes a record of the bank that
+has just become active, with its epoch, into record ``HIST_NEXT``.
+``HIST_NEXT`` steps once the record is written and wraps from 63 to 0, and
+``HIST_FULL`` is set at the first wrap. The newest record is therefore
+``HIST_NEXT - 1`` modulo 64, and while ``HIST_FULL`` is clear only the records
+below ``HIST_NEXT`` hold data. A record takes four clocks, and swaps are at
+least 50 clocks apart.
+
+Record r takes words ``4 r`` to ``4 r + 3``. Word ``4 r + k`` holds lanes
+``4 k`` to ``4 k + 3`` in 64-bit fields, lane ``4 k + i`` in bits
+``64 i + 63 : 64 i``. ``q`` and ``c`` are not stored because they follow from
+``r`` (see "Building a bank").
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of a lane field
+     - Contents
+   * - 17:0
+     - gain ``G``
+   * - 37:18
+     - offset ``O``
+   * - 55:38
+     - skew ``r``
+   * - 63:56
+     - epoch of the bank, as in ``m_axis_tuser_o[23:16]``
+
+Reading the buffers
+~~~~~~~~~~~~~~~~~~~
+
+The host selects a buffer, a word and a 32-bit slice in ``CAP_ADDR`` and reads
+the slice at ``CAP_DATA``. Slice s is bits ``32 s + 31 : 32 s`` of the word,
+and ``CAP_ADDR.RAM = 3`` selects no buffer and reads 0. ``CAP_DATA`` is the
+one register with wait states: ``pready_o`` stays low until the slice is
+there.
+
+Each buffer has one port. A write to a buffer always goes first, because
+neither a stream nor a history record can wait, so a read takes the first
+clock without a write to its buffer and returns the word as it is then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Read of a buffer that is not being written
+     - served at once
+   * - Read of the raw or corrected buffer while that buffer fills, 16-way
+       mode, including a trigger that arrives while the read waits
+     - waits for the buffer's last word, at most 256 clocks, and returns the
+       new capture's word
+   * - The same in 8-way mode
+     - served in the next clock without a beat slot. A word already written
+       holds the new beat, any other word the previous capture's.
+   * - Read of the history buffer while a record is written
+     - waits for the end of the record, at most four clocks, and sees the
+       whole record
+   * - Trigger while a read waits
+     - the read waits as above, the capture is not delayed
+
+Core reset
+~~~~~~~~~~
+
+A core reset stops a capture or a record in progress, drops an unanswered
+read and clears ``CAP_STATUS``. The buffers are not reset. Their contents are
+undefined after a core reset, including words written before it, until a new
+capture or record writes them. While the core is in reset, reads of
+``CAP_STATUS`` and ``CAP_DATA`` get PSLVERR without wait states, and a
+``CAP_DATA`` read that is waiting when the core enters reset ends with
+PSLVERR. ``CAP_CTRL`` and ``CAP_ADDR`` belong to the register file and keep
+their values. An APB reset in the middle of a ``CAP_DATA`` read abandons it,
+and the core drops the answer when the next read is requested.
 
 Registers
 ---------
@@ -393,7 +511,8 @@ above W-1.
      - ``CTRL``
      - RW
      - 0x1
-     - 0 ``CAL_EN``, 1 ``MODE`` (1 = 8-way), 2 ``ROLLBACK_AUTO``
+     - 0 ``CAL_EN``, 1 ``MODE`` (1 = 8-way), 2 ``ROLLBACK_AUTO`` (roll back
+       instead of an update with a rejected part, applied at a commit)
    * - 0x008
      - ``STAGE``
      - RW
@@ -404,7 +523,8 @@ above W-1.
      - ``COMMIT``
      - WO
      - 0x0
-     - 0 ``APPLY``, 1 ``ROLLBACK``, 2 ``CAPTURE``, read as 0
+     - 0 ``APPLY``, 1 ``ROLLBACK`` (restore the last-good store), 2
+       ``CAPTURE``, read as 0
    * - 0x010
      - ``BATCH``
      - RW
@@ -430,7 +550,14 @@ above W-1.
      - ``QUAL_*``
      - RW
      - 0x0
-     - qualification thresholds (clip, impulse, tone, floor, spread)
+     - qualification thresholds, each off at 0: ``QUAL_CLIP`` 15:0 ``LIMIT``
+       (clipped samples per batch), ``QUAL_IMPULSE`` 15:0 ``THRESH`` (on
+       ``|h|``, sample LSBs) and 31:16 ``LIMIT`` (impulses per batch),
+       ``QUAL_TONE`` 3:0 ``FRACTION`` and 11:8 ``SHIFT`` (highpass power
+       below ``FRACTION 2^-SHIFT`` of broadband power), ``QUAL_FLOOR`` 23:0
+       ``FLOOR`` (mean ``x^2``, LSB^2), ``QUAL_SPREAD`` 7:0 ``GAIN`` and 23:16
+       ``SKEW`` (1/256 of the mean), 15:8 ``OFFSET`` (16 LSBs) and 31:24
+       ``OFFSET_TRACK`` (1/16 LSB), see ``doc/calibration.rst``
    * - 0x040, 0x044
      - ``GAIN_MIN``, ``GAIN_MAX``
      - RW
@@ -493,11 +620,30 @@ above W-1.
      - RO, core
      - 65536, 0, 0
      - store values of channel m
-   * - 0x300 to 0x32C
-     - ``CAP_*``
+   * - 0x300
+     - ``CAP_CTRL``
      - RW
-     - 0
-     - capture control, status, address and data
+     - 0x0
+     - capture triggers enabled: 0 ``HOST`` (``COMMIT.CAPTURE``), 1
+       ``ABORT`` (batch abort), 2 ``SLIP``, and 3 ``HISTORY`` (a record per
+       swap)
+   * - 0x304
+     - ``CAP_STATUS``
+     - RO, core
+     - 0x0
+     - 0 ``BUSY``, 1 ``DONE``, 2 ``MISSED``, 5:3 ``SOURCE`` (host, abort,
+       slip), 11:6 ``HIST_NEXT``, 12 ``HIST_FULL``
+   * - 0x308
+     - ``CAP_ADDR``
+     - RW
+     - 0x0
+     - 2:0 ``SLICE``, 10:3 ``WORD``, 12:11 ``RAM`` (0 raw, 1 corrected, 2
+       history, 3 none)
+   * - 0x310
+     - ``CAP_DATA``
+     - RO, core
+     - undefined
+     - the slice selected by ``CAP_ADDR``, with wait states
 
 A ``BATCH.DEPTH`` outside 12 to 18, a bound that would exclude the neutral
 value (gain 65536, offset 0, skew 0) or a negative slew gets PSLVERR. The
@@ -526,7 +672,7 @@ a change one clock later. The interrupt bits are set as follows.
      - an accumulation clock is marked as a slip by the skew estimator
    * - 4
      - ``ROLLBACK``
-     - a rollback takes effect (not built, never set)
+     - a swap that carries a rollback, by the host or automatic
    * - 5
      - ``CLAMP``
      - a value is clamped on its way into the store
@@ -573,7 +719,7 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - impulses (not built, stays 0)
    * - 12
      - ``CNT_ROLLBACK``
-     - rollbacks (not built, stays 0)
+     - swaps that carry a rollback, by the host or automatic
    * - 13
      - ``CNT_SAT``
      - saturated output samples
@@ -599,8 +745,16 @@ Where requests meet
   leaves a new commit pending.
 * ``OVR_*`` and settings written while a commit is pending take effect in
   that commit.
-* ``COMMIT.APPLY`` and ``COMMIT.ROLLBACK`` in one write roll back first, then
-  apply.
+* ``COMMIT.ROLLBACK`` written while a rollback is pending merges with it. A
+  write in the clock of the commit point, or later, leaves a new rollback
+  pending.
+* ``COMMIT.APPLY`` and ``COMMIT.ROLLBACK`` in one write act at one commit
+  point with one swap. The rollback acts first and the load second, both with
+  the settings applied at that point (see "Rollback" in
+  ``doc/calibration.rst``).
+* A host rollback at a commit point drops the update in flight and has a swap
+  of its own. An automatic rollback shares the swap of the update that it
+  replaces.
 * ``CNT_CLAMP`` counts every value that the bound clamp or the slew limit
   changes on its way into the store, at a commit's override load and re-clamp
   as well as in automatic updates, even where the store already held the

@@ -149,22 +149,6 @@ Correction path
      - 5 bits
      - saturated samples of the valid beat on ``beat_o``
 
-.. list-table:: tic_qual
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Type
-     - Use
-   * - ``side_i``
-     - in
-     - ``beat_side_t``
-     - sideband at the gocorr output
-   * - ``qual_o``
-     - out
-     - ``lane_mask_t``
-     - qualified bits, aligned with ``tic_skewcorr.beat_o``
-
 Coefficients and control
 ------------------------
 
@@ -187,6 +171,18 @@ Coefficients and control
      - in
      - logic
      - pulse, load override stages and re-clamp the store
+   * - ``rollback_i``
+     - in
+     - logic
+     - pulse, take last-good into the automatic stages and re-clamp the store
+   * - ``snapshot_i``
+     - in
+     - logic
+     - pulse, copy the store into the batch copy
+   * - ``accept_i``
+     - in
+     - logic
+     - pulse, the batch copy becomes last-good
    * - ``cand_valid_i``, ``cand_chan_i``, ``cand_i``, ``cand_en_i``
      - in
      - logic, 4 bits, ``chan_param_t``, 3 bits
@@ -199,7 +195,7 @@ Coefficients and control
    * - ``build_busy_o``
      - out
      - logic
-     - high from ``load_i`` or ``build_i`` to the swap
+     - high from ``load_i``, ``rollback_i`` or ``build_i`` to the swap
    * - ``swap_o``
      - out
      - logic
@@ -230,6 +226,15 @@ the load to the swap, and the candidates land in the loaded store with the
 applied slew and bounds. A candidate registered in the clock of ``build_i``
 is in the bank. No candidate may arrive while a build runs, and the RTL
 asserts that.
+
+A rollback reaches tic_coef as a ``rollback_i`` pulse together with
+``build_i``. With ``load_i`` in the same clock the rollback acts first and
+the load second, and both select stages by the ``applied_i`` of that clock.
+``snapshot_i`` and ``accept_i`` act at the end of their clock, so a rollback
+in the clock of ``accept_i`` still restores the previous last-good, and an
+``accept_i`` in the clock of ``snapshot_i`` takes the previous batch copy. The
+RTL asserts that no candidate is registered in the clock of ``rollback_i`` and
+that every value written into the store lies within the applied bounds.
 
 .. list-table:: tic_regs (tic_reg_file in the APB domain, tic_core_ctrl in the core)
    :header-rows: 1
@@ -335,6 +340,113 @@ built in the clock after ``update_done_i``. The state machine follows
 "States" in ``doc/calibration.rst`` and takes an update's outcome at its
 swap. The RTL asserts that the swap of an update comes at most 177 clocks
 after the batch's last beat and before the next ``batch_first_i``.
+
+tic_qual
+--------
+
+tic_qual forms the qualified bit of every beat, holds and aborts batches
+through the framer, and rejects parts of a finished batch. It takes the gocorr
+output and forms its own highpass, so none of it depends on estimator logic
+that a duty cycle may gate. The rules are in "Qualification and rejection" of
+``doc/calibration.rst``. The thresholds come as ``qual_cfg_t`` from
+``tic_qual_pkg``, one field per ``QUAL_*`` field, and are latched at each
+guard start and followed directly while calibration is off or a hold is in
+force. tic_qual is built from tic_qual_flags (flag window and delay line),
+tic_qual_power (tone and power tests of a sub-block) and tic_qual_reject
+(batch-end rejects, with one tic_qual_spread per statistic that scans one
+channel per clock), and it shares tic_batch_window with the estimators.
+
+.. list-table:: tic_qual
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``beat_i``
+     - in
+     - ``beat_t``
+     - gocorr output
+   * - ``cal_state_i``
+     - in
+     - ``cal_state_e``
+     - calibration state, off clears the hold and stops aborts
+   * - ``batch_cfg_i``
+     - in
+     - ``batch_cfg_t``
+     - framed settings, the depth is taken with the first accumulated beat
+   * - ``qual_cfg_i``
+     - in
+     - ``qual_cfg_t``
+     - ``QUAL_*`` fields
+   * - ``slip_i``
+     - in
+     - 1
+     - ``tic_skew_est.slip_o``, one clock ahead of its beat on ``beat_i``
+       (two for the first clock of an 8-way pair)
+   * - ``gain_valid_i``, ``highpass_sum_i``
+     - in
+     - 1, 16 x 49
+     - from tic_gain_est
+   * - ``offset_valid_i``, ``offset_sum_i``
+     - in
+     - 1, 16 x 34
+     - from tic_off_est, signed
+   * - ``skew_valid_i``, ``skew_sum_i``
+     - in
+     - 1, 16 x 48
+     - ``result_valid_o`` and ``result_sum_o`` of tic_skew_est
+   * - ``qual_o``
+     - out
+     - ``lane_mask_t``
+     - qualified bits, aligned with ``tic_skewcorr.beat_o``
+   * - ``abort_o``
+     - out
+     - 1
+     - pulse, abandon the batch in progress (framer ``abort_i``, ``IRQ_STATUS.ABORT``)
+   * - ``hold_o``
+     - out
+     - 1
+     - level, start no batch (framer ``hold_i``)
+   * - ``cause_o``
+     - out
+     - 7
+     - pulses per cause in the order of ``CNT_ABORT_*`` (clip, impulse,
+       interference, invalid, slip, tone, power), with ``abort_o`` except
+       for slip
+   * - ``impulse_count_o``
+     - out
+     - 5
+     - impulses of one beat, for ``CNT_IMPULSE``
+   * - ``reject_valid_o``, ``reject_o``
+     - out
+     - 1, 3
+     - once per batch that reaches its last beat, rejected parts (gain,
+       offset, skew in bits 0 to 2, as ``tic_lms.reject_i``)
+
+Latencies count as in ``tic_pkg`` from the clock a beat is on ``beat_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Clocks
+   * - ``qual_o``
+     - ``SKEWCORR_LATENCY``
+   * - ``impulse_count_o``
+     - 4
+   * - ``abort_o``, ``hold_o``, ``cause_o`` from a beat
+     - 5
+   * - the same from a sub-block's tone or power test
+     - 11 after the sub-block's last beat
+   * - ``reject_valid_o``
+     - ``C + 7`` after the last of the three statistics, at most 96 after the
+       batch's last beat (asserted)
+
+A slip that arrives before its slot in 8-way mode waits for the slot. The
+RTL asserts that an abort comes with the hold and only while no hold is in
+force, that the hold ends only with a sub-block result or calibration off,
+and that every finished batch gets its reject within 96 clocks.
 
 Library
 -------
@@ -654,3 +766,95 @@ below ``CONV`` on every channel, and also when no parameter got any.
 The divider requests of tic_skew_est and tic_lms are merged by an OR after
 each is gated by its own valid. The candidates reach tic_coef at most C + 12
 clocks after the last statistic or division result.
+
+tic_capture
+-----------
+
+tic_capture holds the three capture RAMs of "Capture" in
+``doc/interface.rst``, each a ``tic_ram_sp``, and its types and register
+fields are in ``tic_capture_pkg``. The packed structs ``cap_ctrl_t``,
+``cap_sel_t`` and ``cap_status_t`` have the bit layout of ``CAP_CTRL``,
+``CAP_ADDR`` and ``CAP_STATUS``, so the register file connects them without
+reordering.
+
+.. list-table:: tic_capture
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``ctrl_i``
+     - in
+     - ``cap_ctrl_t``
+     - ``CAP_CTRL`` as written, trigger enables and history enable
+   * - ``trig_i``
+     - in
+     - ``cap_trig_t``
+     - pulses: host (``COMMIT.CAPTURE``), batch abort, slip
+   * - ``raw_slot_i``, ``raw_data_i``
+     - in
+     - logic, ``lanes_t``
+     - beat slot strobe and data of the raw tap
+   * - ``corr_data_i``
+     - in
+     - ``lanes_t``
+     - data of the corrected tap, ``CORR_DELAY`` clocks behind the raw tap
+   * - ``swap_i``, ``bank_sel_i``, ``epoch_i``
+     - in
+     - logic, logic, 8 bits
+     - ``tic_coef.swap_o`` and the active bank and epoch in its clock
+   * - ``bank_a_i``, ``bank_b_i``
+     - in
+     - ``bank_t``
+     - both banks, ``bank_sel_i`` selects
+   * - ``read_req_i``, ``read_sel_i``
+     - in
+     - logic, ``cap_sel_t``
+     - pulse, read one slice, and ``CAP_ADDR`` with it
+   * - ``read_valid_o``, ``read_data_o``
+     - out
+     - logic, 32 bits
+     - pulse with the slice
+   * - ``status_o``
+     - out
+     - ``cap_status_t``
+     - ``CAP_STATUS``
+   * - ``done_o``
+     - out
+     - logic
+     - pulse with the rise of ``status_o.done``, for ``CAPTURE_DONE``
+
+The parameter ``CORR_DELAY`` is ``LATENCY`` by default. The corrected tap must
+carry the raw tap's beat exactly ``CORR_DELAY`` clocks later, so the raw tap
+of tic_top is the converted beat of the input clock, ``LATENCY`` clocks ahead
+of ``m_axis_tdata_o``. Taken at the ingest output instead, it is
+``GOCORR_LATENCY + SKEWCORR_LATENCY`` clocks ahead, and ``CORR_DELAY`` must be
+set to that.
+
+Timing counts clocks as in ``tic_pkg``. An enabled trigger in clock t starts a
+capture when ``busy`` is low, and the raw beat of the first clock at or after
+t with ``raw_slot_i`` high is word 0. A raw beat of clock c and the corrected
+data of clock ``c + CORR_DELAY`` are written at the end of clocks ``c + 1``
+and ``c + CORR_DELAY + 1``. When the corrected word 255 is taken in clock e,
+``busy`` falls, ``done`` rises and ``done_o`` pulses in clock ``e + 1``. An
+enabled trigger in a clock with ``busy`` high sets ``missed`` from the next
+clock. A ``swap_i`` in clock t with ``ctrl_i.history`` high takes record word
+k from clock ``t + k`` for k from 0 to 3, and ``hist_next`` steps in clock
+``t + 4``. The active bank and ``epoch_i`` must hold for those four clocks,
+which tic_coef's spacing of swaps guarantees, and both are asserted.
+
+A read requested in clock t is pending from clock ``t + 1``. It takes its RAM
+in the first pending clock s in which that RAM takes no raw, corrected or
+history word, and ``read_valid_o`` pulses in clock ``s + 3`` with the word as
+written up to clock s. The fastest read therefore answers in clock ``t + 4``.
+A request may come in the clock of ``read_valid_o``. A request while a read
+is open replaces it, and only the new one is answered, so the register file
+does not need to track an answer across its own reset. It must end a waiting
+``CAP_DATA`` transfer with PSLVERR when the core enters reset, because a core
+reset drops the read. ``CAP_ADDR.RAM = 3`` reads 0 in the fastest time.
+
+The RAMs are not reset. Control state, the port enables and the read pipeline
+reset, so no RAM is written during a reset. The RTL asserts that a RAM port
+never takes a read and a write together, that no read waits more than 256
+clocks, and that the counters are at zero whenever no capture runs.

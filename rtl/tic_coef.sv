@@ -13,6 +13,9 @@ module tic_coef
     input  applied_t                     applied_i,
     input  store_t                       ovr_i,
     input  logic                         load_i,
+    input  logic                         rollback_i,
+    input  logic                         snapshot_i,
+    input  logic                         accept_i,
     input  logic                         cand_valid_i,
     input  logic        [LANE_IDX_W-1:0] cand_chan_i,
     input  chan_param_t                  cand_i,
@@ -68,6 +71,7 @@ module tic_coef
   wide_params_t bound_hi;
   wide_params_t slew;
   param_mask_t  override;
+  param_mask_t  restore;  // stages a rollback returns to last-good
 
   always_comb begin
     bound_lo[PARAM_GAIN] = WIDE_W'(applied_i.bounds.gain_min);
@@ -82,6 +86,9 @@ module tic_coef
     override[PARAM_GAIN] = applied_i.stages.gain == STAGE_OVERRIDE;
     override[PARAM_OFFSET] = applied_i.stages.offset == STAGE_OVERRIDE;
     override[PARAM_SKEW] = applied_i.stages.skew == STAGE_OVERRIDE;
+    restore[PARAM_GAIN] = applied_i.stages.gain == STAGE_AUTO;
+    restore[PARAM_OFFSET] = applied_i.stages.offset == STAGE_AUTO;
+    restore[PARAM_SKEW] = applied_i.stages.skew == STAGE_AUTO;
   end
 
   // CANDIDATE INPUT
@@ -149,31 +156,43 @@ module tic_coef
   end
 
   // STORE UPDATE
-  // A load re-clamps every value and takes the override stages from ovr_i. A
-  // candidate registered in the same clock still lands on its non-override values,
-  // which it has already clamped.
+  // A load or a rollback re-clamps every value. The load takes the override stages
+  // from ovr_i and the rollback takes the automatic stages from last-good, so both in
+  // one clock act as a rollback followed by a load. A candidate registered in the same
+  // clock as a load still lands on its non-override values, which it has already
+  // clamped.
   store_t store_d;
+  store_t good_q;
   logic [NUM_VALUES-1:0] changed;
+  logic [NUM_VALUES-1:0] outside;  // written outside the bounds, never expected
 
   always_comb begin
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
       wide_params_t current;
       wide_params_t loaded;
+      wide_params_t good;
       wide_params_t next;
       logic hit;
 
       current = widen(store_q[chan]);
       loaded = widen(ovr_i[chan]);
+      good = widen(good_q[chan]);
       hit = cand_valid_q && cand_chan_q == LANE_IDX_W'(chan);
       for (int param = 0; param < NUM_PARAMS; param++) begin
         logic  take_cand;
+        logic  take_host;
+        logic  take_good;
         wide_t source;
 
         take_cand = hit && cand_en_q[param];
-        source = override[param] ? loaded[param] : current[param];
+        take_host = load_i && override[param];
+        take_good = rollback_i && restore[param];
+        if (take_host) source = loaded[param];
+        else if (take_good) source = good[param];
+        else source = current[param];
         next[param] = take_cand ? cand_value[param] : current[param];
         changed[NUM_PARAMS*chan+param] = take_cand && cand_limited[param];
-        if (load_i && (override[param] || !take_cand)) begin
+        if ((load_i || rollback_i) && (take_host || take_good || !take_cand)) begin
           next[param] = source;
           changed[NUM_PARAMS*chan+param] = 1'b0;
           if (source < bound_lo[param]) begin
@@ -184,6 +203,8 @@ module tic_coef
             changed[NUM_PARAMS*chan+param] = 1'b1;
           end
         end
+        outside[NUM_PARAMS*chan+param] = (next[param] < bound_lo[param] ||
+            next[param] > bound_hi[param]) && (take_cand || load_i || rollback_i);
       end
       store_d[chan] = narrow(next);
     end
@@ -196,6 +217,27 @@ module tic_coef
       end
     end else begin
       store_q <= store_d;
+    end
+  end
+
+  // LAST-GOOD STORE
+  // The batch copy holds the store that corrects the batch in flight. It becomes
+  // last-good once that batch's update swaps without a rejected part.
+  store_t batch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        batch_q[chan] <= neutral_chan_param();
+        good_q[chan]  <= neutral_chan_param();
+      end
+    end else begin
+      if (snapshot_i) begin
+        batch_q <= store_q;
+      end
+      if (accept_i) begin
+        good_q <= batch_q;
+      end
     end
   end
 
@@ -215,7 +257,7 @@ module tic_coef
   end
 
   // BUILD CONTROL
-  // A load or build during a build restarts it, so the swap always reflects the
+  // A load, rollback or build during a build restarts it, so the swap always reflects the
   // latest store. The swap waits until the shadow bank has been out of use for
   // READ_ONLY_CLOCKS, and the builder keeps its result until then.
   coef_state_e state_q;
@@ -226,10 +268,13 @@ module tic_coef
   logic swap_go;
   logic [SINCE_SWAP_W-1:0] since_swap_q;
   bank_t built_bank;
+  logic store_write;
 
-  assign build_start = build_i || (load_i && state_q == COEF_BUILDING);
+  assign store_write = load_i || rollback_i;
+  assign build_start = build_i || (store_write && state_q == COEF_BUILDING);
   assign window_open = since_swap_q >= SINCE_SWAP_W'(READ_ONLY_CLOCKS - 1);
-  assign swap_go = state_q == COEF_BUILDING && build_done && window_open && !load_i && !build_i;
+  assign swap_go = state_q == COEF_BUILDING && build_done && window_open && !store_write &&
+      !build_i;
 
   always_comb begin
     state_d = state_q;
@@ -237,7 +282,7 @@ module tic_coef
       state_d = COEF_BUILDING;
     end else if (swap_go) begin
       state_d = COEF_IDLE;
-    end else if (load_i) begin
+    end else if (store_write) begin
       state_d = COEF_LOADED;
     end
   end
@@ -354,6 +399,8 @@ module tic_coef
   `TIC_ASSERT(applied_stable_in_build, clk_i, rst_ni,
               state_q == COEF_BUILDING && !build_start |-> $stable(applied_i))
   `TIC_ASSERT(candidates_before_build, clk_i, rst_ni, cand_valid_q |-> state_q != COEF_BUILDING)
+  `TIC_ASSERT(no_candidate_in_rollback, clk_i, rst_ni, rollback_i |-> !cand_valid_q)
+  `TIC_ASSERT(store_written_in_bounds, clk_i, rst_ni, outside == '0)
   `TIC_ASSERT(bounds_hold_neutral, clk_i, rst_ni, bounds_neutral)
   `TIC_ASSERT(slew_not_negative, clk_i, rst_ni, slew_positive)
 

@@ -10,9 +10,7 @@ module tic_core_ctrl
     input  logic                       regs_iso_i,
     // register file
     input  applied_t                   req_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  host_cmd_t                  cmd_i,               // rollback is not built
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  host_cmd_t                  cmd_i,
     // framer and coefficients
     input  logic                       guard_start_i,
     input  logic                       batch_first_i,
@@ -24,6 +22,9 @@ module tic_core_ctrl
     output applied_t                   applied_o,
     output logic                       drain_o,
     output logic                       load_o,
+    output logic                       rollback_o,
+    output logic                       snapshot_o,
+    output logic                       accept_o,
     output logic                       build_o,
     output cal_state_e                 cal_state_o,
     output logic                       coef_ok_o,
@@ -40,6 +41,7 @@ module tic_core_ctrl
     output logic                       enter_track_o,
     output logic                       enter_hold_o,
     output logic                       reject_o,
+    output logic                       rollback_done_o,
     output core_status_t               status_o
 );
 
@@ -81,18 +83,28 @@ module tic_core_ctrl
   logic         boot_q;  // first clock after reset
   applied_t     applied_q;
   applied_t     applied_d;
-  logic         request_q;  // waiting for its commit point
+  logic         request_q;  // apply waiting for its commit point
   logic         request_d;
+  logic         rollback_request_q;  // host rollback waiting for its commit point
+  logic         rollback_request_d;
   logic         active_q;  // past its commit point, waiting for the swap
   logic         active_d;
+  logic         apply_active_q;  // the same, for a commit that applies settings
+  logic         apply_active_d;
   logic         drain_q;
   logic         drain_d;
   drain_count_t drain_count_q;
   drain_count_t drain_count_d;
   logic         switch_wait_q;  // mode change, build deferred to the switch
   logic         switch_wait_d;
+  logic         switch_rollback_q;  // rollback deferred to the switch
   mode_e        mode_next_q;
   logic         load_q;
+  logic         rollback_q;
+  logic         rollback_open_q;  // rollback issued, swap not yet seen
+  logic         rollback_done_q;
+  logic         snapshot_q;
+  logic         accept_q;
   logic         build_q;
   logic         build_open_q;  // build issued, swap not yet seen
   logic         commit_done_q;
@@ -121,32 +133,55 @@ module tic_core_ctrl
   assign applied_o = (boot_q && !regs_iso_i) ? req_i : applied_q;
 
   // COMMIT POINT
+  // A host rollback waits for the same commit point as an apply and shares its build. It
+  // drops the update in flight, whose statistics were measured against the store it replaces.
   logic host_apply;
+  logic host_rollback;
+  logic host_pending;
   logic commit_ready;
   logic commit_point;
+  logic apply_point;
+  logic rollback_point;
   logic mode_change;
   logic mode_switch;
   logic drain_last;
   logic update_drop;
   logic update_merge;
   logic update_end;
+  logic auto_rollback;
 
-  assign host_apply   = cmd_i.apply && !regs_iso_i;
-  assign commit_ready = request_q && !active_q && !drain_q && !build_busy_i && !regs_iso_i;
-  assign commit_point = commit_ready && (!applied_o.cal_en || guard_start_i);
-  assign mode_change  = commit_point && (req_i.mode != applied_o.mode);
-  assign update_drop  = commit_point && (mode_change || !req_i.cal_en);
-  assign update_merge = commit_point && update_live_q && !update_drop;
-  assign update_end   = update_done_i && update_live_q;
+  assign host_apply     = cmd_i.apply && !regs_iso_i;
+  assign host_rollback  = cmd_i.rollback && !regs_iso_i;
+  assign host_pending   = request_q || rollback_request_q;
+  assign commit_ready   = host_pending && !active_q && !drain_q && !build_busy_i && !regs_iso_i;
+  assign commit_point   = commit_ready && (!applied_o.cal_en || guard_start_i);
+  assign apply_point    = commit_point && request_q;
+  assign rollback_point = commit_point && rollback_request_q;
+  assign mode_change    = apply_point && (req_i.mode != applied_o.mode);
+  assign update_drop    = rollback_point || mode_change || (apply_point && !req_i.cal_en);
+  assign update_merge   = apply_point && update_live_q && !update_drop;
+  assign update_end     = update_done_i && update_live_q;
+  assign auto_rollback  = update_end && update_rejected_i && applied_o.rollback_auto;
 
   // The last valid beat entered in the clock of the commit point, so it has left the output
   // LATENCY clocks after the first drain clock.
-  assign mode_switch  = drain_q && switch_wait_q && drain_count_q == drain_count_t'(LATENCY - 1);
-  assign drain_last   = drain_q && drain_count_q == drain_count_t'(MODE_DRAIN_CLOCKS - 1);
+  assign mode_switch    = drain_q && switch_wait_q && drain_count_q == drain_count_t'(LATENCY - 1);
+  assign drain_last     = drain_q && drain_count_q == drain_count_t'(MODE_DRAIN_CLOCKS - 1);
+
+  // STORE REQUESTS
+  // Every rollback goes out with a build, so it swaps on its own or with the update it replaces.
+  logic load_issue;
+  logic rollback_issue;
+  logic build_issue;
+
+  assign load_issue = (apply_point && !mode_change) || mode_switch;
+  assign rollback_issue = (rollback_point && !mode_change) || (mode_switch && switch_rollback_q) ||
+      auto_rollback;
+  assign build_issue = (commit_point && !mode_change && !update_merge) || mode_switch || update_end;
 
   always_comb begin
     applied_d = applied_o;
-    if (commit_point) begin
+    if (apply_point) begin
       applied_d = req_i;
       applied_d.mode = applied_o.mode;
     end
@@ -156,13 +191,17 @@ module tic_core_ctrl
   end
 
   assign request_d = (request_q && !commit_point) || host_apply;
+  assign rollback_request_d = (rollback_request_q && !commit_point) || host_rollback;
 
   always_comb begin
     active_d = active_q;
+    apply_active_d = apply_active_q;
     if (commit_point) begin
       active_d = 1'b1;
+      apply_active_d = request_q;
     end else if (swap_i && !switch_wait_q) begin
       active_d = 1'b0;
+      apply_active_d = 1'b0;
     end
   end
 
@@ -240,12 +279,20 @@ module tic_core_ctrl
       boot_q              <= 1'b1;
       applied_q           <= APPLIED_RESET;
       request_q           <= 1'b1;
+      rollback_request_q  <= 1'b0;
       active_q            <= 1'b0;
+      apply_active_q      <= 1'b0;
       drain_q             <= 1'b0;
       drain_count_q       <= '0;
       switch_wait_q       <= 1'b0;
+      switch_rollback_q   <= 1'b0;
       mode_next_q         <= MODE_16WAY;
       load_q              <= 1'b0;
+      rollback_q          <= 1'b0;
+      rollback_open_q     <= 1'b0;
+      rollback_done_q     <= 1'b0;
+      snapshot_q          <= 1'b0;
+      accept_q            <= 1'b0;
       build_q             <= 1'b0;
       build_open_q        <= 1'b0;
       commit_done_q       <= 1'b0;
@@ -263,26 +310,36 @@ module tic_core_ctrl
       enter_hold_q        <= 1'b0;
       reject_q            <= 1'b0;
     end else begin
-      boot_q        <= 1'b0;
-      applied_q     <= applied_d;
-      request_q     <= request_d;
-      active_q      <= active_d;
-      drain_q       <= drain_d;
-      drain_count_q <= drain_count_d;
-      switch_wait_q <= switch_wait_d;
+      boot_q             <= 1'b0;
+      applied_q          <= applied_d;
+      request_q          <= request_d;
+      rollback_request_q <= rollback_request_d;
+      active_q           <= active_d;
+      apply_active_q     <= apply_active_d;
+      drain_q            <= drain_d;
+      drain_count_q      <= drain_count_d;
+      switch_wait_q      <= switch_wait_d;
       if (mode_change) begin
         mode_next_q <= req_i.mode;
+        switch_rollback_q <= rollback_point;
+      end else if (mode_switch) begin
+        switch_rollback_q <= 1'b0;
       end
-      load_q        <= (commit_point && !mode_change) || mode_switch;
-      build_q       <= (commit_point && !mode_change && !update_merge) || mode_switch || update_end;
-      build_open_q  <= build_q || (build_open_q && !swap_i);
-      commit_done_q <= active_q && swap_i && !switch_wait_q;
-      mode_done_q   <= drain_last;
-      state_q       <= state_d;
-      hold_from_q   <= hold_from_d;
-      run_q         <= run_d;
-      update_live_q <= update_live_d;
-      update_swap_q <= update_swap_d;
+      load_q          <= load_issue;
+      rollback_q      <= rollback_issue;
+      build_q         <= build_issue;
+      build_open_q    <= build_q || (build_open_q && !swap_i);
+      rollback_open_q <= rollback_q || (rollback_open_q && !swap_i);
+      rollback_done_q <= rollback_open_q && swap_i;
+      snapshot_q      <= batch_first_i;
+      accept_q        <= outcome && !outcome_rejected_q;
+      commit_done_q   <= apply_active_q && swap_i && !switch_wait_q;
+      mode_done_q     <= drain_last;
+      state_q         <= state_d;
+      hold_from_q     <= hold_from_d;
+      run_q           <= run_d;
+      update_live_q   <= update_live_d;
+      update_swap_q   <= update_swap_d;
       if (update_end) begin
         outcome_converged_q <= update_converged_i;
         outcome_rejected_q  <= update_rejected_i;
@@ -304,12 +361,15 @@ module tic_core_ctrl
 
   assign drain_o = drain_q;
   assign load_o = load_q;
+  assign rollback_o = rollback_q;
+  assign snapshot_o = snapshot_q;
+  assign accept_o = accept_q;
   assign build_o = build_q;
   assign cal_state_o = state_q;
   // Host-owned coefficients count only once their commit has swapped, so the neutral banks
   // after a core reset are never marked fit.
   assign coef_ok_o = state_q == CAL_TRACK
-                  || (!applied_o.cal_en && all_override && !request_q && !active_q);
+                  || (!applied_o.cal_en && all_override && !request_q && !apply_active_q);
   assign update_live_o = update_live_q;
   assign update_clear_o = update_clear_q;
   assign ref_clear_o = ref_clear_q;
@@ -318,11 +378,12 @@ module tic_core_ctrl
   assign enter_track_o = enter_track_q;
   assign enter_hold_o = enter_hold_q;
   assign reject_o = reject_q;
+  assign rollback_done_o = rollback_done_q;
 
   always_comb begin
     status_o.cal_state = state_q;
     status_o.mode = applied_o.mode;
-    status_o.commit_pending = request_q || active_q;
+    status_o.commit_pending = request_q || apply_active_q;
     status_o.bank_sel = bank_sel_i;
     status_o.epoch = epoch_i;
   end
@@ -336,6 +397,10 @@ module tic_core_ctrl
   `TIC_ASSERT(no_swap_before_switch, clk_i, rst_ni, switch_wait_q |-> !swap_i)
   `TIC_ASSERT(switch_finds_coef_idle, clk_i, rst_ni, mode_switch |-> !build_busy_i)
   `TIC_ASSERT(commit_one_at_a_time, clk_i, rst_ni, commit_point |-> !active_q && !drain_q)
+  `TIC_ASSERT(rollback_has_build, clk_i, rst_ni, rollback_q |-> build_q)
+  `TIC_ASSERT(rollback_one_per_swap, clk_i, rst_ni, rollback_q |-> !rollback_open_q)
+  `TIC_ASSERT(rollback_drops_update, clk_i, rst_ni,
+              rollback_point && !batch_last_i |=> !update_live_q)
   `TIC_ASSERT(drain_ends_after_swap, clk_i, rst_ni, drain_last |-> !active_q || swap_i)
   `TIC_ASSERT(mode_moves_in_drain, clk_i, rst_ni,
               applied_d.mode != applied_o.mode |-> drain_q && !boot_q)
@@ -365,7 +430,7 @@ module tic_core_ctrl
       idle_wait_q <= 0;
     end else begin
       drain_run_q <= drain_o ? drain_run_q + 1 : 0;
-      if (!status_o.commit_pending || applied_o.cal_en || drain_q || regs_iso_i) begin
+      if (!(host_pending || active_q) || applied_o.cal_en || drain_q || regs_iso_i) begin
         idle_wait_q <= 0;
       end else begin
         idle_wait_q <= idle_wait_q + 1;

@@ -202,6 +202,7 @@ package tic_pkg;
     logic enter_track;  // the state entered track
     logic enter_hold;  // the state entered hold
     logic reject;  // an update with a rejected part swapped
+    logic rollback;  // a swap carried a rollback
     logic slip;  // skew_est marked an accumulation clock as a slip
     logic div_ovf;  // a division of the loop overflowed
     logic [5:0] clamp_count;  // values bound or slew clamped this clock

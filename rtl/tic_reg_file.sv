@@ -509,6 +509,7 @@ module tic_reg_file
     end
     count_inc[CNT_BATCH]  = COUNT_INC_W'(events.batch_done);
     count_inc[CNT_REJECT] = COUNT_INC_W'(events.reject);
+    count_inc[CNT_ROLLBACK] = COUNT_INC_W'(events.rollback);
     count_inc[CNT_SLIP]   = COUNT_INC_W'(events.slip);
     count_inc[CNT_CLIP]   = COUNT_INC_W'(events.clip_count);
     count_inc[CNT_SAT]    = COUNT_INC_W'(events.sat_count);
@@ -544,6 +545,7 @@ module tic_reg_file
     irq_set = '0;
     irq_set[IRQ_CONVERGED] = events.enter_track;
     irq_set[IRQ_HOLD] = events.enter_hold;
+    irq_set[IRQ_ROLLBACK] = events.rollback;
     irq_set[IRQ_SLIP] = events.slip;
     irq_set[IRQ_DIV_OVF] = events.div_ovf;
     irq_set[IRQ_CLAMP] = |events.clamp_count;

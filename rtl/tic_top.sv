@@ -74,6 +74,9 @@ module tic_top
   core_status_t status;
   logic drain;
   logic load;
+  logic rollback;
+  logic snapshot;
+  logic accept;
   logic build;
   logic coef_ok;
   logic commit_done;
@@ -81,6 +84,7 @@ module tic_top
   logic enter_track;
   logic enter_hold;
   logic reject;
+  logic rollback_done;
 
   // CALIBRATION LOOP
   localparam int POWER_W = 49;
@@ -218,11 +222,38 @@ module tic_top
   );
 
   // QUALIFICATION
+  // The thresholds are tied off until the register file passes QUAL_* to the core, and the
+  // batch-level outputs wait for the loop's abort handling.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic qual_abort;
+  logic qual_hold;
+  tic_qual_pkg::cause_mask_t qual_cause;
+  logic [4:0] qual_impulse_count;
+  logic qual_reject_valid;
+  tic_qual_pkg::part_mask_t qual_reject;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tic_qual u_qual (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_n),
-      .side_i(gocorr_beat.side),
-      .qual_o(qual)
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .beat_i         (gocorr_beat),
+      .cal_state_i    (cal_state),
+      .batch_cfg_i    (batch_cfg_framed),
+      .qual_cfg_i     ('0),
+      .slip_i         (skew_slip),
+      .gain_valid_i   (gain_sums_valid),
+      .highpass_sum_i (highpass_sum),
+      .offset_valid_i (offset_sums_valid),
+      .offset_sum_i   (offset_sum),
+      .skew_valid_i   (skew_result_valid),
+      .skew_sum_i     (skew_result_sum),
+      .qual_o         (qual),
+      .abort_o        (qual_abort),
+      .hold_o         (qual_hold),
+      .cause_o        (qual_cause),
+      .impulse_count_o(qual_impulse_count),
+      .reject_valid_o (qual_reject_valid),
+      .reject_o       (qual_reject)
   );
 
   // SKEW ESTIMATOR ALIGNMENT
@@ -416,6 +447,9 @@ module tic_top
       .applied_i    (applied),
       .ovr_i        (overrides),
       .load_i       (load),
+      .rollback_i   (rollback),
+      .snapshot_i   (snapshot),
+      .accept_i     (accept),
       .cand_valid_i (cand_valid),
       .cand_chan_i  (cand_chan),
       .cand_i       (cand),
@@ -474,6 +508,9 @@ module tic_top
       .applied_o         (applied),
       .drain_o           (drain),
       .load_o            (load),
+      .rollback_o        (rollback),
+      .snapshot_o        (snapshot),
+      .accept_o          (accept),
       .build_o           (build),
       .cal_state_o       (cal_state),
       .coef_ok_o         (coef_ok),
@@ -488,6 +525,7 @@ module tic_top
       .enter_track_o     (enter_track),
       .enter_hold_o      (enter_hold),
       .reject_o          (reject),
+      .rollback_done_o   (rollback_done),
       .status_o          (status)
   );
 
@@ -499,6 +537,7 @@ module tic_top
   assign events.enter_track = enter_track;
   assign events.enter_hold = enter_hold;
   assign events.reject = reject;
+  assign events.rollback = rollback_done;
   assign events.slip = skew_slip;
   assign events.div_ovf = div_res_valid && div_res_ovf;
   assign events.clamp_count = clamp_count;

@@ -17,6 +17,9 @@ module tb_coef #(
   applied_t applied;
   store_t ovr;
   logic load = 1'b0;
+  logic rollback = 1'b0;
+  logic snapshot = 1'b0;
+  logic accept = 1'b0;
   logic cand_valid = 1'b0;
   logic [LANE_IDX_W-1:0] cand_chan = '0;
   chan_param_t cand = '0;
@@ -44,6 +47,9 @@ module tb_coef #(
       .applied_i    (applied),
       .ovr_i        (ovr),
       .load_i       (load),
+      .rollback_i   (rollback),
+      .snapshot_i   (snapshot),
+      .accept_i     (accept),
       .cand_valid_i (cand_valid),
       .cand_chan_i  (cand_chan),
       .cand_i       (cand),
@@ -236,6 +242,8 @@ module tb_coef #(
 
   // CHECKER STATE
   model_store_t model;
+  model_store_t model_batch;  // store taken by the last snapshot
+  model_store_t model_good;  // last-good store
   int errors = 0;
   int swaps = 0;
   int window_limited = 0;
@@ -249,6 +257,84 @@ module tb_coef #(
   int c_saturated = 0;
   int eight_way_builds = 0;
   int bypass_builds = 0;
+  int rollbacks = 0;
+  int rollback_restored = 0;  // values that a rollback changed
+  int rollback_clamped = 0;  // last-good values clamped to the present bounds
+  int rollback_loads = 0;  // rollbacks in the clock of a load
+  int rollback_updates = 0;  // rollbacks of a loaded store that took candidates
+  int rollback_8way = 0;
+  bit stage_combos[64];  // stage controls seen by a rollback that was built
+
+  function automatic model_store_t neutral_model();
+    model_store_t value;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) value[chan] = split(neutral_chan_param());
+    return value;
+  endfunction
+
+  // STORE MODEL
+  // One clock of store writes. The candidate registered in the previous clock is limited
+  // against the present value, then a rollback takes last-good into the automatic stages,
+  // a load takes the host values into the override stages, and both re-clamp every value.
+  // The batch copy and last-good move at the end of the clock.
+  task automatic model_write(input applied_t settings, input store_t host, input logic load_now,
+                             input logic rollback_now, input logic snapshot_now,
+                             input logic accept_now, input logic cand_now,
+                             input logic [LANE_IDX_W-1:0] cand_chan_now,
+                             input chan_param_t cand_now_value, input logic [2:0] cand_en_now,
+                             output int count);
+    model_store_t next;
+    params_t requested;
+    next = model;
+    count = 0;
+    requested = split(cand_now_value);
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      params_t loaded;
+      loaded = split(host[chan]);
+      for (int param = 0; param < NUM_PARAMS; param++) begin
+        logic hit;
+        logic flag;
+        hit  = cand_now && cand_chan_now == LANE_IDX_W'(chan) && cand_en_now[param];
+        flag = 1'b0;
+        if (hit) begin
+          longint stepped;
+          longint present;
+          present = model[chan][param];
+          stepped = clamp(requested[param], present - slew_limit(settings, param),
+                          present + slew_limit(settings, param));
+          next[chan][param] = clamp(stepped, low_bound(settings, param),
+                                    high_bound(settings, param));
+          flag = stepped != requested[param] || next[chan][param] != stepped;
+          cands_applied++;
+        end
+        if (load_now || rollback_now) begin
+          longint source;
+          source = next[chan][param];
+          if (load_now && stage_of(settings, param) == STAGE_OVERRIDE) begin
+            source = loaded[param];
+            flag   = 1'b0;
+          end else if (rollback_now && stage_of(settings, param) == STAGE_AUTO) begin
+            source = model_good[chan][param];
+            flag   = 1'b0;
+            if (source != model[chan][param]) rollback_restored++;
+          end
+          next[chan][param] = clamp(source, low_bound(settings, param),
+                                    high_bound(settings, param));
+          if (next[chan][param] != source) begin
+            flag = 1'b1;
+            if (rollback_now && stage_of(settings, param) == STAGE_AUTO) rollback_clamped++;
+          end
+        end
+        if (flag) count++;
+      end
+    end
+    if (accept_now) model_good = model_batch;
+    if (snapshot_now) model_batch = model;
+    model = next;
+    if (rollback_now) begin
+      rollbacks++;
+      if (load_now) rollback_loads++;
+    end
+  endtask
 
   task automatic fail(string what);
     errors++;
@@ -306,6 +392,11 @@ module tb_coef #(
   bank_t dir_shadow;
   bank_t dir_expected;
   logic dir_pending;
+  logic dir_loaded;  // store written, build not yet requested
+  logic dir_cand_valid;  // candidate registered by the DUT in this clock
+  logic [LANE_IDX_W-1:0] dir_cand_chan;
+  chan_param_t dir_cand;
+  logic [2:0] dir_cand_en;
   int dir_counts[$];
   int mid_resets = 0;
   int busy_resets = 0;
@@ -347,12 +438,39 @@ module tb_coef #(
     end
   endtask
 
-  // One clock with the checks of the random phase, the pulses ended after the edge.
+  // One clock with the checks of the random phase. The requests driven before it are
+  // modelled first, and every pulse ends after the edge.
   task automatic dir_clock();
+    int   count;
+    logic start;
+    model_write(applied, ovr, load, rollback, snapshot, accept, dir_cand_valid, dir_cand_chan,
+                dir_cand, dir_cand_en, count);
+    dir_counts[dir_counts.size()-1] = count;
+    start = build || ((load || rollback) && dir_pending);
+    if (start) begin
+      dir_expected = build_bank(model, applied);
+      dir_pending = 1'b1;
+      dir_loaded = 1'b0;
+      if (rollback) begin
+        stage_combos[{applied.stages.skew, applied.stages.offset, applied.stages.gain}] = 1'b1;
+      end
+    end else if (load || rollback) begin
+      dir_loaded = 1'b1;
+    end
+    if (cand_valid && (dir_pending || start)) fail("testbench sent a candidate during a build");
+    dir_cand_valid = cand_valid;
+    dir_cand_chan = cand_chan;
+    dir_cand = cand;
+    dir_cand_en = cand_en;
+
     @(posedge clk);
     #1;
-    load  = 1'b0;
+    load = 1'b0;
     build = 1'b0;
+    rollback = 1'b0;
+    snapshot = 1'b0;
+    accept = 1'b0;
+    cand_valid = 1'b0;
     check_store();
     if (clamp_count != 6'(dir_counts[0])) begin
       fail($sformatf("clamp count %0d, expected %0d", clamp_count, dir_counts[0]));
@@ -369,37 +487,20 @@ module tb_coef #(
     end
     if (bank_sel !== dir_sel) fail("bank select");
     if (epoch !== dir_epoch) fail("epoch");
-    if (build_busy !== dir_pending) fail($sformatf("build busy is %0b", build_busy));
+    if (build_busy !== (dir_pending || dir_loaded)) begin
+      fail($sformatf("build busy is %0b", build_busy));
+    end
     check_bank(dir_sel ? bank_b : bank_a, dir_active, "active bank");
     check_bank(dir_sel ? bank_a : bank_b, dir_shadow, "shadow bank");
   endtask
 
   // Load negative skews and request a build at the next edge.
   task automatic dir_start(mode_e mode);
-    applied_t settings;
-    store_t host;
-    int count;
-    settings = negative_skew_applied(mode);
-    host = negative_skew_store();
-    applied = settings;
-    ovr = host;
+    applied = negative_skew_applied(mode);
+    ovr = negative_skew_store();
     load = 1'b1;
     build = 1'b1;
     cand_valid = 1'b0;
-    count = 0;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      params_t loaded;
-      loaded = split(host[chan]);
-      for (int param = 0; param < NUM_PARAMS; param++) begin
-        longint source;
-        source = stage_of(settings, param) == STAGE_OVERRIDE ? loaded[param] : model[chan][param];
-        model[chan][param] = clamp(source, low_bound(settings, param), high_bound(settings, param));
-        if (model[chan][param] != source) count++;
-      end
-    end
-    dir_counts[dir_counts.size()-1] = count;
-    dir_expected = build_bank(model, settings);
-    dir_pending = 1'b1;
   endtask
 
   // Clocks from the request to the swap of a build started by dir_start.
@@ -419,8 +520,13 @@ module tb_coef #(
     rst_n = 1'b0;
     load = 1'b0;
     build = 1'b0;
+    rollback = 1'b0;
+    snapshot = 1'b0;
+    accept = 1'b0;
     cand_valid = 1'b0;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) model[chan] = split(neutral_chan_param());
+    model = neutral_model();
+    model_batch = neutral_model();
+    model_good = neutral_model();
     repeat (clocks) begin
       @(posedge clk);
       #1;
@@ -433,6 +539,8 @@ module tb_coef #(
     dir_shadow = neutral_bank_value();
     dir_expected = neutral_bank_value();
     dir_pending = 1'b0;
+    dir_loaded = 1'b0;
+    dir_cand_valid = 1'b0;
     dir_counts = '{0, 0};
     check_reset_state("after reset");
     // nothing may swap without a new build
@@ -468,6 +576,107 @@ module tb_coef #(
     end
   endtask
 
+  // ROLLBACK CASES
+  // Every stage control combination rolls back after a bound change and a mode change,
+  // and again after a load and candidates, as the core does when a rejected update
+  // follows a host commit.
+  function automatic store_t draw_store();
+    store_t host;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) host[chan] = draw_param(model[chan]);
+    return host;
+  endfunction
+
+  function automatic applied_t wide_applied(mode_e mode);
+    applied_t settings;
+    settings = draw_applied();
+    settings.mode = mode;
+    settings.stages.gain = STAGE_OVERRIDE;
+    settings.stages.offset = STAGE_OVERRIDE;
+    settings.stages.skew = STAGE_OVERRIDE;
+    settings.bounds.gain_min = -131072;
+    settings.bounds.gain_max = 131071;
+    settings.bounds.offset_min = -524288;
+    settings.bounds.offset_max = 524287;
+    settings.bounds.skew_min = -131072;
+    settings.bounds.skew_max = 131071;
+    return settings;
+  endfunction
+
+  task automatic dir_build(output int clocks);
+    build = 1'b1;
+    dir_finish(clocks);
+    repeat (READ_ONLY_CLOCKS) dir_clock();
+  endtask
+
+  int after_reset_rollbacks = 0;
+
+  task automatic rollback_sweep();
+    int clocks;
+    // last-good is neutral after a reset
+    dir_reset(4);
+    applied = wide_applied(MODE_16WAY);
+    ovr = draw_store();
+    load = 1'b1;
+    dir_build(clocks);
+    applied.stages = '0;
+    rollback = 1'b1;
+    dir_build(clocks);
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      if (store[chan] != neutral_chan_param()) fail("rollback after reset is not neutral");
+    end
+    after_reset_rollbacks++;
+
+    for (int combo = 0; combo < 64; combo++) begin
+      stage_ctrls_t stages;
+      mode_e first_mode;
+      stages.gain = stage_ctrl_e'(combo % 4);
+      stages.offset = stage_ctrl_e'((combo / 4) % 4);
+      stages.skew = stage_ctrl_e'(combo / 16);
+      first_mode = mode_e'(combo % 2);
+
+      // a last-good store from host values in full-range bounds
+      applied = wide_applied(first_mode);
+      ovr = draw_store();
+      load = 1'b1;
+      dir_build(clocks);
+      snapshot = 1'b1;
+      dir_clock();
+      accept = 1'b1;
+      dir_clock();
+
+      // new host values, bounds and mode, then a rollback alone
+      applied = draw_applied();
+      applied.mode = mode_e'(!first_mode);
+      applied.stages = stages;
+      ovr = draw_store();
+      load = 1'b1;
+      dir_build(clocks);
+      rollback = 1'b1;
+      dir_build(clocks);
+
+      // a load, candidates for the automatic stages, then a rollback with its build
+      applied = draw_applied();
+      applied.mode = mode_e'(!first_mode);
+      applied.stages = stages;
+      ovr = draw_store();
+      load = 1'b1;
+      dir_clock();
+      for (int k = 0; k < 3; k++) begin
+        cand_valid = 1'b1;
+        cand_chan = LANE_IDX_W'($urandom);
+        cand = draw_param(model[cand_chan]);
+        cand_en = {stages.skew == STAGE_AUTO, stages.offset == STAGE_AUTO,
+                   stages.gain == STAGE_AUTO};
+        dir_clock();
+      end
+      dir_clock();
+      rollback = 1'b1;
+      load = combo % 3 == 0;  // apply and rollback in one write
+      rollback_updates++;
+      dir_build(clocks);
+    end
+  endtask
+
   initial begin
     int seed;
     bank_t neutral_bank;
@@ -496,7 +705,9 @@ module tb_coef #(
     applied.stages = '0;
     ovr = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) neutral_bank[lane] = neutral_lane_coef();
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) model[chan] = split(neutral_chan_param());
+    model = neutral_model();
+    model_batch = neutral_model();
+    model_good = neutral_model();
 
     // RESET
     repeat (3) @(posedge clk);
@@ -529,10 +740,7 @@ module tb_coef #(
     load_cands = 0;
 
     for (longint clock = 0; clock < longint'(NUM_CLOCKS); clock++) begin
-      model_store_t next;
       int count;
-      logic hit[NUM_CHANNELS][NUM_PARAMS];
-      logic flag[NUM_CHANNELS][NUM_PARAMS];
       applied_t next_applied;
       logic start;
 
@@ -583,8 +791,12 @@ module tb_coef #(
       check_bank(expected_sel ? bank_a : bank_b, shadow_bank, "shadow bank");
 
       // STIMULUS
+      // A rollback never meets a registered candidate, because it replaces the update.
       load = 1'b0;
       build = 1'b0;
+      rollback = 1'b0;
+      snapshot = $urandom_range(39) == 0;
+      accept = $urandom_range(39) == 0;
       cand_valid = 1'b0;
       cand_en = 3'($urandom);
       cand_chan = LANE_IDX_W'($urandom);
@@ -604,14 +816,18 @@ module tb_coef #(
         end else if ($urandom_range(600) == 0) begin
           load = 1'b1;
           restarts++;
+        end else if ($urandom_range(600) == 0) begin
+          rollback = 1'b1;
+          restarts++;
         end
-        if (build || load) begin
+        if (build || load || rollback) begin
           if ($urandom_range(1) != 0) next_applied = draw_applied();
           for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = draw_param(model[chan]);
         end
       end else if (build_delay == 0) begin
         build = 1'b1;
-        load  = $urandom_range(1) != 0;
+        load = $urandom_range(1) != 0;
+        rollback = !prev_cand_valid && $urandom_range(2) == 0;
         if (load || $urandom_range(3) == 0) next_applied = draw_applied();
         if (load)
           for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = draw_param(model[chan]);
@@ -631,68 +847,37 @@ module tb_coef #(
             cand_valid  = $urandom_range(1) != 0;
           end
           1, 2: build_delay = 0;
+          3: begin  // roll back now, with or without a load, and build later
+            if (!prev_cand_valid) begin
+              rollback = 1'b1;
+              load = $urandom_range(1) != 0;
+              if (load) begin
+                next_applied = draw_applied();
+                for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+                  ovr[chan] = draw_param(model[chan]);
+                end
+              end
+              build_delay = $urandom_range(8) + 1;
+            end
+          end
           default: cand_valid = $urandom_range(3) != 0;
         endcase
       end
 
-      start = build || (load && build_pending);
+      start = build || ((load || rollback) && build_pending);
       if (load && prev_cand_valid) merged_loads++;
 
       // the commit and update merge: a load, candidates into the loaded store, then the build
       if (build && load_waiting && load_cands > 0) loaded_updates++;
+      if (rollback && load_waiting && load_cands > 0) rollback_updates++;
       if (start) load_waiting = 1'b0;
       else if (load) load_waiting = 1'b1;
       if (load) load_cands = 0;
       else if (cand_valid) load_cands++;
       applied = next_applied;
 
-      // STORE MODEL
-      // The candidate taken in the last clock is limited against the present value,
-      // then this clock's load overrides or re-clamps.
-      next = model;
-      count = 0;
-      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-        params_t requested;
-        requested = split(prev_cand);
-        for (int param = 0; param < NUM_PARAMS; param++) begin
-          hit[chan][param] = prev_cand_valid && prev_cand_chan == LANE_IDX_W'(chan) &&
-              prev_cand_en[param];
-          flag[chan][param] = 1'b0;
-          if (hit[chan][param]) begin
-            longint stepped;
-            longint present;
-            present = model[chan][param];
-            stepped = clamp(
-                requested[param],
-                present - slew_limit(
-                    applied, param
-                ),
-                present + slew_limit(
-                    applied, param)
-            );
-            next[chan][param] =
-                clamp(stepped, low_bound(applied, param), high_bound(applied, param));
-            flag[chan][param] = stepped != requested[param] || next[chan][param] != stepped;
-            cands_applied++;
-          end
-          if (load) begin
-            longint source;
-            if (stage_of(applied, param) == STAGE_OVERRIDE) begin
-              params_t host;
-              host = split(ovr[chan]);
-              source = host[param];
-              flag[chan][param] = 1'b0;
-            end else begin
-              source = next[chan][param];
-            end
-            next[chan][param] =
-                clamp(source, low_bound(applied, param), high_bound(applied, param));
-            if (next[chan][param] != source) flag[chan][param] = 1'b1;
-          end
-          if (flag[chan][param]) count++;
-        end
-      end
-      model = next;
+      model_write(applied, ovr, load, rollback, snapshot, accept, prev_cand_valid, prev_cand_chan,
+                  prev_cand, prev_cand_en, count);
       counts.push_back(count);
       count_total += count;
 
@@ -709,13 +894,14 @@ module tb_coef #(
         build_pending = 1'b1;
         request_clock = clock;
         if (applied.mode == MODE_8WAY) eight_way_builds++;
+        if (rollback && applied.mode == MODE_8WAY) rollback_8way++;
         if (applied.stages.gain == STAGE_BYPASS || applied.stages.offset == STAGE_BYPASS ||
             applied.stages.skew == STAGE_BYPASS) begin
           bypass_builds++;
         end
         build_delay = -1;
       end
-      if (load || build) busy_model = 1'b1;
+      if (load || build || rollback) busy_model = 1'b1;
       if (build_pending || build) begin
         cand_valid = 1'b0;
         prev_cand_valid = 1'b0;
@@ -723,6 +909,7 @@ module tb_coef #(
     end
 
     reset_sweep();
+    rollback_sweep();
 
     $display("%0d swaps (%0d paced by the read-only window), %0d restarts", swaps, window_limited,
              restarts);
@@ -736,14 +923,23 @@ module tb_coef #(
              free_build);
     $display("%0d resets in mid-operation (%0d during a build), %0d builds checked after them",
              mid_resets, busy_resets, post_reset_builds);
+    $display("%0d rollbacks, %0d with a load, %0d after candidates, %0d built in 8-way mode",
+             rollbacks, rollback_loads, rollback_updates, rollback_8way);
+    $display("%0d values restored, %0d of them clamped to the present bounds", rollback_restored,
+             rollback_clamped);
     if (longint'(READ_ONLY_CLOCKS) > free_build && window_limited == 0) begin
       fail("no swap was held by the read-only window");
     end
     if (swaps < 300 || restarts == 0 || eight_way_builds == 0 ||
         bypass_builds == 0 || count_total == 0 || merged_loads == 0 || loaded_updates == 0 ||
         q_saturated == 0 ||
-        c_saturated == 0 || busy_resets == 0 || post_reset_builds != mid_resets) begin
+        c_saturated == 0 || busy_resets == 0 || post_reset_builds != mid_resets ||
+        rollback_restored == 0 || rollback_clamped == 0 || rollback_loads == 0 ||
+        rollback_updates == 0 || rollback_8way == 0 || after_reset_rollbacks == 0) begin
       fail("stimulus did not reach every case");
+    end
+    foreach (stage_combos[combo]) begin
+      if (!stage_combos[combo]) fail($sformatf("no rollback with stage controls %0d", combo));
     end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);

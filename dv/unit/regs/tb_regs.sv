@@ -18,6 +18,7 @@ module tb_regs;
   localparam logic [31:0] STATUS_CORE_RESET = 32'h0001_0000;
   localparam int IRQ_BIT_CONVERGED = 0;
   localparam int IRQ_BIT_HOLD = 1;
+  localparam int IRQ_BIT_ROLLBACK = 4;
   localparam int IRQ_BIT_SLIP = 3;
   localparam int IRQ_BIT_CLAMP = 5;
   localparam int IRQ_BIT_DIV_OVF = 6;
@@ -60,6 +61,9 @@ module tb_regs;
   applied_t applied;
   logic drain;
   logic load;
+  logic rollback;
+  logic snapshot;
+  logic accept;
   logic build;
   cal_state_e cal_state;
   logic coef_ok;
@@ -80,6 +84,7 @@ module tb_regs;
   logic enter_track;
   logic enter_hold;
   logic reject;
+  logic rollback_done;
 
   // behavioural coefficient unit
   logic build_busy;
@@ -96,6 +101,7 @@ module tb_regs;
   logic inj_batch_done;
   logic inj_slip;
   logic inj_div_ovf;
+  logic inj_rollback;
   logic [5:0] inj_clamp;
   logic [4:0] inj_sat;
   logic [4:0] inj_clip;
@@ -141,6 +147,9 @@ module tb_regs;
       .applied_o    (applied),
       .drain_o      (drain),
       .load_o       (load),
+      .rollback_o   (rollback),
+      .snapshot_o   (snapshot),
+      .accept_o     (accept),
       .build_o      (build),
       .cal_state_o  (cal_state),
       .coef_ok_o    (coef_ok),
@@ -155,6 +164,7 @@ module tb_regs;
       .enter_track_o(enter_track),
       .enter_hold_o (enter_hold),
       .reject_o     (reject),
+      .rollback_done_o(rollback_done),
       .status_o     (status)
   );
 
@@ -166,6 +176,7 @@ module tb_regs;
     events.enter_track = enter_track;
     events.enter_hold = enter_hold;
     events.reject = reject;
+    events.rollback = rollback_done | inj_rollback;
     events.slip = inj_slip;
     events.div_ovf = inj_div_ovf;
     events.clamp_count = inj_clamp;
@@ -220,6 +231,14 @@ module tb_regs;
   logic update_built = 1'b0;  // update_done in the previous clock
   int n_update_clear = 0;
   int n_ref_clear = 0;
+  int n_rollback = 0;
+  int n_snapshot = 0;
+  int n_accept = 0;
+  int last_rollback = -1;
+  int last_load = -1;
+  int last_snapshot = -1;
+  int last_accept = -1;
+  logic rollback_without_build = 1'b0;
 
   always @(posedge clk) begin
     if (core_rst_n) begin
@@ -227,10 +246,27 @@ module tb_regs;
         n_apply <= n_apply + 1;
         last_apply <= cyc;
       end
-      if (load) n_load <= n_load + 1;
+      if (load) begin
+        n_load <= n_load + 1;
+        last_load <= cyc;
+      end
+      if (rollback) begin
+        n_rollback <= n_rollback + 1;
+        last_rollback <= cyc;
+        if (!build) rollback_without_build <= 1'b1;
+      end
+      if (snapshot) begin
+        n_snapshot <= n_snapshot + 1;
+        last_snapshot <= cyc;
+      end
+      if (accept) begin
+        n_accept <= n_accept + 1;
+        last_accept <= cyc;
+      end
       if (load && !build && !merge_wait) merge_wait <= 1'b1;
       else if (build && !load) merge_wait <= 1'b0;
-      if ((load && !build && (merge_wait || !update_live)) || (build && !load && !update_built))
+      if ((load && !build && (merge_wait || !update_live)) ||
+          (build && !load && !rollback && !update_built))
         load_build_mismatch <= 1'b1;
       update_built <= update_done;
       if (update_clear) n_update_clear <= n_update_clear + 1;
@@ -676,10 +712,10 @@ module tb_regs;
     write_reg(12'h060, 32'd32768);
 
     // an erroring write to COMMIT does not exist, but a COMMIT write without the apply strobe
-    // must not request a commit
+    // must not request a commit (rollbacks are checked on their own)
     n_apply_before = n_apply;
     write_reg(12'h00C, 32'h1, 4'b0010);
-    write_reg(12'h00C, 32'h6);
+    write_reg(12'h00C, 32'h4);
     idle(2);
     check(n_apply == n_apply_before, "COMMIT write without APPLY requested a commit");
   endtask
@@ -695,7 +731,9 @@ module tb_regs;
     inj_clamp = 6'd63;
     inj_swap = 1'b1;
     inj_slip = 1'b1;
+    inj_rollback = 1'b1;
     repeat (3) @(negedge clk);
+    inj_rollback = 1'b0;
     inj_slip = 1'b0;
     inj_batch_done = 1'b0;
     inj_clip = '0;
@@ -708,8 +746,10 @@ module tb_regs;
     expect_reg(count_addr(CNT_CLAMP), 32'd189, "CNT_CLAMP");
     expect_reg(count_addr(CNT_SWAP), 32'd3, "CNT_SWAP");
     expect_reg(count_addr(CNT_SLIP), 32'd3, "CNT_SLIP");
+    expect_reg(count_addr(CNT_ROLLBACK), 32'd3, "CNT_ROLLBACK");
     for (int i = 0; i < 16; i++) begin
-      if (!(counter_e'(i) inside {CNT_BATCH, CNT_CLIP, CNT_SAT, CNT_CLAMP, CNT_SWAP, CNT_SLIP}))
+      if (!(counter_e'(i) inside {CNT_BATCH, CNT_CLIP, CNT_SAT, CNT_CLAMP, CNT_SWAP, CNT_SLIP,
+                                  CNT_ROLLBACK}))
       begin
         expect_reg(count_addr(counter_e'(i)), 32'h0, $sformatf("CNT %0d without a source", i));
       end
@@ -717,6 +757,7 @@ module tb_regs;
     read_reg(12'h084, rdata);
     check(rdata[IRQ_BIT_CLAMP], "CLAMP interrupt not raised");
     check(rdata[IRQ_BIT_SLIP], "SLIP interrupt not raised");
+    check(rdata[IRQ_BIT_ROLLBACK], "ROLLBACK interrupt not raised");
     write_reg(12'h084, 32'hFFFF_FFFF);
 
     // a write clears, with or without data, but only with a strobe
@@ -1201,6 +1242,196 @@ module tb_regs;
     idle(2);
   endtask
 
+  // ROLLBACK
+  // The core control issues every rollback with a build. It drops the update in flight when the
+  // host asks for it and replaces the update of a rejected batch when ROLLBACK_AUTO is applied.
+  task automatic expect_rollbacks(input data_t want, input string what);
+    data_t rdata;
+    read_reg(count_addr(CNT_ROLLBACK), rdata);
+    check_eq(rdata, want, {what, ": CNT_ROLLBACK"});
+  endtask
+
+  task automatic commit_now(input logic [31:0] ctrl);
+    int swaps;
+    swaps = n_swap;
+    write_reg(12'h004, ctrl);
+    write_reg(12'h00C, 32'h1);
+    if (applied.cal_en) pulse_guard();
+    if (applied.mode != mode_e'(ctrl[1])) wait (drain_prev && !drain);
+    wait_swap_count(swaps + 1);
+    idle(4);
+    check(!status.commit_pending && applied.rollback_auto == ctrl[2],
+          "settings for the rollback cases not applied");
+  endtask
+
+  task automatic test_rollback();
+    data_t rdata;
+    int swaps;
+    int builds;
+    int loads;
+    int rollbacks;
+    int commits;
+    int clears;
+    int accepts;
+    int snapshots;
+    int first_cycle;
+    int guard_cycle;
+    int apply_cycle;
+    cal_state_e state_before;
+    $display("rollback");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    write_reg(count_addr(CNT_ROLLBACK), 32'h0);
+
+    // the batch copy is taken in the clock after the first accumulated beat
+    snapshots = n_snapshot;
+    @(negedge clk);
+    batch_first = 1'b1;
+    first_cycle = cyc;
+    @(negedge clk);
+    batch_first = 1'b0;
+    idle(2);
+    check(n_snapshot == snapshots + 1 && last_snapshot == first_cycle + 1,
+          "snapshot not in the clock after batch_first");
+
+    // a host rollback while calibrating waits for the guard, drops the update in flight and
+    // builds at once, without a load
+    rollbacks = n_rollback;
+    swaps = n_swap;
+    builds = n_build;
+    loads = n_load;
+    commits = n_commit_done;
+    clears = n_update_clear;
+    state_before = cal_state;
+    write_reg(12'h00C, 32'h2);
+    check(!status.commit_pending, "a rollback alone set COMMIT_PENDING");
+    idle(40);
+    check(n_rollback == rollbacks && n_build == builds, "rollback before the guard");
+    @(negedge clk);
+    batch_last = 1'b1;
+    @(negedge clk);
+    batch_last  = 1'b0;
+    guard_start = 1'b1;
+    guard_cycle = cyc;
+    @(negedge clk);
+    guard_start = 1'b0;
+    check(!status.commit_pending, "COMMIT_PENDING after the commit point of a rollback alone");
+    idle(2);
+    check(n_rollback == rollbacks + 1 && last_rollback == guard_cycle + 1,
+          "host rollback not in the clock after the guard");
+    check(last_build == guard_cycle + 1 && n_load == loads, "host rollback without its own build");
+    check(!update_live && n_update_clear == clears + 1, "host rollback did not drop the update");
+    wait_swap_count(swaps + 1);
+    idle(3);
+    check(n_swap == swaps + 1 && n_build == builds + 1, "host rollback not one build and swap");
+    check(n_commit_done == commits, "COMMIT_DONE for a rollback alone");
+    check(cal_state == state_before, "host rollback changed the calibration state");
+    expect_rollbacks(32'd1, "host rollback at the guard");
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_ROLLBACK] && !rdata[IRQ_BIT_COMMIT_DONE], "interrupts of a host rollback");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+
+    // a COMMIT write without the strobe of byte 0 rolls nothing back
+    rollbacks = n_rollback;
+    write_reg(12'h00C, 32'h2, 4'b1110);
+    pulse_guard();
+    idle(80);
+    check(n_rollback == rollbacks && !status.commit_pending, "rollback without its strobe");
+
+    // automatic rollback, applied at a commit
+    commit_now(32'h5);
+    check(cal_state == CAL_ACQUIRE, "not acquiring before the automatic rollbacks");
+    rollbacks = n_rollback;
+    accepts = n_accept;
+    run_update(1'b1, 1'b0, CAL_ACQUIRE, "accepted update with automatic rollback");
+    check(n_rollback == rollbacks, "rollback after an accepted update");
+    check(n_accept == accepts + 1 && last_accept == last_swap + 1,
+          "last-good not taken in the clock after the accepted swap");
+    accepts = n_accept;
+    run_update(1'b1, 1'b1, CAL_HOLD, "rejected update with automatic rollback");
+    check(n_rollback == rollbacks + 1 && last_rollback == done_cycle + 1,
+          "automatic rollback not with the build of the rejected update");
+    check(n_accept == accepts, "last-good taken from a rejected batch");
+    expect_rollbacks(32'd2, "automatic rollback");
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_ROLLBACK] && rdata[IRQ_BIT_HOLD], "interrupts of an automatic rollback");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    run_update(1'b0, 1'b0, CAL_ACQUIRE, "accepted update ends the hold");
+    check(n_rollback == rollbacks + 1 && n_accept == accepts + 1, "update after the hold");
+
+    // a rejected update without ROLLBACK_AUTO keeps its candidates
+    commit_now(32'h1);
+    rollbacks = n_rollback;
+    run_update(1'b1, 1'b1, CAL_HOLD, "rejected update without automatic rollback");
+    check(n_rollback == rollbacks, "rollback without ROLLBACK_AUTO");
+    run_update(1'b1, 1'b0, CAL_ACQUIRE, "accepted update ends the second hold");
+    expect_rollbacks(32'd2, "rejected update without automatic rollback");
+
+    // with calibration off a rollback lands within the idle bound, and a second one written
+    // during the first one's build waits for its swap
+    commit_now(32'h0);
+    check(cal_state == CAL_OFF, "calibration not off for the idle rollbacks");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    swaps = n_swap;
+    loads = n_load;
+    rollbacks = n_rollback;
+    build_delay = 40;
+    write_reg(12'h00C, 32'h2);
+    apply_cycle = last_access;
+    idle(4);
+    check(build_busy && n_rollback == rollbacks + 1, "idle rollback not under way");
+    write_reg(12'h00C, 32'h2);
+    wait_swap_count(swaps + 1);
+    check(last_swap - apply_cycle <= COMMIT_IDLE_CLOCKS, "idle rollback later than 128 clocks");
+    wait_swap_count(swaps + 2);
+    idle(4);
+    build_delay = 8;
+    check(n_rollback == rollbacks + 2 && n_swap == swaps + 2 && n_load == loads,
+          "two idle rollbacks not two builds and swaps");
+    check(last_rollback == last_build, "idle rollback without its build");
+    expect_rollbacks(32'd4, "idle rollbacks");
+
+    // APPLY and ROLLBACK in one write: rollback, load and build in one clock, one swap
+    swaps = n_swap;
+    commits = n_commit_done;
+    rollbacks = n_rollback;
+    write_reg(12'h008, 32'h2A);
+    write_reg(12'h00C, 32'h3);
+    apply_cycle = last_access;
+    wait_swap_count(swaps + 1);
+    idle(4);
+    check(last_rollback == last_load && last_load == last_build && last_build > apply_cycle,
+          "apply and rollback not in one clock");
+    check(n_swap == swaps + 1 && n_rollback == rollbacks + 1 && n_commit_done == commits + 1,
+          "apply and rollback not one swap");
+    check(applied.stages.gain == STAGE_OVERRIDE, "settings of the merged write not applied");
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_ROLLBACK] && rdata[IRQ_BIT_COMMIT_DONE],
+          "interrupts of apply and rollback");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    write_reg(12'h008, 32'h0);
+
+    // with a mode change the rollback waits for the switch and goes with its load
+    swaps = n_swap;
+    rollbacks = n_rollback;
+    write_reg(12'h004, 32'h2);
+    write_reg(12'h00C, 32'h3);
+    wait (!drain_prev && drain);
+    idle(4);
+    check(n_rollback == rollbacks, "rollback before the mode switch");
+    wait (drain_prev && !drain);
+    wait_swap_count(swaps + 1);
+    idle(4);
+    check(n_rollback == rollbacks + 1 && last_rollback == last_mode_move &&
+          last_load == last_mode_move, "rollback not at the mode switch");
+    check(n_swap == swaps + 1, "mode change with rollback not one swap");
+    expect_rollbacks(32'd6, "rollback with a mode change");
+
+    // back to calibration in 16-way mode
+    commit_now(32'h1);
+    check(cal_state == CAL_ACQUIRE && applied.mode == MODE_16WAY, "calibration not back on");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+  endtask
+
   task automatic test_mode_change(input logic cal_en);
     int swaps;
     int builds;
@@ -1367,6 +1598,7 @@ module tb_regs;
     inj_batch_done = 1'b0;
     inj_slip = 1'b0;
     inj_div_ovf = 1'b0;
+    inj_rollback = 1'b0;
     inj_clamp = '0;
     inj_sat = '0;
     inj_clip = '0;
@@ -1389,6 +1621,7 @@ module tb_regs;
     test_commit_idle();
     test_commit_guard();
     test_updates();
+    test_rollback();
     test_mode_change(1'b1);
     write_reg(12'h004, 32'h2);
     write_reg(12'h00C, 32'h1);
@@ -1399,6 +1632,7 @@ module tb_regs;
     test_core_reset();
     test_regs_reset();
     check(!load_build_mismatch, "load and build not paired");
+    check(!rollback_without_build, "rollback without a build");
 
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
