@@ -74,7 +74,7 @@ filters:
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each run on a copy of the RTL
 # against its unit test. Only units whose own tests pass are listed.
-MUTANT_UNITS := ingest framer gocorr coef skewcorr regs qual lib div gain_est off_est skew_est lms
+MUTANT_UNITS := ingest framer gocorr coef skewcorr regs qual lib div gain_est off_est skew_est lms capture
 
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)

@@ -25,13 +25,15 @@ UNITS = {
                       "rtl/tic_skew_tree.sv", "rtl/tic_skew_window.sv", "rtl/tic_skew_line.sv"],
                  "dv/unit/skewcorr/run.sh"),
     "regs": (["rtl/tic_reg_file.sv", "rtl/tic_core_ctrl.sv"], [], "dv/unit/regs/run.sh"),
-    "qual": (["rtl/tic_qual.sv"], [], "dv/unit/qual/run.sh"),
+    "qual": (["rtl/tic_qual.sv", "rtl/tic_qual_flags.sv", "rtl/tic_qual_reject.sv"],
+             ["rtl/tic_qual_power.sv", "rtl/tic_qual_spread.sv"], "dv/unit/qual/run.sh"),
     "lib": (["rtl/lib/tic_rst_sync.sv"], ["rtl/lib/tic_ram_sp.sv"], "dv/unit/lib/run.sh"),
     "div": ([], ["rtl/tic_div.sv"], "dv/unit/div/run.sh"),
     "gain_est": (["rtl/tic_batch_window.sv"], ["rtl/tic_gain_est.sv"], "dv/unit/gain_est/run.sh"),
     "off_est": ([], ["rtl/tic_off_est.sv"], "dv/unit/off_est/run.sh"),
     "skew_est": (["rtl/tic_skew_est_seq.sv"], ["rtl/tic_skew_est.sv"], "dv/unit/skew_est/run.sh"),
     "lms": (["rtl/tic_lms.sv"], ["rtl/tic_lms_step.sv"], "dv/unit/lms/run.sh"),
+    "capture": (["rtl/tic_capture.sv"], [], "dv/unit/capture/run.sh"),
 }
 
 # Fixed operator list, old text and its replacement.
