@@ -98,7 +98,8 @@ module tb_qual;
     SIG_TONE,
     SIG_OFF,
     SIG_QUIET,
-    SIG_SPIKES
+    SIG_SPIKES,
+    SIG_PATTERN
   } signal_e;
 
   signal_e signal = SIG_ZERO;
@@ -112,6 +113,10 @@ module tb_qual;
   int quiet_amplitude = 66;
   int spike_count = 0;
   logic [NUM_CHANNELS-1:0][15:0] chan_offset;
+  int pattern_start = 0;  // beat number of the sample ahead of the sub-block
+  int pattern_before[NUM_CHANNELS];
+  int pattern_level[NUM_CHANNELS];
+  int pattern_last[NUM_CHANNELS];
   int last_disturbed = -1;
 
   mode_e mode = MODE_16WAY;
@@ -151,6 +156,13 @@ module tb_qual;
           if (lane == spike_lane && (beat_number % 8) == 0 && spike_count > 0) begin
             lanes[lane] = sample_t'(20000);
           end
+        end
+        SIG_PATTERN: begin
+          int offset = beat_number - pattern_start;
+          lanes[lane] = sample_t'(int'(signed'(chan_offset[channel])) + int'(noise(6000)));
+          if (offset == 0) lanes[lane] = sample_t'(pattern_before[channel]);
+          else if (offset > 0 && offset < SUBBLOCK_SAMPLES) lanes[lane] = sample_t'(pattern_level[channel]);
+          else if (offset == SUBBLOCK_SAMPLES) lanes[lane] = sample_t'(pattern_last[channel]);
         end
         default: lanes[lane] = '0;
       endcase
@@ -400,6 +412,11 @@ module tb_qual;
   longint m_bb[NUM_LANES];
   logic m_slipped = 1'b0;
   logic m_bad = 1'b0;
+  longint m_done_hp[NUM_LANES];  // sums of the last finished sub-block
+  longint m_done_bb[NUM_LANES];
+  int m_done_clock = -1;
+  logic m_done_tone = 1'b0;
+  int m_lone_clip_hits = 0;  // batch clip hits in a beat whose sub-block count stays below
 
   function automatic int popcount(lane_mask_t mask);
     int total = 0;
@@ -536,6 +553,7 @@ module tb_qual;
       prior = m_sub_clip;
       m_sub_clip = saturate(m_sub_clip + clips);
       if (hit(prior, m_sub_clip, int'(qual_cfg.clip_limit))) record.dirty = 1'b1;
+      else if (record.causes[CAUSE_CLIP]) m_lone_clip_hits++;
       prior = m_sub_impulse;
       m_sub_impulse = saturate(m_sub_impulse + record.impulses);
       if (hit(prior, m_sub_impulse, int'(qual_cfg.impulse_limit))) record.dirty = 1'b1;
@@ -553,6 +571,10 @@ module tb_qual;
         record.sub_last = 1'b1;
         record.verdict = 1'b1;
         subblock_tests(value.side.mode, record.tone, record.power);
+        m_done_hp = m_hp;
+        m_done_bb = m_bb;
+        m_done_clock = clock;
+        m_done_tone = record.tone;
         m_sub_count = 0;
         m_sub_clip = 0;
         m_sub_impulse = 0;
@@ -886,6 +908,73 @@ module tb_qual;
           $sformatf("%s: %0d power aborts", label, aborts[CAUSE_POWER] - power_aborts));
   endtask
 
+  // The batch count reaches the clip limit in a sub-block whose own count stays below it, so
+  // only the batch hit makes that sub-block dirty and the hold must outlast its result.
+  task automatic clip_across_subblocks(string label);
+    int lone_hits = m_lone_clip_hits;
+    int clip_aborts = aborts[CAUSE_CLIP];
+    int ahead = int'(qual_cfg.clip_limit) - 20;
+    disturb_mid_batch(label);
+    wait_position(SUBBLOCK_SAMPLES - FRAMER_DELAY - ahead);
+    clip_left = 2 * ahead;
+    settle(label);
+    check(m_lone_clip_hits > lone_hits && aborts[CAUSE_CLIP] == clip_aborts + 1,
+          $sformatf("%s: %0d lone clip hits, %0d clip aborts", label, m_lone_clip_hits - lone_hits,
+                    aborts[CAUSE_CLIP] - clip_aborts));
+  endtask
+
+  // One 16-way sub-block of a constant level c per channel behind a predecessor of -3c, which
+  // gives sum (x - x_prev)^2 = 16 c^2 against sum x^2 = 256 c^2, exactly the tone limit at F = 1
+  // and S = 6. One channel can take other values, with the margin 4 F P_bb - 2^S P_hp they give.
+  task automatic tone_limit_phase(string label, int odd_channel, int odd_before, int odd_level,
+                                  int odd_last, longint odd_margin);
+    int tone_aborts = aborts[CAUSE_TONE];
+    int start;
+    logic expect_tone = odd_margin > 0;
+    check(qual_cfg.tone_fraction == 4'd1 && qual_cfg.tone_shift == 4'd6,
+          $sformatf("%s: pattern built for F = 1 and S = 6", label));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      pattern_level[channel] = 1500 + 50 * channel;
+      pattern_before[channel] = -3 * pattern_level[channel];
+      pattern_last[channel] = pattern_level[channel];
+    end
+    if (odd_channel >= 0) begin
+      pattern_before[odd_channel] = odd_before;
+      pattern_level[odd_channel] = odd_level;
+      pattern_last[odd_channel] = odd_last;
+    end
+
+    // the predecessor lands on the last beat of a sub-block
+    disturb_mid_batch(label);
+    wait_position(SUBBLOCK_SAMPLES - FRAMER_DELAY - 1);
+    start = clock;
+    pattern_start = gen_number + 1;
+    signal = SIG_PATTERN;
+    step(SUBBLOCK_SAMPLES + FRAMER_DELAY + 1);
+    signal = SIG_NOISE;
+
+    check(m_done_clock == start + FRAMER_DELAY + SUBBLOCK_SAMPLES,
+          $sformatf("%s: sub-block ended at clock %0d, expected %0d", label, m_done_clock,
+                    start + FRAMER_DELAY + SUBBLOCK_SAMPLES));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      longint margin = 4 * longint'(qual_cfg.tone_fraction) * m_done_bb[channel] -
+          (m_done_hp[channel] << qual_cfg.tone_shift);
+      longint wanted = (channel == odd_channel) ? odd_margin : 0;
+      check(margin == wanted, $sformatf("%s: channel %0d margin %0d, expected %0d", label, channel,
+                                        margin, wanted));
+    end
+    check(m_done_tone == expect_tone, $sformatf("%s: model tone %b", label, m_done_tone));
+
+    step(VERDICT_LATENCY + 2);
+    check(aborts[CAUSE_TONE] == tone_aborts + int'(expect_tone),
+          $sformatf("%s: %0d tone aborts, expected %0d", label, aborts[CAUSE_TONE] - tone_aborts,
+                    int'(expect_tone)));
+    if (expect_tone) begin
+      last_disturbed = start + FRAMER_DELAY + SUBBLOCK_SAMPLES;
+      settle(label);
+    end
+  endtask
+
   task automatic disturb_mid_batch(string label);
     int wait_clocks = 0;
     // start in the middle of an accumulating batch
@@ -964,6 +1053,8 @@ module tb_qual;
     interf_left = 1;
     settle("interference after a clean sub-block");
 
+    clip_across_subblocks("clip limit across a sub-block boundary");
+
     disturb_mid_batch("slip");
     slip_next = 1'b1;
     settle("slip");
@@ -984,6 +1075,15 @@ module tb_qual;
     last_disturbed = clock + FRAMER_DELAY - 1;
     signal = SIG_NOISE;
     settle("tone at 3 fs/16");
+
+    // Sums exactly at the tone limit pass. The second case has one LSB more of sum x^2 on
+    // channel 9 (1916 behind -5747, last 1863), the third one LSB less of the squared
+    // differences on channel 4 (1510 behind -4523, last 1294).
+    tone_limit_phase("sub-block at the tone limit", -1, 0, 0, 0, 0);
+    tone_limit_phase("sum x^2 one LSB above the tone limit", 9, -5747, 1916, 1863,
+                     4 * longint'(qual_cfg.tone_fraction));
+    tone_limit_phase("squared differences one LSB below the tone limit", 4, -4523, 1510, 1294,
+                     longint'(1) << qual_cfg.tone_shift);
 
     disturb_mid_batch("input off");
     signal = SIG_OFF;
