@@ -6,9 +6,11 @@ writes its results into the coefficient store through the clamp and slew path
 of tic_coef. Its estimators run on common batches framed by tic_ingest (see
 "Batches" in ``doc/interface.rst``). The correction path, the store, the
 banks, the commit path, the batch framer, the estimators, the divider and the
-update engine are built and connected, and the loop is closed. Batch
-qualification, aborts and rollback are not built yet. The rules below bind
-them when they are, and the known-issues list in the README names what is
+update engine are built and connected, and the loop is closed. Rollback is
+built in tic_coef and core control. tic_qual holds every batch check, but its
+aborts, holds and rejects are not yet connected to the framer and core
+control, so no batch is aborted today. The rules for those parts bind them
+when they are, and the known-issues list in the README names what is
 missing.
 
 Flow

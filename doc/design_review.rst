@@ -49,14 +49,17 @@ into ``doc/calibration.rst``.
      - ``dv/unit/coef`` (clamp and slew into the store, rebuild from the
        store), ``test_bounds``, ``test_cal_slew`` (a channel that needs +3 %
        gain rises by at most the slew limit per batch and settles without
-       overshoot). Rollback is planned.
+       overshoot), ``dv/unit/coef`` (rollback with every stage control,
+       merged with a load and candidates). Rollback at the top level is
+       planned.
    * - 4
      - Rollback after a mode switch or a bound change restores a bank built
        for the old mode or outside the new bounds.
      - serious
      - As 3, the rebuild uses the present mode and bounds.
-     - ``test_bounds`` (a bound change re-clamps the store), planned: rollback
-       after a mode switch
+     - ``test_bounds`` (a bound change re-clamps the store), ``dv/unit/coef``
+       (rollback after a bound change and after a mode change, rebuilt for the
+       present mode and bounds). Rollback at the top level is planned.
    * - 5
      - Rejecting a disturbed batch only at its end delays tracking by two
        batch periods.
@@ -94,7 +97,10 @@ into ``doc/calibration.rst``.
        updates count.
      - serious
      - Budget on seven updates with six needed.
-     - planned: convergence test ending its FFT window by sample 131,072
+     - ``test_converge`` and ``test_converge_8way`` (from reset with default
+       registers, every interleaving spur below -60 dBc in the window ending
+       at sample 131,072 per channel), ``make converge`` over 7 tones by 5
+       skew patterns in each mode
    * - 10
      - A depth or mu written in mid-batch is read by that batch's update.
      - minor
@@ -141,13 +147,17 @@ into ``doc/calibration.rst``.
      - Skew estimates with 1e-3 Ts rms error give a median spur of -59 dBc.
      - budget
      - Each channel's estimate from one default batch is within 5e-4 Ts rms.
-     - planned: skew estimate error at the default depth
+     - ``test_skew_error`` (each channel's estimate from one default batch
+       against the converter model's skew, worst 8.6e-5 Ts rms)
    * - 17
      - An update engine that needs five clocks per update does not fit the
        guard.
      - budget
      - One item per clock on the whole update path, worst case asserted.
-     - planned: guard assertion in every top-level test
+     - ``update_clock_bound`` and ``update_swaps_before_batch`` in
+       tic_core_ctrl, and the scoreboard's check that every automatic swap
+       lands before the next batch's first accumulated beat, in every
+       top-level test
    * - 18
      - A batch aborted in acquire sends the state to hold, and the next
        accepted batch moves it to track with half-corrected gains. A mode
@@ -168,8 +178,10 @@ into ``doc/calibration.rst``.
      - Rollback overwrites host override values and frozen coefficients.
      - serious
      - Rollback restores only stages in automatic mode and not frozen.
-     - planned: override committed, then an aborted batch with automatic
-       rollback
+     - ``dv/unit/coef`` (rollback with all 64 stage control combinations
+       restores only automatic stages), ``dv/unit/regs`` (automatic rollback
+       on a rejected update). Planned at the top level: an override committed,
+       then an aborted batch with automatic rollback
    * - 21
      - Asynchronous assertion of one reset corrupts the domain that keeps
        running, which samples its signals on the same clock.

@@ -666,7 +666,7 @@ a change one clock later. The interrupt bits are set as follows.
      - the state enters hold
    * - 2
      - ``ABORT``
-     - a batch is aborted (not built, never set)
+     - a batch is aborted (aborts are not yet connected, never set)
    * - 3
      - ``SLIP``
      - an accumulation clock is marked as a slip by the skew estimator
@@ -682,7 +682,7 @@ a change one clock later. The interrupt bits are set as follows.
        used or dropped
    * - 7
      - ``CAPTURE_DONE``
-     - a capture ends (not built, never set)
+     - a capture ends (tic_capture is not yet instantiated, never set)
    * - 8
      - ``MODE_DONE``
      - beats resume after a mode change

@@ -476,13 +476,14 @@ Calibration units
 
 The calibration loop runs on the gocorr output and on the phase vector. The
 estimators, the divider and the update engine below are built, tested as
-units and connected in tic_top. tic_capture is not built. Latencies count as
-in ``tic_pkg``.
+units and connected in tic_top. tic_capture is built and tested as a unit
+but not yet instantiated. Latencies count as in ``tic_pkg``.
 
 tic_top connects them as follows.
 
 * tic_gain_est and tic_off_est take the gocorr output beat. The impulse
-  threshold is tied to 0 because qualification is not built.
+  threshold of tic_gain_est is tied to 0, because tic_qual forms its own
+  impulse flags.
 * tic_skew_est takes ingest's phase vector one clock late, with
   ``accum_i``, ``batch_last_i`` and ``abort_i`` formed from the framed beat
   at that delay. In 8-way mode ``accum_i`` covers both clocks of every
