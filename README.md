@@ -12,11 +12,15 @@ The design is SystemVerilog for a single 480 MHz clock on ASAP7.
  osc phases ───────────►   │ (convert,       (gain and        (4-step       256 b data
  ext_interf_i ─────────►   │  gearbox,        offset, bank     polyphase     + 24 b TUSER
                            │  batch framer)   stamp)           cascade)
-                           ▼                     │                 ▲
-                       qual (flag stretch) ──────┴───────────────► TUSER qualified bits
-                                                 ▲
- APB4 ◄──► reg_file ◄──► core_ctrl ──► coef (store, clamp, slew, banks A/B, builder)
-   irq_o ◄──┘   (presetn_i domain)     (rst_ni domain, commit path)
+                           │                     │                 ▲
+                 phases    ▼          corrected  ▼                 │
+              skew_est ──► div ◄── lms ◄── gain_est, off_est     qual (flags, batch
+                 (48-bit sums,      (update     (49-bit power      checks) ──► TUSER
+                  sequencer)         engine)     and sample sums)   qualified bits
+                                      │
+                                      ▼
+ APB4 ◄──► reg_file ◄──► core_ctrl ──► coef (store, last-good, clamp, slew, banks A/B, builder)
+   irq_o ◄──┘   (presetn_i domain)     (rst_ni domain: commit path, states, rollback)
 ```
 
 ## Features
@@ -32,70 +36,100 @@ The design is SystemVerilog for a single 480 MHz clock on ASAP7.
   third-derivative branches elsewhere), constant multiplications as
   shift-and-add over signed digits, eight registered general multipliers per
   lane.
-- A per-channel coefficient store with bound clamp and slew limit, two lane
+- Blind background calibration in both modes: skew from the ring-oscillator
+  phases with wrap handling, slip detection and 48-bit accumulators, one
+  pipelined divider shared by the skew and gain normalizations, gain and
+  offset by batch LMS on the `(1 - z^-1)/2` highpass power and the sample
+  mean, one update engine time-shared over channels with shift-coded mu,
+  leakage and saturation. Every update lands in the next batch's guard.
+- Calibration states off, acquire, track and hold, with host commits merged
+  into the automatic update at the guard, so each batch ends in one swap.
+- A per-channel coefficient store with bound clamp, slew limit, a last-good
+  copy and rollback (host command or automatic on a rejected batch), two lane
   banks with an atomic swap on a beat boundary, an 8-bit epoch in TUSER, and
   freeze, override or bit-exact bypass per stage.
 - A batch framer with a 256-clock guard and depths of 2^12 to 2^18 samples
-  per channel, settings latched per batch, and abort and hold inputs.
+  per channel, with the settings of each batch carried to its update.
 - APB4 register file with PSTRB, PSLVERR, sticky interrupts, saturating
   counters and a C header (`sw/tic_regs.h`) checked against the RTL map.
 - Resets synchronized on assertion and release, with isolation of the domain
   that is entering reset.
 
+Two units are built and pass their own testbenches but are not yet wired to
+the rest of the core (see the known issues): the batch checks of tic_qual
+and tic_capture.
+
 The specification is `doc/interface.rst`. The unit structure is in
 `doc/units.rst`, the filter design in `doc/filters.rst`, the calibration
-rules in `doc/calibration.rst`, and the design review in
-`doc/design_review.rst`.
+rules in `doc/calibration.rst`, the float loop model in
+`doc/calibration_model.rst`, the test plan in `doc/verification.rst`, timing
+in `doc/timing.rst`, and the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
 The test command is `make lint elab test mutants`. `.ci/run` installs the
-Python packages, runs these four targets one by one and ends with one
-`N passed, N failed` line over all of them. The tools are Verilator 5.052, slang, Yosys with
-`read_slang`, Python 3.11 with NumPy and SciPy.
+Python packages, runs these four targets one by one, prints the time of each,
+and ends with one `N passed, N failed` line over all of them. The tools are
+Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11 with
+NumPy and SciPy. Every testbench is built so that flops without a reset and
+uninitialized variables start from random values drawn from the test's seed.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the whole design, waivers in `syn/verilator_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the whole design (waivers in `syn/verilator_waivers.vlt`), and the Verible layout of every RTL file (`syn/verible.flags`) |
 | `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net |
-| `make test` | every unit testbench, the generated-file checks, the spur sweep and the top-level tests |
-| `make spur` | the float and bit-accurate spur sweep of the skew cascade |
-| `make calmodel` | the float model of the whole calibration loop from reset |
+| `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model and the top-level tests |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
+| `make spur` | the float and bit-accurate spur sweep of the skew cascade |
+| `make calmodel` | the float model of the whole calibration loop from reset, both modes |
+| `make converge` | the convergence sweep from reset, every tone and skew pattern in both modes (not run in CI, about 40 s a run) |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
-| `make synth` | the OpenROAD flow's synthesis step for the whole design (not run in CI) |
+| `make synth` | the OpenROAD flow's synthesis step, `SYNTH_TOP` selects the top (not run in CI) |
 
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Worst interleaving spur, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
+| Worst interleaving spur from reset with default registers, window ending at sample 131,072 per channel, 16-way, 6 tone and pattern pairs | -73.0 dBc | below -60 dBc | `make test` (converge) |
+| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc | below -60 dBc | `make converge` |
+| Same in 8-way mode, 7 tones by 5 patterns | -76.4 dBc | below -60 dBc | `make converge` |
+| RTL SNDR against the float loop model on the same draw, largest difference | 0.24 dB (0.41 dB over the sweep of `make converge`) | within 1.0 dB | `make test` (converge, converge_8way) |
+| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error) |
+| Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist, RTL from reset | -53.6 dBc | stated only, float model -53.4 dBc | `make test` (skew_limit) |
+| Worst interleaving spur of the cascade alone, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
-| Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist | -53.5 dBc | stated only | `make spur` |
-| Float loop model from reset, worst spur in the window ending at sample 131,072 per channel | -67.5 dBc | below -60 dBc | `make calmodel` |
-| Float loop model, skew estimate error of one default batch | 5.6e-5 Ts rms | at most 5e-4 Ts rms | `make calmodel` |
-| Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (test_latency) |
+| Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
+| Update path, last accumulated beat to the swap, worst case stated and asserted | 177 clocks (158 seen in 16-way, 126 in 8-way) | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
+| Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Worst setup slack per unit after synthesis, slow corner, 2083 ps | +190 ps (tic_coef) | not negative | `make synth-units` |
+| `.ci/run` on a clean clone, 8 cores | CI8 | about ten minutes for lint, elab and test | `.ci/run` |
+| `.ci/run` on a clean clone, pinned to 2 cores, while other jobs loaded the machine | 51 minutes (3073 s) | under 60 minutes | `taskset -c 6,7 .ci/run` |
 
 ## Known issues
 
-- The calibration loop is not closed. tic_skew_est, tic_div, tic_gain_est and
-  tic_off_est are built and pass their own testbenches but are not connected
-  in tic_top. tic_lms, batch qualification, rollback and the track and hold
-  states are missing, so the state stays in acquire while calibration is
-  enabled, no coefficient is updated automatically, and output is qualified
-  only with host-owned coefficients.
-- Capture is not built. The `CAP_*` registers are plain storage and
-  `CAP_DATA` reads 0.
-- `test_mode_i` has no clock gate to drive yet.
-- `NOMINAL`, `QUAL_*`, `MU`, `CONV`, `BATCH.DUTY` and `CTRL.ROLLBACK_AUTO`
-  are stored and passed to the core but have no effect yet.
-- The +-0.15 Ts corner near 0.9 of Nyquist reaches -53.5 dBc, not -60 dBc.
-- The reference model of the calibration loop (`dv/ref/tic_ref_cal_pkg.sv`)
-  passes its own self-test but is not yet used by a top-level test.
-- `.ci/run` takes about 35 minutes on 8 cores, against an aim of ten. The
-  tic_coef unit testbench and the mutant builds take most of it.
+- Batch qualification is built as a unit (tic_qual, with its own testbench)
+  but its batch-level outputs are not connected: the framer's hold and abort
+  inputs are tied low, the `QUAL_*` thresholds reach the core as 0, no batch
+  is aborted, and `CNT_ABORT_*` and `CNT_IMPULSE` stay 0. The per-sample
+  qualified flag is built and tested. The interference scenarios and their
+  recovery bound have not been run.
+- The top-level reference model does not predict rollbacks yet, so host and
+  automatic rollback are tested only in the tic_coef and register file unit
+  testbenches, not at the top level.
+- tic_capture is built and passes its own testbench but is not instantiated
+  in tic_top. The `CAP_*` registers are plain storage and `CAP_DATA` reads 0.
+- The estimator duty cycle (`BATCH.DUTY`) is not built, and `test_mode_i`
+  has no clock gate to drive yet.
+- Mode switches while tracking are exercised only by cal_states (one 16-to-8
+  switch while calibrating); the 8-to-16 switch with odd channels converging
+  again is not tested at the top level.
+- The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
+  -60 dBc, in the float model and in the RTL. With the split pattern at
+  +-0.15 Ts two neighbouring channels differ by 0.3 Ts, outside the skew
+  estimator's slip window of a quarter interval, so 8 of 12 batches are
+  rejected as slips in skew_limit. A wider window has not been evaluated.
 - Timing is shown per unit after synthesis only (`make synth-units`, see
-  `doc/timing.rst`). The whole design has not been synthesized, placed or
-  routed, and the skew corrector was timed through its largest filter and
-  stage, not as a whole.
+  `doc/timing.rst`). A synthesis of tic_skewcorr as a whole was stopped at
+  the memory limit during mapping, and tic_top has not been synthesized,
+  placed or routed.
+- The SymbiYosys proofs of the three invariants are FORMAL_STATE.
