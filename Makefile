@@ -79,6 +79,12 @@ MUTANT_UNITS := ingest framer gocorr coef skewcorr regs qual lib div gain_est of
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)
 
+# FORMAL
+# SymbiYosys proofs of dv/formal, not run in CI. Each prints PASS or FAIL, logs in build/formal.
+.PHONY: formal
+formal:
+	dv/formal/run.sh
+
 # SYNTHESIS
 # Runs only the synthesis step of the OpenROAD flow, results in $(BUILD)/orfs.
 synth:

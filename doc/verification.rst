@@ -145,3 +145,131 @@ These tests belong to parts that are not built yet. Their rules are in
   qualified bits around it.
 * The interference scenarios (tone at k fs/16, clipping bursts, impulse
   trains, input off, phase slip) with spur degradation and recovery time.
+
+Formal proofs
+-------------
+
+We prove three invariants of the core with SymbiYosys on the units at the
+sizes of ``tic_pkg`` (16 lanes, 18-bit coefficients):
+
+* The active coefficients always come from one complete bank. The bank that
+  gocorr and skewcorr read through a beat's stamp is never written while a
+  beat stamped with it is in flight, and a swap flips the whole bank at once.
+* No coefficient leaves its programmed bounds, in the store or in a built
+  bank.
+* The ingest gearbox loses and duplicates no sample.
+
+Each proof in ``dv/formal`` has a harness that instantiates the unit, states
+the input rules as assumptions and the invariant as immediate assertions.
+The Yosys front end takes neither implications nor sequences, so every
+property is written over registers that the harness keeps itself. The same
+invariants run as concurrent assertions in Verilator: in ``tic_ingest`` and
+``tic_framer``, and for tic_coef in ``tic_coef_checks``, which
+``dv/formal/tic_coef_bind.sv`` binds into tic_coef in any build that
+compiles both files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - What it proves
+     - Engine
+     - Result
+   * - ``ingest_gearbox``
+     - tic_ingest
+     - every output beat equals the beat of a model of the pairing rule,
+       three clocks after the clock that completes it
+     - abc pdr
+     - unbounded
+   * - ``coef_bank``
+     - tic_coef
+     - neither bank changes while a beat stamped with it is in flight, a bank
+       changes only at a swap that makes it active, and the select flips at
+       each swap and at no other time
+     - abc pdr
+     - unbounded
+   * - ``coef_whole``
+     - tic_coef
+     - at a swap every field of every lane of the new bank was written by the
+       build that the swap ends, after its last restart
+     - abc pdr
+     - unbounded
+   * - ``coef_build``
+     - tic_coef
+     - at a swap lanes 0 and 15 of the new active bank hold the gain, offset
+       and ``r`` built from the store and settings of the clock before, within
+       the bounds of that clock
+     - smtbmc bitwuzla
+     - bounded, 60 clocks
+   * - ``coef_store``
+     - tic_coef
+     - every store value lies within the bounds in force after any mix of
+       loads, rollbacks and candidates
+     - smtbmc bitwuzla
+     - k-induction, k = 3
+   * - ``builder_bounds``
+     - tic_coef_builder
+     - a finished build lies within the bounds for any store content
+     - smtbmc bitwuzla
+     - k-induction, k = 48
+
+The in-flight span of a beat is ``GOCORR_LATENCY + SKEWCORR_LATENCY``
+clocks from its stamp, and the harness stamps a beat in every clock with
+``bank_sel_o``, as gocorr does. The bounds are in force from the clock after
+a load or a rollback until they next change. A commit that changes the mode
+changes the bounds without a load, and the store is clamped to them only at
+the load of the mode switch, so the store is not checked in between.
+
+Input rules
+~~~~~~~~~~~
+
+The harnesses assume only what the specification and the units' own
+assertions require of the inputs:
+
+* A reset in the first clock, and any reset after it.
+* Bounds that contain the neutral values, and slew limits that are not
+  negative.
+* Applied settings that hold while a build runs, no candidate registered
+  while a build runs or in the clock of a rollback.
+* A mode that changes only in the second or a later clock of a drain.
+
+Reductions
+~~~~~~~~~~
+
+Every proof runs on the full-size unit. Where a proof did not close in
+about five minutes, parts were replaced by free values (cut points), which
+only adds behaviour, or the comparison was narrowed:
+
+* ``coef_bank`` cuts the builder's bank and done outputs, so a build may end
+  at any time with any value. The assertions compare bit 0 of every field
+  of every lane, because with free build values any write can change them.
+* ``coef_whole`` and ``coef_build`` cut the last-good store and the
+  builder's multiplier product. ``coef_whole`` watches the builder's write
+  strobes through hierarchical references.
+* ``coef_build`` compares two lanes, 0 and 15, one per task, and leaves out
+  ``q`` and ``c``. The comparison of all 16 lanes did not pass the first
+  possible swap of its base case in ten minutes. ``coef_whole`` covers every
+  lane, and the concurrent form in ``tic_coef_checks`` compares all 16 lanes
+  in simulation.
+* ``builder_bounds`` cuts the multiplier product, and the store input is free
+  in every clock.
+
+The wide data of tic_coef defeats abc pdr on the builder's 32-step sequence
+when values are compared, so those proofs use k-induction. The depth of
+``builder_bounds`` is longer than one build, after which no state that the
+induction starts from can still hide a stale lane. The induction of
+``coef_build`` fails at 60 clocks from states that no reset reaches (the
+read-only counter past its limit, or the build state set while the builder
+is idle), so that proof is bounded. Its 60 clocks cover a reset, loads,
+rollbacks and restarts, one complete build and its swap, but not a second
+swap, which comes at least one read-only window later.
+
+Running
+~~~~~~~
+
+``make formal`` runs ``dv/formal/run.sh``, which runs every proof, up to
+four at a time and 25 minutes each, and prints PASS or FAIL per proof and one
+``N passed, N failed`` line. A proof fails when any of its tasks errors,
+times out or ends undecided. The target is not part of CI, because
+``coef_build`` alone takes more than ten minutes.

@@ -159,20 +159,34 @@ module tic_framer
 `ifndef SYNTHESIS
   // disable iff reads the asynchronous reset as a plain signal
   /* verilator lint_off SYNCASYNCNET */
-  logic prev_slot_guard_q;  // last slot beat on beat_o was a guard beat
-  logic batch_open_q;  // batch_first seen, batch_last not yet
-  logic depth_in_range;
-  logic any_marker;
+  logic  prev_slot_guard_q;  // last slot beat on beat_o was a guard beat
+  logic  batch_open_q;  // batch_first seen, batch_last not yet
+  logic  depth_in_range;
+  logic  any_marker;
+  logic  live_q;  // a clock has passed since reset
+  beat_t beat_in_q;
+  logic  kept_beat;
+  logic  kept_samples;
 
   assign depth_in_range = (batch_cfg_i.depth_log2 >= DEPTH_LOG2_W'(DEPTH_LOG2_MIN)) &&
       (batch_cfg_i.depth_log2 <= DEPTH_LOG2_W'(DEPTH_LOG2_MAX));
   assign any_marker = beat_o.side.guard || beat_o.side.batch_first || beat_o.side.batch_last;
+  assign kept_beat = beat_o.side.valid == beat_in_q.side.valid &&
+      beat_o.side.slot == beat_in_q.side.slot;
+  assign kept_samples = beat_o.data == beat_in_q.data &&
+      beat_o.side.invalid == beat_in_q.side.invalid && beat_o.side.mode == beat_in_q.side.mode;
+
+  always_ff @(posedge clk_i) begin
+    beat_in_q <= beat_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_slot_guard_q <= 1'b0;
       batch_open_q <= 1'b0;
+      live_q <= 1'b0;
     end else begin
+      live_q <= 1'b1;
       if (beat_o.side.slot) begin
         prev_slot_guard_q <= beat_o.side.guard;
       end
@@ -198,6 +212,11 @@ module tic_framer
   `TIC_ASSERT(guard_count, clk_i, rst_ni,
               (state_q == FRAME_GUARD) |-> (count_q < count_t'(GUARD_BEATS_16WAY)))
   `TIC_ASSERT(state_known, clk_i, rst_ni, state_q inside {FRAME_IDLE, FRAME_GUARD, FRAME_ACCUM})
+
+  // SAMPLE PASS-THROUGH
+  // The framer ends the gearbox path, so it must pass every beat and its samples unchanged.
+  `TIC_ASSERT(keeps_beat, clk_i, rst_ni, live_q |-> kept_beat)
+  `TIC_ASSERT(keeps_samples, clk_i, rst_ni, beat_o.side.valid |-> kept_samples)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

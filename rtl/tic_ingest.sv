@@ -224,6 +224,46 @@ module tic_ingest
   logic bubble_clear;
   logic invalid_lanes_zero;
   logic [COUNT_W-1:0] clip_count_max;
+  logic completes;  // captured clock completes a beat that reaches the stream
+  logic opens_pair;
+  lane_mask_t captured_invalid;
+  lanes_t captured_lanes;  // even channels in both halves in 8-way mode
+  logic [1:0] completes_q;
+  lanes_t [2:0] lanes_q;
+  lane_mask_t [2:0] invalid_q;
+  logic match_16way;
+  logic match_8way;
+
+  assign completes = in_live_q && !in_drain_q && (in_mode_q == MODE_16WAY || in_second_q);
+  assign opens_pair = in_live_q && !in_drain_q && in_mode_q == MODE_8WAY && !in_second_q;
+  assign captured_invalid = in_valid_q ? '0 : '1;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      captured_lanes[lane] = (in_mode_q == MODE_8WAY) ?
+          chan_sample[2*(lane%(NUM_LANES/2))] : chan_sample[lane];
+    end
+  end
+
+  // captured clocks two and three clocks back, the delays of beat_o
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completes_q <= '0;
+    end else begin
+      completes_q <= {completes_q[0], completes};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lanes_q   <= {lanes_q[1:0], captured_lanes};
+    invalid_q <= {invalid_q[1:0], captured_invalid};
+  end
+
+  assign match_16way = beat_o.data == lanes_q[1] && beat_o.side.invalid == invalid_q[1];
+  assign match_8way = beat_o.data[NUM_LANES-1:NUM_LANES/2] == lanes_q[1][NUM_LANES-1:NUM_LANES/2] &&
+      beat_o.side.invalid[NUM_LANES-1:NUM_LANES/2] == invalid_q[1][NUM_LANES-1:NUM_LANES/2] &&
+      beat_o.data[NUM_LANES/2-1:0] == lanes_q[2][NUM_LANES/2-1:0] &&
+      beat_o.side.invalid[NUM_LANES/2-1:0] == invalid_q[2][NUM_LANES/2-1:0];
 
   assign bubble_clear = (beat_o.data == '0) && (beat_o.side.clip == '0) &&
       (beat_o.side.invalid == '0) && (beat_o.side.interf == '0);
@@ -265,6 +305,18 @@ module tic_ingest
               !(beat_o.side.bank_sel || beat_o.side.coef_ok) && beat_o.side.epoch == '0)
   `TIC_ASSERT(clip_count_range, clk_i, rst_ni, clip_count_o <= clip_count_max)
   `TIC_ASSERT(first_clock_pairs, clk_i, rst_ni, in_first_q |-> !in_second_q)
+
+  // GEARBOX CONSERVATION
+  // A beat leaves for every captured clock that completes one, its lanes hold that clock's
+  // samples (and those of the clock before in 8-way mode), and an open pair is completed
+  // unless a drain discards it.
+  `TIC_ASSERT(gearbox_beat_per_clock, clk_i, rst_ni,
+              out_live_q |-> beat_o.side.valid == completes_q[1])
+  `TIC_ASSERT(gearbox_pair_closes, clk_i, rst_ni, opens_pair |=> (in_second_q || in_drain_q))
+  `TIC_ASSERT(gearbox_16way_lanes, clk_i, rst_ni,
+              (beat_o.side.valid && beat_o.side.mode == MODE_16WAY) |-> match_16way)
+  `TIC_ASSERT(gearbox_8way_lanes, clk_i, rst_ni,
+              (beat_o.side.valid && beat_o.side.mode == MODE_8WAY) |-> match_8way)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -21,7 +21,8 @@ build_variant() {
     -Irtl \
     "$@" \
     dv/unit/coef/lint.vlt \
-    rtl/tic_pkg.sv rtl/tic_coef_builder.sv rtl/tic_coef.sv dv/unit/coef/tb_coef.sv
+    rtl/tic_pkg.sv rtl/tic_coef_builder.sv rtl/tic_coef.sv dv/formal/tic_coef_checks.sv \
+    dv/formal/tic_coef_bind.sv dv/unit/coef/tb_coef.sv
 }
 
 run_variant() {

@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_rules.sv tic_formal_coef_store.sv --top tic_formal_coef_store
+prep -top tic_formal_coef_store
+
+[files]
+rtl/tic_assert.svh
+rtl/tic_pkg.sv
+rtl/tic_coef_builder.sv
+rtl/tic_coef.sv
+dv/formal/tic_formal_coef_rules.sv
+dv/formal/tic_formal_coef_store.sv

@@ -1,0 +1,19 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_rules.sv tic_formal_coef_whole.sv --top tic_formal_coef_whole
+hierarchy -top tic_formal_coef_whole
+cutpoint w:u_coef.u_builder.prod_q w:u_coef.good_q
+prep -top tic_formal_coef_whole
+
+[files]
+rtl/tic_assert.svh
+rtl/tic_pkg.sv
+rtl/tic_coef_builder.sv
+rtl/tic_coef.sv
+dv/formal/tic_formal_coef_rules.sv
+dv/formal/tic_formal_coef_whole.sv

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# Runs the SymbiYosys proofs of dv/formal. Usage: run.sh [proof ...], all proofs by default.
+set -uo pipefail
+
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+build="${BUILD:-build/formal}"
+jobs="${JOBS:-4}"
+limit="${FORMAL_TIMEOUT:-1500}"
+
+cd "${root}"
+mkdir -p "${build}"
+
+if [[ $# -gt 0 ]]; then
+  proofs=("$@")
+else
+  proofs=()
+  for file in dv/formal/*.sby; do
+    proofs+=("$(basename "${file}" .sby)")
+  done
+fi
+
+# Each proof runs in its own folders, one per task, and leaves its result and time in a file of
+# its own. A proof fails when any task times out, errors or ends undecided.
+run_proof() {
+  local proof="$1" start status
+  start=$(date +%s)
+  if [[ ! -f "dv/formal/${proof}.sby" ]]; then
+    echo "missing dv/formal/${proof}.sby" > "${build}/${proof}.log"
+    status=FAIL
+  elif timeout "${limit}" sby -f --prefix "${build}/${proof}" "dv/formal/${proof}.sby" \
+      > "${build}/${proof}.log" 2>&1; then
+    status=PASS
+  else
+    status=FAIL
+  fi
+  echo "${status} ${proof} ($(($(date +%s) - start)) s)" > "${build}/${proof}.result"
+}
+
+for proof in "${proofs[@]}"; do
+  rm -f "${build}/${proof}.result"
+  while [[ $(jobs -rp | wc -l) -ge ${jobs} ]]; do
+    wait -n
+  done
+  run_proof "${proof}" &
+done
+wait
+
+# REPORT
+passed=0
+failed=0
+for proof in "${proofs[@]}"; do
+  if [[ -f "${build}/${proof}.result" ]]; then
+    line="$(cat "${build}/${proof}.result")"
+  else
+    line="FAIL ${proof} (no result)"
+  fi
+  echo "${line}"
+  if [[ "${line}" == PASS* ]]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    echo "  log in ${build}/${proof}.log"
+  fi
+done
+echo "${passed} passed, ${failed} failed"
+[[ ${failed} -eq 0 ]]

@@ -1,0 +1,152 @@
+// Proof harness of the bank timing of tic_coef, checked against the beats in flight.
+module tic_formal_coef_bank
+  import tic_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input applied_t                     applied_i,
+    input store_t                       ovr_i,
+    input logic                         load_i,
+    input logic                         rollback_i,
+    input logic                         snapshot_i,
+    input logic                         accept_i,
+    input logic                         cand_valid_i,
+    input logic        [LANE_IDX_W-1:0] cand_chan_i,
+    input chan_param_t                  cand_i,
+    input logic        [           2:0] cand_en_i,
+    input logic                         build_i
+);
+
+  // Clocks a beat spends in gocorr and skewcorr after its stamp
+  localparam int FLIGHT_CLOCKS = GOCORR_LATENCY + SKEWCORR_LATENCY;
+  localparam int AGE_W = $clog2(FLIGHT_CLOCKS + 1);
+
+  typedef logic [AGE_W-1:0] age_t;
+
+  logic build_busy;
+  logic swap;
+  logic bank_sel;
+  logic [EPOCH_W-1:0] epoch;
+  bank_t bank_a;
+  bank_t bank_b;
+  store_t store;
+  logic [5:0] clamp_count;
+
+  tic_coef u_coef (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .applied_i    (applied_i),
+      .ovr_i        (ovr_i),
+      .load_i       (load_i),
+      .rollback_i   (rollback_i),
+      .snapshot_i   (snapshot_i),
+      .accept_i     (accept_i),
+      .cand_valid_i (cand_valid_i),
+      .cand_chan_i  (cand_chan_i),
+      .cand_i       (cand_i),
+      .cand_en_i    (cand_en_i),
+      .build_i      (build_i),
+      .build_busy_o (build_busy),
+      .swap_o       (swap),
+      .bank_sel_o   (bank_sel),
+      .epoch_o      (epoch),
+      .bank_a_o     (bank_a),
+      .bank_b_o     (bank_b),
+      .store_o      (store),
+      .clamp_count_o(clamp_count)
+  );
+
+  tic_formal_coef_rules u_rules (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .applied_i   (applied_i),
+      .load_i      (load_i),
+      .rollback_i  (rollback_i),
+      .cand_valid_i(cand_valid_i),
+      .build_i     (build_i),
+      .swap_o      (swap)
+  );
+
+  // STAMPED BEATS
+  // gocorr stamps a beat with bank_sel_o in every clock. stamp_age_q counts the clocks since
+  // the last beat stamped with each bank, and in_flight_q says that such a beat is still
+  // inside gocorr or skewcorr across the edge that starts the present clock. After a reset
+  // the pipeline holds bubbles stamped with bank A.
+  age_t [1:0] stamp_age_q;
+  logic [1:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_age_q <= {age_t'(FLIGHT_CLOCKS), age_t'(0)};
+      in_flight_q <= 2'b01;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        in_flight_q[bank] <= stamp_age_q[bank] <= age_t'(FLIGHT_CLOCKS - 2);
+        if (bank_sel == 1'(bank)) begin
+          stamp_age_q[bank] <= '0;
+        end else if (stamp_age_q[bank] != age_t'(FLIGHT_CLOCKS)) begin
+          stamp_age_q[bank] <= stamp_age_q[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // BANK MARKS
+  // The builder output is cut to a free value in this proof, so any write can change any
+  // bit. Bit 0 of every field of every lane therefore shows every write, and only those
+  // bits are kept, which leaves the proof a few hundred flops.
+  typedef logic [4:0] field_marks_t;  // gain, offset, r, q, c
+  typedef field_marks_t [NUM_LANES-1:0] bank_marks_t;
+
+  function automatic bank_marks_t marks(bank_t bank);
+    bank_marks_t value;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      value[lane] = {
+        bank[lane].gain[0], bank[lane].offset[0], bank[lane].r[0], bank[lane].q[0], bank[lane].c[0]
+      };
+    end
+    return value;
+  endfunction
+
+  bank_marks_t marks_a;
+  bank_marks_t marks_b;
+
+  assign marks_a = marks(bank_a);
+  assign marks_b = marks(bank_b);
+
+  // PREVIOUS CLOCK
+  logic prev_valid_q;
+  bank_marks_t prev_marks_a_q;
+  bank_marks_t prev_marks_b_q;
+  logic prev_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+    end else begin
+      prev_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prev_marks_a_q <= marks_a;
+    prev_marks_b_q <= marks_b;
+    prev_sel_q <= bank_sel;
+  end
+
+  // PROPERTIES
+  logic check;
+
+  assign check = rst_ni && prev_valid_q;
+
+  always_comb begin
+    if (check) begin
+      if (in_flight_q[0]) bank_a_stable_in_flight : assert (marks_a == prev_marks_a_q);
+      if (in_flight_q[1]) bank_b_stable_in_flight : assert (marks_b == prev_marks_b_q);
+      if (marks_a != prev_marks_a_q) bank_a_written_by_swap : assert (swap && !bank_sel);
+      if (marks_b != prev_marks_b_q) bank_b_written_by_swap : assert (swap && bank_sel);
+      select_flips_on_swap : assert ((bank_sel != prev_sel_q) == swap);
+    end
+  end
+
+endmodule

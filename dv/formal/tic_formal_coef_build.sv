@@ -1,0 +1,142 @@
+// Proof harness of the bank that a swap of tic_coef makes active, against the store and bounds.
+module tic_formal_coef_build
+  import tic_pkg::*;
+#(
+    parameter int LANE = 0  // lane compared at a swap
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input applied_t                     applied_i,
+    input store_t                       ovr_i,
+    input logic                         load_i,
+    input logic                         rollback_i,
+    input logic                         snapshot_i,
+    input logic                         accept_i,
+    input logic                         cand_valid_i,
+    input logic        [LANE_IDX_W-1:0] cand_chan_i,
+    input chan_param_t                  cand_i,
+    input logic        [           2:0] cand_en_i,
+    input logic                         build_i
+);
+
+  logic build_busy;
+  logic swap;
+  logic bank_sel;
+  logic [EPOCH_W-1:0] epoch;
+  bank_t bank_a;
+  bank_t bank_b;
+  store_t store;
+  logic [5:0] clamp_count;
+
+  tic_coef u_coef (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .applied_i    (applied_i),
+      .ovr_i        (ovr_i),
+      .load_i       (load_i),
+      .rollback_i   (rollback_i),
+      .snapshot_i   (snapshot_i),
+      .accept_i     (accept_i),
+      .cand_valid_i (cand_valid_i),
+      .cand_chan_i  (cand_chan_i),
+      .cand_i       (cand_i),
+      .cand_en_i    (cand_en_i),
+      .build_i      (build_i),
+      .build_busy_o (build_busy),
+      .swap_o       (swap),
+      .bank_sel_o   (bank_sel),
+      .epoch_o      (epoch),
+      .bank_a_o     (bank_a),
+      .bank_b_o     (bank_b),
+      .store_o      (store),
+      .clamp_count_o(clamp_count)
+  );
+
+  tic_formal_coef_rules u_rules (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .applied_i   (applied_i),
+      .load_i      (load_i),
+      .rollback_i  (rollback_i),
+      .cand_valid_i(cand_valid_i),
+      .build_i     (build_i),
+      .swap_o      (swap)
+  );
+
+  // PREVIOUS CLOCK
+  logic prev_valid_q;
+  store_t prev_store_q;
+  applied_t prev_applied_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+    end else begin
+      prev_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prev_store_q   <= store;
+    prev_applied_q <= applied_i;
+  end
+
+  // EXPECTED LANE
+  // A swap shows the bank built from the store and settings of the clock before it. Only one
+  // lane is compared, and q and c are left out.
+  lane_coef_t active;
+  chan_param_t source;
+  gain_t gain;
+  offset_t offset;
+  skew_t skew;
+  skew_t r;
+  logic signed [SKEW_W:0] skew_plus_one;
+  logic lane_built;
+  logic lane_inside;
+
+  assign active = bank_sel ? bank_b[LANE] : bank_a[LANE];
+  assign source = prev_store_q[lane_channel(prev_applied_q.mode, LANE)];
+
+  always_comb begin
+    gain = source.gain;
+    if (gain < prev_applied_q.bounds.gain_min) gain = prev_applied_q.bounds.gain_min;
+    if (gain > prev_applied_q.bounds.gain_max) gain = prev_applied_q.bounds.gain_max;
+    if (prev_applied_q.stages.gain == STAGE_BYPASS) gain = GAIN_ONE;
+
+    offset = source.offset;
+    if (offset < prev_applied_q.bounds.offset_min) offset = prev_applied_q.bounds.offset_min;
+    if (offset > prev_applied_q.bounds.offset_max) offset = prev_applied_q.bounds.offset_max;
+    if (prev_applied_q.stages.offset == STAGE_BYPASS) offset = OFFSET_ZERO;
+
+    skew = source.skew;
+    if (skew < prev_applied_q.bounds.skew_min) skew = prev_applied_q.bounds.skew_min;
+    if (skew > prev_applied_q.bounds.skew_max) skew = prev_applied_q.bounds.skew_max;
+    if (prev_applied_q.stages.skew == STAGE_BYPASS) skew = SKEW_ZERO;
+
+    skew_plus_one = (SKEW_W + 1)'(skew) + (SKEW_W + 1)'(1);
+    r = (prev_applied_q.mode == MODE_8WAY) ? skew_t'(skew_plus_one >>> 1) : skew;
+  end
+
+  assign lane_built = active.gain == gain && active.offset == offset && active.r == r;
+  assign lane_inside = active.gain >= prev_applied_q.bounds.gain_min &&
+      active.gain <= prev_applied_q.bounds.gain_max &&
+      active.offset >= prev_applied_q.bounds.offset_min &&
+      active.offset <= prev_applied_q.bounds.offset_max &&
+      active.r >= prev_applied_q.bounds.skew_min && active.r <= prev_applied_q.bounds.skew_max;
+
+  // PROPERTIES
+  // The first assertion ties the rules' copy of the build state to the unit's own, which the
+  // induction needs because it starts from states that no reset reaches.
+  logic unit_building;
+
+  assign unit_building = u_coef.state_q == 2'd2;
+
+  always_comb begin
+    if (rst_ni) build_state_mirrored : assert (u_rules.building_now == unit_building);
+    if (rst_ni && prev_valid_q && swap) begin
+      swap_lane_built : assert (lane_built);
+      swap_lane_within_bounds : assert (lane_inside);
+    end
+  end
+
+endmodule

@@ -1,0 +1,162 @@
+// Proof harness of the ingest gearbox against a model of the pairing rule.
+module tic_formal_ingest
+  import tic_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          adc_valid_i,
+    input codes_t                        adc_code_i,
+    input logic       [NUM_CHANNELS-1:0] adc_ovr_i,
+    input phases_t                       osc_phase_i,
+    input logic                          ext_interf_i,
+    input mode_e                         mode_i,
+    input logic                          drain_i,
+    input logic                          cal_en_i,
+    input batch_cfg_t                    batch_cfg_i,
+    input logic                          hold_i,
+    input logic                          abort_i
+);
+
+  localparam int COUNT_W = $clog2(NUM_CHANNELS + 1);
+  localparam int HALF_LANES = NUM_LANES / 2;
+
+  typedef struct packed {
+    logic       valid;
+    mode_e      mode;
+    lane_mask_t invalid;
+    lanes_t     data;
+  } expect_t;
+
+  function automatic sample_t convert(code_t code, logic valid);
+    return valid ? sample_t'({~code[CODE_W-1], code[CODE_W-2:0], CODE_SHIFT'(0)}) : sample_t'(0);
+  endfunction
+
+  beat_t beat;
+  phase_vec_t phase_vec;
+  logic guard_start;
+  batch_cfg_t batch_cfg;
+  logic [COUNT_W-1:0] clip_count;
+
+  tic_ingest u_ingest (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .adc_valid_i  (adc_valid_i),
+      .adc_code_i   (adc_code_i),
+      .adc_ovr_i    (adc_ovr_i),
+      .osc_phase_i  (osc_phase_i),
+      .ext_interf_i (ext_interf_i),
+      .mode_i       (mode_i),
+      .drain_i      (drain_i),
+      .cal_en_i     (cal_en_i),
+      .batch_cfg_i  (batch_cfg_i),
+      .hold_i       (hold_i),
+      .abort_i      (abort_i),
+      .beat_o       (beat),
+      .phase_o      (phase_vec),
+      .guard_start_o(guard_start),
+      .batch_cfg_o  (batch_cfg),
+      .clip_count_o (clip_count)
+  );
+
+  // RESET AT THE START
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  // INPUT RULES
+  // The mode may change only in the second or a later clock of a drain.
+  logic  live_q;
+  logic  drain_q;
+  mode_e mode_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q  <= 1'b0;
+      drain_q <= 1'b0;
+      mode_q  <= MODE_16WAY;
+    end else begin
+      live_q  <= 1'b1;
+      drain_q <= drain_i;
+      mode_q  <= mode_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && live_q && mode_i != mode_q) assume (drain_i && drain_q);
+  end
+
+  // PAIRING MODEL
+  // A clock outside a drain either completes a beat or, in 8-way mode, opens a pair. A drain
+  // discards an open pair, and the first clock after it opens a new one.
+  logic pair_open_q;
+  logic first_valid_q;
+  codes_t first_code_q;
+  expect_t expect_now;
+
+  always_comb begin
+    expect_now = '0;
+    expect_now.mode = mode_i;
+    if (!drain_i && mode_i == MODE_16WAY) begin
+      expect_now.valid = 1'b1;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        expect_now.data[lane] = convert(adc_code_i[lane], adc_valid_i);
+        expect_now.invalid[lane] = !adc_valid_i;
+      end
+    end else if (!drain_i && pair_open_q) begin
+      expect_now.valid = 1'b1;
+      for (int lane = 0; lane < HALF_LANES; lane++) begin
+        expect_now.data[lane] = convert(first_code_q[2*lane], first_valid_q);
+        expect_now.invalid[lane] = !first_valid_q;
+        expect_now.data[lane+HALF_LANES] = convert(adc_code_i[2*lane], adc_valid_i);
+        expect_now.invalid[lane+HALF_LANES] = !adc_valid_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_open_q   <= 1'b0;
+      first_valid_q <= 1'b0;
+      first_code_q  <= '0;
+    end else begin
+      pair_open_q <= !drain_i && mode_i == MODE_8WAY && !pair_open_q;
+      if (!pair_open_q) begin
+        first_valid_q <= adc_valid_i;
+        first_code_q  <= adc_code_i;
+      end
+    end
+  end
+
+  // EXPECTED BEATS
+  expect_t [INGEST_LATENCY-1:0] expect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+    end else begin
+      expect_q <= {expect_q[INGEST_LATENCY-2:0], expect_now};
+    end
+  end
+
+  // PROPERTY
+  // Every beat on the output is the expected one, so each sample of a kept clock appears
+  // once, in its lane and in order, and a bubble carries nothing.
+  expect_t expect_out;
+  logic beat_matches;
+
+  assign expect_out = expect_q[INGEST_LATENCY-1];
+  assign beat_matches = beat.side.valid == expect_out.valid && beat.data == expect_out.data &&
+      beat.side.invalid == expect_out.invalid &&
+      (!expect_out.valid || (beat.side.slot && beat.side.mode == expect_out.mode));
+
+  always_comb begin
+    if (rst_ni && started_q) gearbox_beat_expected : assert (beat_matches);
+  end
+
+endmodule
