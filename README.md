@@ -83,6 +83,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make calmodel` | the float model of the whole calibration loop from reset, both modes |
 | `make converge` | the convergence sweep from reset, every tone and skew pattern in both modes (not run in CI, about 40 s a run) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (not run in CI, about nine minutes) |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
 | `make synth` | the OpenROAD flow's synthesis step, `SYNTH_TOP` selects the top (not run in CI) |
 
@@ -102,8 +103,8 @@ uninitialized variables start from random values drawn from the test's seed.
 | Update path, last accumulated beat to the swap, worst case stated and asserted | 177 clocks (158 seen in 16-way, 126 in 8-way) | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Worst setup slack per unit after synthesis, slow corner, 2083 ps | +190 ps (tic_coef) | not negative | `make synth-units` |
-| `.ci/run` on a clean clone, 8 cores | CI8 | about ten minutes for lint, elab and test | `.ci/run` |
-| `.ci/run` on a clean clone, pinned to 2 cores, while other jobs loaded the machine | 51 minutes (3073 s) | under 60 minutes | `taskset -c 6,7 .ci/run` |
+| `.ci/run` on a clean clone, 8 cores, while a formal run loaded the machine | lint 24 s, elab 41 s, test 701 s, mutants 849 s, whole run 1618 s | about ten minutes for lint, elab and test | `.ci/run` |
+| `.ci/run` on a clean clone, pinned to 2 cores, while other jobs loaded the machine, before tic_qual, rollback and tic_capture were added | 51 minutes (3073 s) | under 60 minutes | `taskset -c 6,7 .ci/run` |
 
 ## Known issues
 
@@ -132,4 +133,11 @@ uninitialized variables start from random values drawn from the test's seed.
   `doc/timing.rst`). A synthesis of tic_skewcorr as a whole was stopped at
   the memory limit during mapping, and tic_top has not been synthesized,
   placed or routed.
-- The SymbiYosys proofs of the three invariants are FORMAL_STATE.
+- `make formal` proves the three invariants in about nine minutes and is not
+  run in CI. The proof that a swapped-in bank equals the clamped store is
+  bounded at 60 clocks and covers lanes 0 and 15 only; simulation checks all
+  lanes.
+- A commit that changes the mode and narrows the bounds applies the bounds at
+  the commit point, but the store is re-clamped only at the mode-switch load
+  at the end of the drain, so `LIVE_*` can read values outside the applied
+  bounds during the drain. No bank built in that window is used.
