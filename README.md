@@ -127,8 +127,9 @@ uninitialized variables start from random values drawn from the test's seed.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
   -60 dBc, in the float model and in the RTL. With the split pattern at
   +-0.15 Ts two neighbouring channels differ by 0.3 Ts, outside the skew
-  estimator's slip window of a quarter interval, so 8 of 12 batches are
-  rejected as slips in skew_limit. A wider window has not been evaluated.
+  estimator's slip window of a quarter interval, so the skew part of many
+  batches is rejected as a slip (8 of 12 in the float model of skew_limit's
+  draw). A wider window has not been evaluated.
 - Timing is shown per unit after synthesis only (`make synth-units`, see
   `doc/timing.rst`). A synthesis of tic_skewcorr as a whole was stopped at
   the memory limit during mapping, and tic_top has not been synthesized,
