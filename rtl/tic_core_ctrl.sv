@@ -10,7 +10,9 @@ module tic_core_ctrl
     input  logic                       regs_iso_i,
     // register file
     input  applied_t                   req_i,
-    input  host_cmd_t                  cmd_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  host_cmd_t                  cmd_i,               // capture goes to tic_capture
+    /* verilator lint_on UNUSEDSIGNAL */
     // framer and coefficients
     input  logic                       guard_start_i,
     input  logic                       batch_first_i,

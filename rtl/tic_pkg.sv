@@ -9,6 +9,7 @@ package tic_pkg;
   localparam int SAMPLE_W = 16;
   localparam int PHASE_W = 16;
   localparam int EPOCH_W = 8;
+  localparam int NUM_ABORT_CAUSES = 7;  // qualification causes, CNT_ABORT_CLIP to CNT_ABORT_POWER
   localparam int TDATA_W = NUM_LANES * SAMPLE_W;
   localparam int TUSER_W = NUM_LANES + EPOCH_W;
   localparam int CODE_MID = 2048;
@@ -191,6 +192,7 @@ package tic_pkg;
   typedef struct packed {
     logic apply;  // pulse, apply requested settings and override values
     logic rollback;  // pulse, host rollback
+    logic capture;  // pulse, host capture trigger
   } host_cmd_t;
 
   // CORE TO REGISTER FILE
@@ -205,6 +207,10 @@ package tic_pkg;
     logic rollback;  // a swap carried a rollback
     logic slip;  // skew_est marked an accumulation clock as a slip
     logic div_ovf;  // a division of the loop overflowed
+    logic batch_abort;  // qualification aborted the batch in progress
+    logic [NUM_ABORT_CAUSES-1:0] abort_cause;  // causes seen this clock, CNT_ABORT_* order
+    logic [4:0] impulse_count;  // impulse samples this clock
+    logic capture_done;  // a capture wrote its last corrected word
     logic [5:0] clamp_count;  // values bound or slew clamped this clock
     logic [4:0] sat_count;  // saturated output samples this clock
     logic [4:0] clip_count;  // clipped input samples this clock

@@ -26,7 +26,7 @@ package tic_qual_pkg;
     CAUSE_POWER   = 6
   } abort_cause_e;
 
-  localparam int NUM_CAUSES = 7;
+  localparam int NUM_CAUSES = NUM_ABORT_CAUSES;
 
   typedef logic [NUM_CAUSES-1:0] cause_mask_t;
 

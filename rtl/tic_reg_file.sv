@@ -5,32 +5,33 @@ module tic_reg_file
   import tic_pkg::*;
   import tic_reg_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // APB4 slave
-    input  logic                      psel_i,
-    input  logic                      penable_i,
-    input  logic                      pwrite_i,
-    input  addr_t                     paddr_i,
-    input  data_t                     pwdata_i,
-    input  logic         [STRB_W-1:0] pstrb_i,
+    input  logic                                 psel_i,
+    input  logic                                 penable_i,
+    input  logic                                 pwrite_i,
+    input  addr_t                                paddr_i,
+    input  data_t                                pwdata_i,
+    input  logic                    [STRB_W-1:0] pstrb_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [       2:0] pprot_i,      // accepted and ignored
+    input  logic                    [       2:0] pprot_i,      // accepted and ignored
     /* verilator lint_on UNUSEDSIGNAL */
-    output data_t                     prdata_o,
-    output logic                      pready_o,
-    output logic                      pslverr_o,
-    output logic                      irq_o,
+    output data_t                                prdata_o,
+    output logic                                 pready_o,
+    output logic                                 pslverr_o,
+    output logic                                 irq_o,
     // core side
-    input  logic                      core_iso_i,
-    output applied_t                  req_o,
-    output batch_cfg_t                batch_cfg_o,
-    output nominal_t                  nominal_o,
-    output store_t                    ovr_o,
-    output host_cmd_t                 cmd_o,
-    input  core_events_t              events_i,
-    input  core_status_t              status_i,
-    input  store_t                    store_i
+    input  logic                                 core_iso_i,
+    output applied_t                             req_o,
+    output batch_cfg_t                           batch_cfg_o,
+    output tic_qual_pkg::qual_cfg_t              qual_cfg_o,
+    output nominal_t                             nominal_o,
+    output store_t                               ovr_o,
+    output host_cmd_t                            cmd_o,
+    input  core_events_t                         events_i,
+    input  core_status_t                         status_i,
+    input  store_t                               store_i
 );
 
   // ADDRESS DECODE
@@ -369,13 +370,18 @@ module tic_reg_file
                        && pstrb_i[0] && pwdata_i[COMMIT_APPLY]);
       cmd_q.rollback <= setup && pwrite_i && !error && word == WORD_COMMIT
                       && pstrb_i[0] && pwdata_i[COMMIT_ROLLBACK];
+      cmd_q.capture <= setup && pwrite_i && !error && word == WORD_COMMIT
+                     && pstrb_i[0] && pwdata_i[COMMIT_CAPTURE];
     end
   end
 
-  assign prdata_o  = rdata_q;
-  assign pready_o  = pready_q && access_q;
+  assign prdata_o = rdata_q;
+  assign pready_o = pready_q && access_q;
   assign pslverr_o = error_q;
-  assign cmd_o     = cmd_q;
+  assign cmd_o = cmd_q;
+  assign qual_cfg_o = tic_qual_pkg::qual_cfg_from_words(
+      qual_q[0], qual_q[1], qual_q[2], qual_q[3], qual_q[4]
+  );
 
   // ACCESS PHASE WRITES
   page_t page_q;
@@ -515,6 +521,10 @@ module tic_reg_file
     count_inc[CNT_SAT]    = COUNT_INC_W'(events.sat_count);
     count_inc[CNT_SWAP]   = COUNT_INC_W'(events.swap);
     count_inc[CNT_CLAMP]  = events.clamp_count;
+    count_inc[CNT_IMPULSE] = COUNT_INC_W'(events.impulse_count);
+    for (int cause = 0; cause < NUM_ABORT_CAUSES; cause++) begin
+      count_inc[int'(CNT_ABORT_CLIP)+cause] = COUNT_INC_W'(events.abort_cause[cause]);
+    end
   end
 
   data_t count_d[NUM_COUNTERS];
@@ -551,6 +561,8 @@ module tic_reg_file
     irq_set[IRQ_CLAMP] = |events.clamp_count;
     irq_set[IRQ_MODE_DONE] = events.mode_done;
     irq_set[IRQ_COMMIT_DONE] = events.commit_done;
+    irq_set[IRQ_ABORT] = events.batch_abort;
+    irq_set[IRQ_CAPTURE_DONE] = events.capture_done;
   end
 
   assign irq_clear = hit(

@@ -222,8 +222,8 @@ module tic_top
   );
 
   // QUALIFICATION
-  // The thresholds are tied off until the register file passes QUAL_* to the core, and the
-  // batch-level outputs wait for the loop's abort handling.
+  // The batch-level outputs wait for the loop's abort handling.
+  tic_qual_pkg::qual_cfg_t qual_cfg_req;
   /* verilator lint_off UNUSEDSIGNAL */
   logic qual_abort;
   logic qual_hold;
@@ -239,7 +239,7 @@ module tic_top
       .beat_i         (gocorr_beat),
       .cal_state_i    (cal_state),
       .batch_cfg_i    (batch_cfg_framed),
-      .qual_cfg_i     ('0),
+      .qual_cfg_i     (qual_cfg_req),
       .slip_i         (skew_slip),
       .gain_valid_i   (gain_sums_valid),
       .highpass_sum_i (highpass_sum),
@@ -483,6 +483,7 @@ module tic_top
       .core_iso_i (core_iso),
       .req_o      (requested),
       .batch_cfg_o(batch_cfg),
+      .qual_cfg_o (qual_cfg_req),
       .nominal_o  (nominal),
       .ovr_o      (overrides),
       .cmd_o      (host_cmd),
@@ -540,6 +541,11 @@ module tic_top
   assign events.rollback = rollback_done;
   assign events.slip = skew_slip;
   assign events.div_ovf = div_res_valid && div_res_ovf;
+  // Aborts are not yet taken by the framer and capture is not instantiated, so none is counted.
+  assign events.batch_abort = 1'b0;
+  assign events.abort_cause = '0;
+  assign events.impulse_count = '0;
+  assign events.capture_done = 1'b0;
   assign events.clamp_count = clamp_count;
   assign events.sat_count = sat_count;
   assign events.clip_count = clip_count;

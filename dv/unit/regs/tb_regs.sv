@@ -182,6 +182,10 @@ module tb_regs;
     events.clamp_count = inj_clamp;
     events.sat_count = inj_sat;
     events.clip_count = inj_clip;
+    events.batch_abort = 1'b0;
+    events.abort_cause = '0;
+    events.impulse_count = '0;
+    events.capture_done = 1'b0;
   end
 
   // COEFFICIENT RESPONDER
