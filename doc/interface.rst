@@ -386,38 +386,74 @@ Beat words have the layout of ``m_axis_tdata_o``, sample j in bits
 Triggers
 ~~~~~~~~
 
-A capture is started by any trigger whose enable in ``CAP_CTRL`` is set: a
-write of 1 to ``COMMIT.CAPTURE``, a batch abort, or an accumulation clock that
-the skew estimator marks as a slip. Raw capture starts with the beat slot of
-the clock in which the trigger reaches the capture unit, or with the next slot
-when that clock has none, and stores 256 consecutive beat slots at addresses 0
-to 255. Bubbles are stored as they are, as zero. Corrected capture follows
-exactly 53 clocks (the latency) behind and stores the output of the same
-slots, so word a of both buffers is one beat before and after correction. A
-capture fills the raw buffer in 256 clocks in 16-way mode and in 512 clocks in
-8-way mode.
+A capture is started by a trigger whose enable in ``CAP_CTRL`` is set. Each
+trigger acts in one clock, its trigger clock t:
 
-A capture ends when its last corrected word is written. ``CAP_STATUS.BUSY``
-then falls, ``DONE`` rises and ``IRQ_STATUS.CAPTURE_DONE`` is set.
-``SOURCE`` shows every enabled trigger of the clock that started the capture.
-A start clears ``DONE`` and ``MISSED``.
+.. list-table::
+   :header-rows: 1
 
-An enabled trigger in a clock where ``BUSY`` is set, including the clock of the
-last corrected write, is ignored and sets ``MISSED``. The capture in progress
-goes on unchanged. There is no arming step, so the next trigger after a
-capture overwrites both buffers. To keep a capture, the host clears the
-trigger enables before it reads the buffers.
+   * - Trigger
+     - Enable
+     - Trigger clock
+   * - host
+     - ``HOST``
+     - the access clock of a write of 1 to ``COMMIT.CAPTURE`` (the clock
+       with ``pready_o`` high)
+   * - batch abort
+     - ``ABORT``
+     - the clock before the abort sets ``IRQ_STATUS.ABORT``
+   * - slip
+     - ``SLIP``
+     - the clock before the slip sets ``IRQ_STATUS.SLIP``
+
+With ``IRQ_STATUS`` clear and only that bit enabled, ``irq_o`` rises in clock
+t + 2. A slip reaches the capture unit four clocks after the beat of its
+accumulation clock has left ingest, so in 16-way mode raw word 0 is the fourth
+beat after the slipped one.
+
+An enabled trigger in a clock with ``BUSY`` clear starts a capture. Raw word
+0 is the beat of the first beat slot at or after clock t, and word a is the
+beat a slots later. Beat slots are every clock in 16-way mode and every other
+clock in 8-way mode, as they leave on the output. With ``w_a`` the clock in
+which raw word a is taken, corrected word a is taken in clock ``w_a + 50``
+and holds ``m_axis_tdata_o`` of that clock, which is the raw word's beat after
+correction. So word a of both buffers is one beat before and after
+correction:
+
+* in 16-way mode ``w_a = t + a``, and corrected word a is the output of clock
+  ``t + 50 + a``,
+* in 8-way mode ``w_a = w_0 + 2 a`` with ``w_0`` equal to t or t + 1, and
+  corrected word a is the output beat slot of clock ``w_0 + 50 + 2 a``.
+
+Bubbles are stored as they are, as zero. A capture that spans a mode change
+stores the beat slots as they come.
+
+``CAP_STATUS.BUSY`` is set from clock t + 1 until the clock e in which the
+last corrected word (255) is taken. In clock e + 1 ``BUSY`` is clear and
+``DONE`` set, and ``IRQ_STATUS.CAPTURE_DONE`` is set from clock e + 2. A start
+clears ``DONE`` and ``MISSED`` and sets ``SOURCE`` to every enabled trigger of
+clock t.
+
+An enabled trigger in a clock with ``BUSY`` set, which includes clock e, is
+ignored and sets ``MISSED`` from the next clock. The capture in progress goes
+on unchanged. There is no arming step, so the next trigger after a capture
+overwrites both buffers. To keep a capture, the host clears the trigger
+enables before it reads the buffers.
+
+While the register file is in reset, from the clock in which the core starts
+to ignore it (see "Resets"), no trigger is taken and no record is started.
 
 Coefficient history
 ~~~~~~~~~~~~~~~~~~~
 
-While ``CAP_CTRL.HISTORY`` is set, every swap writes a record of the bank that
-has just become active, with its epoch, into record ``HIST_NEXT``.
-``HIST_NEXT`` steps once the record is written and wraps from 63 to 0, and
-``HIST_FULL`` is set at the first wrap. The newest record is therefore
-``HIST_NEXT - 1`` modulo 64, and while ``HIST_FULL`` is clear only the records
-below ``HIST_NEXT`` hold data. A record takes four clocks, and swaps are at
-least 50 clocks apart.
+A swap in clock t with ``CAP_CTRL.HISTORY`` set in that clock writes a record
+of the bank that has just become active, with its epoch, into record
+``HIST_NEXT``. Word k of the record is taken in clock t + k, and
+``HIST_NEXT`` steps in clock t + 4. It wraps from 63 to 0, and ``HIST_FULL``
+is set at the first wrap. Both are cleared only by a core reset. The newest
+record is therefore ``HIST_NEXT - 1`` modulo 64, and while ``HIST_FULL`` is
+clear only the records below ``HIST_NEXT`` hold data. Swaps are at least 50
+clocks apart, so records never overlap.
 
 Record r takes words ``4 r`` to ``4 r + 3``. Word ``4 r + k`` holds lanes
 ``4 k`` to ``4 k + 3`` in 64-bit fields, lane ``4 k + i`` in bits
@@ -442,34 +478,43 @@ Reading the buffers
 ~~~~~~~~~~~~~~~~~~~
 
 The host selects a buffer, a word and a 32-bit slice in ``CAP_ADDR`` and reads
-the slice at ``CAP_DATA``. Slice s is bits ``32 s + 31 : 32 s`` of the word,
-and ``CAP_ADDR.RAM = 3`` selects no buffer and reads 0. ``CAP_DATA`` is the
-one register with wait states: ``pready_o`` stays low until the slice is
-there.
+the slice at ``CAP_DATA``. Slice s is bits ``32 s + 31 : 32 s`` of the word.
+``CAP_ADDR.RAM = 3`` selects no buffer and reads 0.
+
+``CAP_DATA`` is the one register with wait states. A read whose setup phase
+is in clock p takes its buffer in the first clock s, from p + 2 on, in which
+that buffer takes no word. The transfer completes in clock s + 4, the first
+clock with ``pready_o`` high. The fastest read therefore has five wait states
+and completes in clock p + 6. It returns the slice of the word as it is
+after every word taken before clock s. ``CAP_ADDR.RAM = 3`` never waits for a
+buffer.
 
 Each buffer has one port. A write to a buffer always goes first, because
-neither a stream nor a history record can wait, so a read takes the first
-clock without a write to its buffer and returns the word as it is then.
+neither a stream nor a history record can wait. The rule above gives these
+outcomes:
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Outcome
-   * - Read of a buffer that is not being written
-     - served at once
-   * - Read of the raw or corrected buffer while that buffer fills, 16-way
-       mode, including a trigger that arrives while the read waits
-     - waits for the buffer's last word, at most 256 clocks, and returns the
-       new capture's word
-   * - The same in 8-way mode
-     - served in the next clock without a beat slot. A word already written
+   * - Read of a buffer that takes no word in clock p + 2
+     - completes in clock p + 6
+   * - Read of the raw or corrected buffer while it fills in 16-way mode,
+       including a capture that starts while the read waits
+     - waits for the clock after the buffer's last word, at most 256 clocks,
+       and returns the new capture's word
+   * - Read of the corrected buffer before its first word, in the 50 clocks
+       after a start
+     - served at once with the previous capture's word
+   * - Read of the raw or corrected buffer while it fills in 8-way mode
+     - served in the next clock without a beat slot. A word already taken
        holds the new beat, any other word the previous capture's.
    * - Read of the history buffer while a record is written
-     - waits for the end of the record, at most four clocks, and sees the
-       whole record
-   * - Trigger while a read waits
-     - the read waits as above, the capture is not delayed
+     - waits for the clock after the record's last word, at most four clocks,
+       and returns the whole record
+   * - Trigger or swap while a read waits
+     - the capture or record is not delayed, and the read waits as above
 
 Core reset
 ~~~~~~~~~~
@@ -477,17 +522,21 @@ Core reset
 A core reset stops a capture or a record in progress, drops an unanswered
 read and clears ``CAP_STATUS``. The buffers are not reset. Their contents are
 undefined after a core reset, including words written before it, until a new
-capture or record writes them. While the core is in reset, reads of
-``CAP_STATUS`` and ``CAP_DATA`` get PSLVERR without wait states, and a
-``CAP_DATA`` read that is waiting when the core enters reset ends with
-PSLVERR. ``CAP_CTRL`` and ``CAP_ADDR`` belong to the register file and keep
-their values. An APB reset in the middle of a ``CAP_DATA`` read abandons it,
-and the core drops the answer when the next read is requested.
+capture or record writes them. While the core is in reset, from the clock in
+which ``STATUS.CORE_RESET`` reads 1, reads of ``CAP_STATUS`` and ``CAP_DATA``
+get PSLVERR without wait states, as do writes to them at any time. A
+``CAP_DATA`` read that is still waiting in the first clock of the core's reset
+completes with PSLVERR in the next clock, even when its data arrives in that
+clock. ``CAP_CTRL`` and ``CAP_ADDR`` belong to the register file and keep
+their values. An APB reset in the middle of a ``CAP_DATA`` read abandons it.
+The capture unit drops the answer when the next read is requested.
 
 Registers
 ---------
 
-All registers are 32 bits wide and answer with zero wait states. Unmapped
+All registers are 32 bits wide and answer with zero wait states, except
+``CAP_DATA`` (see "Reading the buffers"). A read returns the value of its
+setup clock, and a write takes effect at the end of its access clock. Unmapped
 addresses, writes to read-only registers, out-of-range values and accesses
 to core resources while the core is in reset get PSLVERR, and such a write
 changes nothing. Writes honour PSTRB byte by byte. A coefficient field of W
@@ -632,7 +681,7 @@ above W-1.
      - RO, core
      - 0x0
      - 0 ``BUSY``, 1 ``DONE``, 2 ``MISSED``, 5:3 ``SOURCE`` (host, abort,
-       slip), 11:6 ``HIST_NEXT``, 12 ``HIST_FULL``
+       slip), 11:6 ``HIST_NEXT``, 12 ``HIST_FULL``, from the capture unit
    * - 0x308
      - ``CAP_ADDR``
      - RW
@@ -666,7 +715,8 @@ a change one clock later. The interrupt bits are set as follows.
      - the state enters hold
    * - 2
      - ``ABORT``
-     - a batch is aborted (aborts are not yet connected, never set)
+     - a batch is aborted, or an update of a batch with a rejected part swaps
+       (the event of ``CNT_REJECT``)
    * - 3
      - ``SLIP``
      - an accumulation clock is marked as a slip by the skew estimator
@@ -682,7 +732,7 @@ a change one clock later. The interrupt bits are set as follows.
        used or dropped
    * - 7
      - ``CAPTURE_DONE``
-     - a capture ends (tic_capture is not yet instantiated, never set)
+     - a capture ends, one clock after ``CAP_STATUS.DONE`` rises
    * - 8
      - ``MODE_DONE``
      - beats resume after a mode change
@@ -703,8 +753,8 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - batches that reach their last accumulated beat
    * - 1 to 7
      - ``CNT_ABORT_*``
-     - aborts by clip, impulse, interference, invalid input, slip, tone and
-       power (not built, stay 0)
+     - abort causes by clip, impulse, interference, invalid input, slip, tone
+       and power, each cause of a clock counted once
    * - 8
      - ``CNT_REJECT``
      - updates of batches with a rejected part, at their swap
@@ -716,7 +766,7 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - clipped input samples
    * - 11
      - ``CNT_IMPULSE``
-     - impulses (not built, stays 0)
+     - impulse samples
    * - 12
      - ``CNT_ROLLBACK``
      - swaps that carry a rollback, by the host or automatic
@@ -737,9 +787,31 @@ maximum of 0 (the reset value) turns the nominal window off.
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
-* A counter write and an event in the same clock leave the counter at that
-  clock's increment.
-* A W1C write and a new event on the same interrupt bit leave the bit set.
+* A counter write with any PSTRB bit set clears the counter at the end of
+  its access clock. Events of the access clock count after the clear, and
+  events of earlier clocks, the setup clock included, are cleared. A counter
+  at 0xFFFFFFFF stays there until it is cleared.
+* A W1C write clears its bits at the end of its access clock. An event of the
+  access clock on a cleared bit leaves it set, and an event of an earlier
+  clock is cleared. ``irq_o`` follows one clock later.
+* A transfer whose setup phase is in the first clock after the register
+  file's reset ends is served normally and sees the reset values. The
+  automatic commit of the reset values acts as a ``COMMIT.APPLY`` write
+  whose access clock is the second clock after the reset ends.
+* A transfer whose setup phase is in the first clock after the core's reset
+  ends (the first clock in which ``STATUS.CORE_RESET`` reads 0) reaches the
+  core normally. ``LIVE_*`` then read the neutral store and ``CAP_STATUS``
+  reads 0. A transfer to a core resource whose setup phase falls in the
+  core's reset gets PSLVERR even when it completes after the reset. Core
+  events of that first clock are counted.
+* A history record and a ``CAP_DATA`` read of the history buffer: the record
+  goes first and the read waits (see "Reading the buffers", which also gives
+  the outcomes for the raw and corrected buffers).
+* A trigger in a clock with ``CAP_STATUS.BUSY`` set is dropped and sets
+  ``MISSED``. Triggers of different sources in one clock start one capture
+  and all show in ``SOURCE``.
+* ``COMMIT.CAPTURE`` written together with ``APPLY`` or ``ROLLBACK`` starts
+  its capture in the write's access clock, independent of the commit.
 * ``COMMIT.APPLY`` written while a commit is pending merges with it, and
   both end in one swap. A write in the clock of the commit point, or later,
   leaves a new commit pending.
