@@ -5,33 +5,40 @@ module tic_reg_file
   import tic_pkg::*;
   import tic_reg_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // APB4 slave
-    input  logic                                 psel_i,
-    input  logic                                 penable_i,
-    input  logic                                 pwrite_i,
-    input  addr_t                                paddr_i,
-    input  data_t                                pwdata_i,
-    input  logic                    [STRB_W-1:0] pstrb_i,
+    input  logic                                      psel_i,
+    input  logic                                      penable_i,
+    input  logic                                      pwrite_i,
+    input  addr_t                                     paddr_i,
+    input  data_t                                     pwdata_i,
+    input  logic                         [STRB_W-1:0] pstrb_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                    [       2:0] pprot_i,      // accepted and ignored
+    input  logic                         [       2:0] pprot_i,      // accepted and ignored
     /* verilator lint_on UNUSEDSIGNAL */
-    output data_t                                prdata_o,
-    output logic                                 pready_o,
-    output logic                                 pslverr_o,
-    output logic                                 irq_o,
+    output data_t                                     prdata_o,
+    output logic                                      pready_o,
+    output logic                                      pslverr_o,
+    output logic                                      irq_o,
     // core side
-    input  logic                                 core_iso_i,
-    output applied_t                             req_o,
-    output batch_cfg_t                           batch_cfg_o,
-    output tic_qual_pkg::qual_cfg_t              qual_cfg_o,
-    output nominal_t                             nominal_o,
-    output store_t                               ovr_o,
-    output host_cmd_t                            cmd_o,
-    input  core_events_t                         events_i,
-    input  core_status_t                         status_i,
-    input  store_t                               store_i
+    input  logic                                      core_iso_i,
+    output applied_t                                  req_o,
+    output batch_cfg_t                                batch_cfg_o,
+    output tic_qual_pkg::qual_cfg_t                   qual_cfg_o,
+    output nominal_t                                  nominal_o,
+    output store_t                                    ovr_o,
+    output host_cmd_t                                 cmd_o,
+    input  core_events_t                              events_i,
+    input  core_status_t                              status_i,
+    input  store_t                                    store_i,
+    // capture unit
+    output tic_capture_pkg::cap_ctrl_t                cap_ctrl_o,
+    output logic                                      cap_read_o,
+    output tic_capture_pkg::cap_sel_t                 cap_sel_o,
+    input  logic                                      cap_valid_i,
+    input  data_t                                     cap_data_i,
+    input  tic_capture_pkg::cap_status_t              cap_state_i
 );
 
   // ADDRESS DECODE
@@ -40,7 +47,6 @@ module tic_reg_file
   localparam int PAGE_W = WORD_W - CHAN_W;
   localparam int NUM_QUAL = 5;
   localparam int QUAL_IDX_W = $clog2(NUM_QUAL);
-  localparam int CAP_DATA_WORDS = 256 / DATA_W;  // one capture RAM word
   localparam int COUNT_INC_W = 6;
   localparam logic [DEPTH_LOG2_W-1:0] DEPTH_MIN = DEPTH_LOG2_W'(unsigned'(DEPTH_LOG2_MIN));
   localparam logic [DEPTH_LOG2_W-1:0] DEPTH_MAX = DEPTH_LOG2_W'(unsigned'(DEPTH_LOG2_MAX));
@@ -86,7 +92,6 @@ module tic_reg_file
   localparam word_t WORD_CAP_STATUS = word_of(ADDR_CAP_STATUS);
   localparam word_t WORD_CAP_ADDR = word_of(ADDR_CAP_ADDR);
   localparam word_t WORD_CAP_DATA = word_of(ADDR_CAP_DATA);
-  localparam word_t WORD_CAP_DATA_LAST = WORD_CAP_DATA + word_t'(CAP_DATA_WORDS - 1);
 
   localparam page_t PAGE_COUNT = page_of(ADDR_CNT_BASE);
   localparam page_t PAGE_OVR_GAIN = page_of(ADDR_OVR_GAIN);
@@ -103,6 +108,8 @@ module tic_reg_file
   localparam data_t MU_MASK = 32'h0FFF_0FFF;
   localparam data_t CONV_MASK = 32'h0000_FFFF;
   localparam data_t IRQ_MASK = data_t'((1 << NUM_IRQ) - 1);
+  localparam data_t CAP_CTRL_MASK = data_t'((1 << $bits(tic_capture_pkg::cap_ctrl_t)) - 1);
+  localparam data_t CAP_ADDR_MASK = data_t'((1 << $bits(tic_capture_pkg::cap_sel_t)) - 1);
 
   localparam data_t CTRL_RESET = data_t'(1 << CTRL_CAL_EN);
   localparam data_t BATCH_RESET = data_t'(DEPTH_LOG2_DEFAULT);
@@ -186,7 +193,6 @@ module tic_reg_file
   slew_t                 slew_q;
   data_t                 irq_enable_q;
   data_t                 cap_ctrl_q;
-  data_t                 cap_status_q;
   data_t                 cap_addr_q;
   store_t                ovr_q;
   logic    [NUM_IRQ-1:0] irq_status_q;
@@ -317,10 +323,15 @@ module tic_reg_file
           WORD_IRQ_STATUS: read_value = data_t'(irq_status_q);
           WORD_IRQ_ENABLE: read_value = irq_enable_q;
           WORD_CAP_CTRL: read_value = cap_ctrl_q;
-          WORD_CAP_STATUS: read_value = cap_status_q;
+          WORD_CAP_STATUS: begin
+            read_only = 1'b1;
+            core_resource = 1'b1;
+            read_value = data_t'(cap_state_i);
+          end
           WORD_CAP_ADDR: read_value = cap_addr_q;
-          [WORD_CAP_DATA : WORD_CAP_DATA_LAST]: begin
-            read_value = '0;
+          WORD_CAP_DATA: begin
+            read_only = 1'b1;
+            core_resource = 1'b1;
           end
           default: mapped = 1'b0;
         endcase
@@ -329,6 +340,33 @@ module tic_reg_file
   end
 
   assign error = !mapped || (pwrite_i && (read_only || value_bad)) || (core_resource && core_iso_i);
+
+  // CAPTURE READS
+  // A CAP_DATA read asks tic_capture in its first access clock and waits for the answer from the
+  // clock after, because an answer to a replaced read can still come in the clock of the request.
+  // A core reset drops the read in tic_capture, so isolation ends the wait with an error.
+  logic cap_read;
+  logic cap_read_q;
+  logic cap_wait_q;
+  logic cap_error_q;
+  logic cap_busy;
+  logic cap_take;
+
+  assign cap_read = setup && !pwrite_i && !error && word == WORD_CAP_DATA;
+  assign cap_busy = cap_read_q || cap_wait_q;
+  assign cap_take = cap_wait_q && cap_valid_i && !core_iso_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_read_q  <= 1'b0;
+      cap_wait_q  <= 1'b0;
+      cap_error_q <= 1'b0;
+    end else begin
+      cap_read_q  <= cap_read;
+      cap_wait_q  <= cap_busy && !cap_take && !core_iso_i;
+      cap_error_q <= cap_busy && core_iso_i;
+    end
+  end
 
   // RESPONSE
   // Everything the access phase needs is registered at the end of the setup phase. A transfer
@@ -354,7 +392,7 @@ module tic_reg_file
       cmd_q    <= '0;
     end else begin
       pready_q <= 1'b1;
-      access_q <= setup;
+      access_q <= setup || cap_busy;
       error_q  <= setup && error;
       write_q  <= setup && pwrite_i && !error;
       if (setup) begin
@@ -362,6 +400,8 @@ module tic_reg_file
         word_q  <= word;
         wdata_q <= pwdata_i;
         strb_q  <= pstrb_i;
+      end else if (cap_take) begin
+        rdata_q <= cap_data_i;
       end
 
       // The first clock after reset carries the automatic apply of the reset values.
@@ -376,8 +416,8 @@ module tic_reg_file
   end
 
   assign prdata_o = rdata_q;
-  assign pready_o = pready_q && access_q;
-  assign pslverr_o = error_q;
+  assign pready_o = pready_q && access_q && !cap_busy;
+  assign pslverr_o = error_q || cap_error_q;
   assign cmd_o = cmd_q;
   assign qual_cfg_o = tic_qual_pkg::qual_cfg_from_words(
       qual_q[0], qual_q[1], qual_q[2], qual_q[3], qual_q[4]
@@ -407,7 +447,6 @@ module tic_reg_file
       slew_q       <= SLEW_RESET;
       irq_enable_q <= '0;
       cap_ctrl_q   <= '0;
-      cap_status_q <= '0;
       cap_addr_q   <= '0;
     end else begin
       if (hit(write_q, word_q, WORD_CTRL)) begin
@@ -468,13 +507,10 @@ module tic_reg_file
         irq_enable_q <= merge_bytes(irq_enable_q, wdata_q, strb_q) & IRQ_MASK;
       end
       if (hit(write_q, word_q, WORD_CAP_CTRL)) begin
-        cap_ctrl_q <= merge_bytes(cap_ctrl_q, wdata_q, strb_q);
-      end
-      if (hit(write_q, word_q, WORD_CAP_STATUS)) begin
-        cap_status_q <= merge_bytes(cap_status_q, wdata_q, strb_q);
+        cap_ctrl_q <= merge_bytes(cap_ctrl_q, wdata_q, strb_q) & CAP_CTRL_MASK;
       end
       if (hit(write_q, word_q, WORD_CAP_ADDR)) begin
-        cap_addr_q <= merge_bytes(cap_addr_q, wdata_q, strb_q);
+        cap_addr_q <= merge_bytes(cap_addr_q, wdata_q, strb_q) & CAP_ADDR_MASK;
       end
     end
   end
@@ -561,7 +597,7 @@ module tic_reg_file
     irq_set[IRQ_CLAMP] = |events.clamp_count;
     irq_set[IRQ_MODE_DONE] = events.mode_done;
     irq_set[IRQ_COMMIT_DONE] = events.commit_done;
-    irq_set[IRQ_ABORT] = events.batch_abort;
+    irq_set[IRQ_ABORT] = events.batch_abort || events.reject;
     irq_set[IRQ_CAPTURE_DONE] = events.capture_done;
   end
 
@@ -607,6 +643,9 @@ module tic_reg_file
 
   assign ovr_o = ovr_q;
   assign nominal_o = nominal_t'(nominal_q);
+  assign cap_ctrl_o = tic_capture_pkg::cap_ctrl_t'(cap_ctrl_q[$bits(cap_ctrl_o)-1:0]);
+  assign cap_read_o = cap_read_q;
+  assign cap_sel_o = tic_capture_pkg::cap_sel_t'(cap_addr_q[$bits(cap_sel_o)-1:0]);
 
   // ASSERTIONS
   // disable iff reads the asynchronous reset as a plain signal
@@ -615,6 +654,9 @@ module tic_reg_file
   `TIC_ASSERT(access_has_setup, clk_i, rst_ni, psel_i && penable_i && !access_q |=> access_q)
   `TIC_ASSERT(error_only_in_access, clk_i, rst_ni, pslverr_o |-> access_q)
   `TIC_ASSERT(write_only_in_access, clk_i, rst_ni, write_q |-> access_q && !error_q)
+  `TIC_ASSERT(capture_read_in_access, clk_i, rst_ni, cap_busy |-> access_q && !pready_o)
+  `TIC_ASSERT(capture_read_one_request, clk_i, rst_ni, cap_read_q |=> !cap_read_q)
+  `TIC_ASSERT(capture_error_ends_read, clk_i, rst_ni, cap_error_q |-> pready_o)
   `TIC_ASSERT(depth_in_range, clk_i, rst_ni, depth_valid(batch_q[DEPTH_LOG2_W-1:0]))
   `TIC_ASSERT(
       bounds_hold_neutral, clk_i, rst_ni,

@@ -4,6 +4,7 @@ rtl/tic_filter_pkg.sv
 rtl/tic_reg_pkg.sv
 rtl/tic_skew_pkg.sv
 rtl/tic_qual_pkg.sv
+rtl/tic_capture_pkg.sv
 rtl/lib/tic_sync2.sv
 rtl/lib/tic_rst_sync.sv
 rtl/lib/tic_clock_gate.sv
@@ -32,6 +33,7 @@ rtl/tic_skew_est.sv
 rtl/tic_div.sv
 rtl/tic_lms_step.sv
 rtl/tic_lms.sv
+rtl/tic_capture.sv
 rtl/tic_reg_file.sv
 rtl/tic_core_ctrl.sv
 rtl/tic_top.sv

@@ -465,6 +465,86 @@ module tic_top
       .clamp_count_o(clamp_count)
   );
 
+  // CAPTURE
+  // The raw tap is the ingest output, so the corrected tap trails it by the gocorr and skewcorr
+  // latency. Triggers and history enables are dropped while the register file is isolated.
+  localparam int CAPTURE_CORR_DELAY = GOCORR_LATENCY + SKEWCORR_LATENCY;
+
+  tic_capture_pkg::cap_ctrl_t cap_ctrl;
+  tic_capture_pkg::cap_trig_t cap_trig;
+  tic_capture_pkg::cap_sel_t cap_sel;
+  tic_capture_pkg::cap_status_t cap_status;
+  logic cap_read;
+  logic cap_valid;
+  logic [DATA_W-1:0] cap_data;
+  logic capture_done;
+
+  assign cap_trig.host = host_cmd.capture && !regs_iso;
+  assign cap_trig.batch_abort = events.batch_abort;
+  assign cap_trig.slip = skew_slip;
+
+  tic_capture #(
+      .CORR_DELAY(CAPTURE_CORR_DELAY)
+  ) u_capture (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .ctrl_i      (regs_iso ? '0 : cap_ctrl),
+      .trig_i      (cap_trig),
+      .raw_slot_i  (ingest_beat.side.slot),
+      .raw_data_i  (ingest_beat.data),
+      .corr_data_i (skewcorr_beat.data),
+      .swap_i      (swap),
+      .bank_sel_i  (bank_sel),
+      .epoch_i     (epoch),
+      .bank_a_i    (bank_a),
+      .bank_b_i    (bank_b),
+      .read_req_i  (cap_read),
+      .read_sel_i  (cap_sel),
+      .read_valid_o(cap_valid),
+      .read_data_o (cap_data),
+      .status_o    (cap_status),
+      .done_o      (capture_done)
+  );
+
+`ifndef SYNTHESIS
+  // Raw word a and corrected word a must hold one beat, in both modes and across a drain.
+  typedef struct packed {
+    logic  valid;
+    logic  slot;
+    mode_e mode;
+  } capture_tap_t;
+
+  capture_tap_t [CAPTURE_CORR_DELAY-1:0] capture_tap_q;
+  logic [CAPTURE_CORR_DELAY-1:0] capture_tap_known_q;
+  capture_tap_t raw_tap;
+  capture_tap_t corr_tap;
+
+  assign raw_tap = '{
+          valid: ingest_beat.side.valid,
+          slot: ingest_beat.side.slot,
+          mode: ingest_beat.side.mode
+      };
+  assign corr_tap = '{
+          valid: skewcorr_beat.side.valid,
+          slot: skewcorr_beat.side.slot,
+          mode: skewcorr_beat.side.mode
+      };
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      capture_tap_q <= '0;
+      capture_tap_known_q <= '0;
+    end else begin
+      capture_tap_q <= {capture_tap_q[CAPTURE_CORR_DELAY-2:0], raw_tap};
+      capture_tap_known_q <= {capture_tap_known_q[CAPTURE_CORR_DELAY-2:0], 1'b1};
+    end
+  end
+
+  `TIC_ASSERT(
+      capture_taps_aligned, clk_i, core_rst_n,
+      capture_tap_known_q[CAPTURE_CORR_DELAY-1] |-> capture_tap_q[CAPTURE_CORR_DELAY-1] == corr_tap)
+`endif
+
   // REGISTERS
   tic_reg_file u_reg_file (
       .clk_i      (clk_i),
@@ -489,7 +569,13 @@ module tic_top
       .cmd_o      (host_cmd),
       .events_i   (events),
       .status_i   (status),
-      .store_i    (store)
+      .store_i    (store),
+      .cap_ctrl_o (cap_ctrl),
+      .cap_read_o (cap_read),
+      .cap_sel_o  (cap_sel),
+      .cap_valid_i(cap_valid),
+      .cap_data_i (cap_data),
+      .cap_state_i(cap_status)
   );
 
   // CORE CONTROL
@@ -541,11 +627,11 @@ module tic_top
   assign events.rollback = rollback_done;
   assign events.slip = skew_slip;
   assign events.div_ovf = div_res_valid && div_res_ovf;
-  // Aborts are not yet taken by the framer and capture is not instantiated, so none is counted.
+  // Aborts are not yet taken by the framer, so none is counted.
   assign events.batch_abort = 1'b0;
   assign events.abort_cause = '0;
   assign events.impulse_count = '0;
-  assign events.capture_done = 1'b0;
+  assign events.capture_done = capture_done;
   assign events.clamp_count = clamp_count;
   assign events.sat_count = sat_count;
   assign events.clip_count = clip_count;

@@ -14,7 +14,8 @@ unit_build "${build}" tb_regs \
   --timescale 1ns/1ps \
   -Irtl \
   dv/unit/regs/lint.vlt \
-  rtl/tic_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_reg_file.sv rtl/tic_core_ctrl.sv \
+  rtl/tic_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv rtl/tic_reg_file.sv \
+  rtl/tic_core_ctrl.sv \
   dv/unit/regs/tb_regs.sv
 
 if unit_step run; then

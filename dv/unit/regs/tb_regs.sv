@@ -5,6 +5,7 @@ module tb_regs;
 
   import tic_pkg::*;
   import tic_reg_pkg::*;
+  import tic_capture_pkg::*;
 
   localparam int MAX_WAIT = 4000;
   localparam int BUILD_DELAY_MAX = 64;
@@ -18,6 +19,8 @@ module tb_regs;
   localparam logic [31:0] STATUS_CORE_RESET = 32'h0001_0000;
   localparam int IRQ_BIT_CONVERGED = 0;
   localparam int IRQ_BIT_HOLD = 1;
+  localparam int IRQ_BIT_ABORT = 2;
+  localparam int IRQ_BIT_CAPTURE_DONE = 7;
   localparam int IRQ_BIT_ROLLBACK = 4;
   localparam int IRQ_BIT_SLIP = 3;
   localparam int IRQ_BIT_CLAMP = 5;
@@ -105,6 +108,18 @@ module tb_regs;
   logic [5:0] inj_clamp;
   logic [4:0] inj_sat;
   logic [4:0] inj_clip;
+  logic inj_abort;
+  logic [NUM_ABORT_CAUSES-1:0] inj_cause;
+  logic [4:0] inj_impulse;
+  logic inj_capture_done;
+
+  // capture unit side
+  cap_ctrl_t cap_ctrl;
+  logic cap_read;
+  cap_sel_t cap_sel;
+  logic cap_valid;
+  data_t cap_data;
+  cap_status_t cap_state;
 
   tic_reg_file u_reg_file (
       .clk_i      (clk),
@@ -128,7 +143,13 @@ module tb_regs;
       .cmd_o      (cmd),
       .events_i   (events),
       .status_i   (status),
-      .store_i    (store)
+      .store_i    (store),
+      .cap_ctrl_o (cap_ctrl),
+      .cap_read_o (cap_read),
+      .cap_sel_o  (cap_sel),
+      .cap_valid_i(cap_valid),
+      .cap_data_i (cap_data),
+      .cap_state_i(cap_state)
   );
 
   tic_core_ctrl u_core_ctrl (
@@ -182,10 +203,50 @@ module tb_regs;
     events.clamp_count = inj_clamp;
     events.sat_count = inj_sat;
     events.clip_count = inj_clip;
-    events.batch_abort = 1'b0;
-    events.abort_cause = '0;
-    events.impulse_count = '0;
-    events.capture_done = 1'b0;
+    events.batch_abort = inj_abort;
+    events.abort_cause = inj_cause;
+    events.impulse_count = inj_impulse;
+    events.capture_done = inj_capture_done;
+  end
+
+  // CAPTURE RESPONDER
+  // Answers a read request of clock k in clock k + cap_delay, as tic_capture does with any wait.
+  // A new request replaces an open one and a core reset drops it. cap_stale puts one answer in
+  // the clock of the next request, as a replaced read of tic_capture can.
+  int cap_delay = 4;
+  bit cap_stale = 1'b0;
+  bit cap_open = 1'b0;
+  int cap_answer_at = -1;
+  int cap_requests = 0;
+  int cap_request_cycle = -1;
+  cap_sel_t cap_request_sel;
+  data_t cap_next_data;
+  data_t cap_answer_data;
+
+  always @(negedge clk) begin
+    cap_valid = 1'b0;
+    if (!core_rst_n) begin
+      cap_open = 1'b0;
+    end else begin
+      if (cap_read) begin
+        cap_requests++;
+        cap_request_cycle = cyc;
+        cap_request_sel = cap_sel;
+        cap_open = 1'b1;
+        cap_answer_at = cyc + cap_delay;
+        cap_answer_data = cap_next_data;
+        if (cap_stale) begin
+          cap_valid = 1'b1;
+          cap_data = ~cap_next_data;
+          cap_stale = 1'b0;
+        end
+      end
+      if (cap_open && cyc == cap_answer_at) begin
+        cap_valid = 1'b1;
+        cap_data = cap_answer_data;
+        cap_open = 1'b0;
+      end
+    end
   end
 
   // COEFFICIENT RESPONDER
@@ -319,6 +380,7 @@ module tb_regs;
   // APB MASTER
   // Inputs change on the falling edge. The access cycle index is kept for timing checks.
   int last_access = -1;
+  int last_setup = -1;
 
   task automatic apb(input logic write, input addr_t addr, input data_t wdata,
                      input logic [STRB_W-1:0] strb, output data_t rdata, output logic err);
@@ -329,6 +391,7 @@ module tb_regs;
     paddr = addr;
     pwdata = wdata;
     pstrb = write ? strb : '0;
+    last_setup = cyc;
     @(negedge clk);
     penable = 1'b1;
     last_access = cyc;
@@ -481,7 +544,7 @@ module tb_regs;
     expect_reg(12'h300, 32'h0, "CAP_CTRL reset");
     expect_reg(12'h304, 32'h0, "CAP_STATUS reset");
     expect_reg(12'h308, 32'h0, "CAP_ADDR reset");
-    for (int k = 0; k < 8; k++) expect_reg(addr_t'(32'h310 + 4 * k), 32'h0, "CAP_DATA");
+    check(cap_ctrl == '0 && cap_sel == '0, "capture controls not at reset");
 
     // the automatic apply and the core's own pending commit end in one swap at the first guard
     check(n_build == 0, "build before the first guard");
@@ -532,13 +595,18 @@ module tb_regs;
     write_reg(12'h088, 32'hFFFF_FFFF);
     expect_reg(12'h088, 32'h0000_03FF, "IRQ_ENABLE bits");
     write_reg(12'h088, 32'h0);
-    for (int a = 0; a < 3; a++) begin
-      value = $urandom();
-      write_reg(addr_t'(32'h300 + 4 * a), value);
-      expect_reg(addr_t'(32'h300 + 4 * a), value, "CAP storage");
-    end
-    write_reg(12'h310, 32'h1234_5678);
-    expect_reg(12'h310, 32'h0, "CAP_DATA reads zero");
+    value = $urandom();
+    write_reg(12'h300, value);
+    expect_reg(12'h300, value & 32'hF, "CAP_CTRL bits");
+    check(cap_ctrl == cap_ctrl_t'(value[3:0]), "CAP_CTRL on cap_ctrl_o");
+    value = $urandom();
+    write_reg(12'h308, value);
+    expect_reg(12'h308, value & 32'h1FFF, "CAP_ADDR bits");
+    check(cap_sel == cap_sel_t'(value[12:0]), "CAP_ADDR on cap_sel_o");
+    write_reg(12'h308, 32'hFFFF_FFFF, 4'b0010);
+    expect_reg(12'h308, (value & 32'hFF) | 32'h1F00, "CAP_ADDR byte 1");
+    write_reg(12'h300, 32'h0);
+    write_reg(12'h308, 32'h0);
 
     // coefficient fields read back sign-extended and ignore bits above the field
     for (int m = 0; m < 16; m++) begin
@@ -894,6 +962,295 @@ module tb_regs;
     expect_reg(12'h084, 32'h0, "IRQ_STATUS cleared");
   endtask
 
+
+  // ABORTS, IMPULSES AND CAPTURE EVENTS
+  task automatic test_abort_events();
+    data_t rdata;
+    data_t want[NUM_ABORT_CAUSES];
+    data_t impulses;
+    logic [NUM_ABORT_CAUSES-1:0] cause;
+    logic [4:0] impulse;
+    $display("abort, impulse and capture events");
+    for (int i = 0; i < 16; i++) write_reg(count_addr(counter_e'(i)), 32'h0);
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    for (int c = 0; c < NUM_ABORT_CAUSES; c++) want[c] = '0;
+    impulses = '0;
+
+    // every cause bit of a clock counts once in its own counter
+    for (int k = 0; k < 20; k++) begin
+      cause   = NUM_ABORT_CAUSES'($urandom());
+      impulse = 5'($urandom_range(0, 16));
+      @(negedge clk);
+      inj_cause   = cause;
+      inj_impulse = impulse;
+      for (int c = 0; c < NUM_ABORT_CAUSES; c++) want[c] += data_t'(cause[c]);
+      impulses += data_t'(impulse);
+    end
+    @(negedge clk);
+    inj_cause   = '0;
+    inj_impulse = '0;
+    for (int c = 0; c < NUM_ABORT_CAUSES; c++) begin
+      expect_reg(count_addr(counter_e'(int'(CNT_ABORT_CLIP) + c)), want[c],
+                 $sformatf("CNT_ABORT cause %0d", c));
+    end
+    expect_reg(count_addr(CNT_IMPULSE), impulses, "CNT_IMPULSE");
+    expect_reg(12'h084, 32'h0, "causes without an abort raised an interrupt");
+
+    // ABORT follows the abort pulse, CAPTURE_DONE the capture done pulse
+    @(negedge clk);
+    inj_abort = 1'b1;
+    @(negedge clk);
+    inj_abort = 1'b0;
+    expect_reg(12'h084, 32'h1 << IRQ_BIT_ABORT, "ABORT bit");
+    write_reg(12'h084, 32'h1 << IRQ_BIT_ABORT);
+    @(negedge clk);
+    inj_capture_done = 1'b1;
+    @(negedge clk);
+    inj_capture_done = 1'b0;
+    expect_reg(12'h084, 32'h1 << IRQ_BIT_CAPTURE_DONE, "CAPTURE_DONE bit");
+
+    // irq_o follows the enabled CAPTURE_DONE one clock after the enable lands
+    write_reg(12'h088, 32'h1 << IRQ_BIT_CAPTURE_DONE);
+    check(!irq, "irq_o rose with the enable write");
+    @(negedge clk);
+    check(irq, "irq_o not high for CAPTURE_DONE");
+    write_reg(12'h084, 32'h1 << IRQ_BIT_CAPTURE_DONE);
+    @(negedge clk);
+    check(!irq, "irq_o high after CAPTURE_DONE was cleared");
+    write_reg(12'h088, 32'h0);
+
+    // a W1C in the access clock of the event leaves the bit, one in the setup clock does not
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h084;
+    pwdata = 32'hFFFF_FFFF;
+    pstrb = '1;
+    inj_abort = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    inj_abort = 1'b0;
+    inj_capture_done = 1'b1;
+    inj_cause = 7'h41;
+    inj_impulse = 5'd9;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    inj_capture_done = 1'b0;
+    inj_cause = '0;
+    inj_impulse = '0;
+    expect_reg(12'h084, 32'h1 << IRQ_BIT_CAPTURE_DONE, "W1C against ABORT and CAPTURE_DONE");
+
+    // a counter clear in the access clock of an event leaves that clock's increment
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = count_addr(CNT_IMPULSE);
+    pwdata = '0;
+    pstrb = 4'b0100;
+    inj_impulse = 5'd4;
+    @(negedge clk);
+    penable = 1'b1;
+    inj_impulse = 5'd11;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    inj_impulse = '0;
+    expect_reg(count_addr(CNT_IMPULSE), 32'd11, "CNT_IMPULSE clear and increment");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+
+    // every counter saturates, preset two steps below the top
+    @(negedge clk);
+    for (int i = 0; i < 16; i++) u_reg_file.count_q[i] = 32'hFFFF_FFFD;
+    inj_batch_done = 1'b1;
+    inj_abort = 1'b1;
+    inj_cause = '1;
+    inj_impulse = 5'd16;
+    inj_clip = 5'd16;
+    inj_sat = 5'd16;
+    inj_clamp = 6'd48;
+    inj_swap = 1'b1;
+    inj_slip = 1'b1;
+    inj_rollback = 1'b1;
+    repeat (4) @(negedge clk);
+    inj_batch_done = 1'b0;
+    inj_abort = 1'b0;
+    inj_cause = '0;
+    inj_impulse = '0;
+    inj_clip = '0;
+    inj_sat = '0;
+    inj_clamp = '0;
+    inj_swap = 1'b0;
+    inj_slip = 1'b0;
+    inj_rollback = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      if (counter_e'(i) != CNT_REJECT) begin
+        expect_reg(count_addr(counter_e'(i)), 32'hFFFF_FFFF, $sformatf("CNT %0d saturates", i));
+      end
+    end
+    for (int i = 0; i < 16; i++) write_reg(count_addr(counter_e'(i)), 32'h0);
+    for (int i = 0; i < 16; i++) expect_reg(count_addr(counter_e'(i)), 32'h0, "cleared");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+  endtask
+
+  // CAPTURE REGISTERS
+  // A CAP_DATA read asks once in its first access clock, and an answer of clock v completes it
+  // in clock v + 1. With the fastest answer of tic_capture that is clock p + 6.
+  task automatic cap_read_check(input int delay, input addr_t addr, input string what);
+    data_t rdata;
+    int requests;
+    cap_delay = delay;
+    cap_next_data = $urandom();
+    requests = cap_requests;
+    read_reg(addr, rdata);
+    check(cap_requests == requests + 1, {what, ": not exactly one request"});
+    check(cap_request_cycle == last_setup + 1, {what, ": request not in the first access clock"});
+    check(cap_request_sel == cap_sel, {what, ": request without CAP_ADDR"});
+    check(last_access == last_setup + 2 + delay, $sformatf(
+          "%s: answer after %0d clocks completed in clock p + %0d", what, delay,
+          last_access - last_setup));
+    check_eq(rdata, cap_next_data, {what, ": data"});
+  endtask
+
+  task automatic test_capture_regs();
+    data_t rdata;
+    logic err;
+    int requests;
+    int iso_cycle;
+    int swaps;
+    $display("capture registers");
+    // CAP_STATUS is the unit's, read only
+    for (int k = 0; k < 4; k++) begin
+      cap_state = cap_status_t'($urandom());
+      expect_reg(12'h304, data_t'(cap_state), "CAP_STATUS");
+    end
+    requests = cap_requests;
+    write_reg(12'h304, 32'h0, 4'b1111, 1'b1);
+    write_reg(12'h310, 32'h0, 4'b1111, 1'b1);
+    read_reg(12'h314, rdata, 1'b1);
+    read_reg(12'h32C, rdata, 1'b1);
+    check(cap_requests == requests, "an erroring access asked the capture unit");
+
+    // wait states follow the answer
+    write_reg(12'h308, 32'h1ABC);
+    cap_read_check(4, 12'h310, "fastest read");
+    cap_read_check(1, 12'h310, "answer one clock after the request");
+    cap_read_check(4, 12'h313, "CAP_DATA at 0x313");
+    for (int k = 0; k < 6; k++) begin
+      write_reg(12'h308, $urandom());
+      cap_read_check($urandom_range(2, 300), 12'h310, "read with waits");
+    end
+
+    // an answer in the clock of the request belongs to an older read
+    cap_stale = 1'b1;
+    cap_read_check(6, 12'h310, "stale answer in the request clock");
+    check(!cap_stale, "stale answer not given");
+
+    // a core reset ends a waiting read with PSLVERR in the next clock, also when the answer
+    // comes in the clock of the isolation
+    write_reg(12'h308, 32'h0000_0ABC);
+    for (int variant = 0; variant < 3; variant++) begin
+      cap_delay = (variant == 1) ? 7 : 200;
+      iso_cycle = -1;
+      fork
+        begin
+          apb(1'b0, 12'h310, '0, '0, rdata, err);
+        end
+        begin
+          repeat (9) @(negedge clk);
+          core_iso = 1'b1;
+          iso_cycle = cyc;
+        end
+      join
+      check(iso_cycle == cap_request_cycle + 7, "isolation not where it was planned");
+      check(err === 1'b1, "waiting read not ended with PSLVERR by the core reset");
+      check(last_access == iso_cycle + 1, $sformatf(
+            "waiting read ended in clock %0d, isolation in clock %0d", last_access, iso_cycle));
+      @(negedge clk);
+      core_rst_n = 1'b0;
+      idle(2);
+
+      // in core reset CAP_STATUS and CAP_DATA get PSLVERR without wait states
+      requests = cap_requests;
+      read_reg(12'h304, rdata, 1'b1);
+      check(last_access == last_setup + 1, "CAP_STATUS error with wait states");
+      read_reg(12'h310, rdata, 1'b1);
+      check(last_access == last_setup + 1, "CAP_DATA error with wait states");
+      check(cap_requests == requests, "CAP_DATA in core reset asked the capture unit");
+      expect_reg(12'h308, 32'h0000_0ABC, "CAP_ADDR lost in core reset");
+
+      // A setup phase in the last clock of the reset is refused, and one in the first clock
+      // after it is served.
+      cap_state = cap_status_t'($urandom());
+      cap_next_data = $urandom();
+      cap_delay = 4;
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = (variant == 1) ? 12'h310 : 12'h304;
+      if (variant != 0) begin
+        core_rst_n = 1'b1;
+        core_iso   = 1'b0;
+      end
+      last_setup = cyc;
+      @(negedge clk);
+      penable = 1'b1;
+      if (variant == 0) begin
+        core_rst_n = 1'b1;
+        core_iso   = 1'b0;
+      end
+      while (!pready) @(negedge clk);
+      last_access = cyc;
+      rdata = prdata;
+      err = pslverr;
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      case (variant)
+        0: check(err === 1'b1 && last_access == last_setup + 1,
+                 "CAP_STATUS with its setup in core reset not refused at once");
+        1: begin
+          check(err === 1'b0 && rdata == cap_next_data,
+                "CAP_DATA in the first clock after core reset");
+          check(last_access == last_setup + 6, "CAP_DATA after core reset not in p + 6");
+        end
+        default: begin
+          check(err === 1'b0 && last_access == last_setup + 1,
+                "CAP_STATUS in the first clock after core reset");
+          check_eq(rdata, data_t'(cap_state), "CAP_STATUS in the first clock after core reset");
+        end
+      endcase
+      swaps = n_swap;
+      pulse_guard();
+      wait_swap_count(swaps + 1);
+      idle(4);
+    end
+
+    // an APB reset abandons a waiting read, and the next read is answered on its own
+    cap_delay = 40;
+    cap_next_data = 32'hDEAD_0001;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'h310;
+    @(negedge clk);
+    penable = 1'b1;
+    idle(3);
+    check(!pready, "read completed before its answer");
+    enter_regs_reset();
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(4);
+    leave_regs_reset();
+    cap_read_check(30, 12'h310, "read after an APB reset in mid-read");
+    idle(40);
+    write_reg(12'h084, 32'hFFFF_FFFF);
+  endtask
+
   // commit with calibration disabled is immediate
   task automatic test_commit_idle();
     data_t rdata;
@@ -1125,7 +1482,8 @@ module tb_regs;
   task automatic expect_irq(input logic [31:0] want, input string what);
     data_t rdata;
     logic [31:0] mask;
-    mask = (32'h1 << IRQ_BIT_CONVERGED) | (32'h1 << IRQ_BIT_HOLD) | (32'h1 << IRQ_BIT_COMMIT_DONE);
+    mask = (32'h1 << IRQ_BIT_CONVERGED) | (32'h1 << IRQ_BIT_HOLD) | (32'h1 << IRQ_BIT_ABORT) |
+        (32'h1 << IRQ_BIT_COMMIT_DONE);
     read_reg(12'h084, rdata);
     check_eq(rdata & mask, want, what);
     write_reg(12'h084, 32'hFFFF_FFFF);
@@ -1178,9 +1536,9 @@ module tb_regs;
     // track stays on an update that is not converged, a rejected one holds
     run_update(1'b0, 1'b0, CAL_TRACK, "unconverged update in track");
     run_update(1'b1, 1'b1, CAL_HOLD, "rejected update in track");
-    expect_irq(32'h1 << IRQ_BIT_HOLD, "HOLD from track");
+    expect_irq((32'h1 << IRQ_BIT_HOLD) | (32'h1 << IRQ_BIT_ABORT), "HOLD from track");
     run_update(1'b1, 1'b1, CAL_HOLD, "rejected update in hold");
-    expect_irq(32'h0, "no second HOLD in hold");
+    expect_irq(32'h1 << IRQ_BIT_ABORT, "no second HOLD in hold, ABORT for the reject");
     run_update(1'b0, 1'b0, CAL_TRACK, "accepted update ends the hold in track");
     expect_irq(32'h1 << IRQ_BIT_CONVERGED, "CONVERGED on the return to track");
 
@@ -1204,7 +1562,8 @@ module tb_regs;
     run_update(1'b1, 1'b1, CAL_HOLD, "rejected update in acquire");
     run_update(1'b1, 1'b0, CAL_ACQUIRE, "accepted update ends the hold in acquire");
     run_update(1'b1, 1'b0, CAL_TRACK, "second converged update after the hold");
-    expect_irq((32'h1 << IRQ_BIT_HOLD) | (32'h1 << IRQ_BIT_CONVERGED), "events around the hold");
+    expect_irq((32'h1 << IRQ_BIT_HOLD) | (32'h1 << IRQ_BIT_ABORT) | (32'h1 << IRQ_BIT_CONVERGED),
+               "events around the hold");
 
     // a converged update that updates nothing still counts, a rejected one breaks the run
     write_reg(12'h004, 32'h1);
@@ -1606,6 +1965,14 @@ module tb_regs;
     inj_clamp = '0;
     inj_sat = '0;
     inj_clip = '0;
+    inj_abort = 1'b0;
+    inj_cause = '0;
+    inj_impulse = '0;
+    inj_capture_done = 1'b0;
+    cap_state = '0;
+    cap_valid = 1'b0;
+    cap_data = '0;
+    cap_next_data = '0;
     batch_first = 1'b0;
     batch_last = 1'b0;
     update_done = 1'b0;
@@ -1622,6 +1989,8 @@ module tb_regs;
     test_errors();
     test_counters();
     test_irq();
+    test_abort_events();
+    test_capture_regs();
     test_commit_idle();
     test_commit_guard();
     test_updates();
