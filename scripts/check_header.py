@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check sw/tic_regs.h against the register map in rtl/tic_reg_pkg.sv."""
+"""Check sw/tic_regs.h against the register map in rtl/tic_reg_pkg.sv and rtl/tic_capture_pkg.sv."""
 
 import argparse
 import re
@@ -23,6 +23,14 @@ CORE_NAMES = {
 }
 CORE_ENUMS = {"mode_e", "stage_ctrl_e", "cal_state_e"}
 
+# capture geometry and register fields; packed structs give the field layout of a register
+CAPTURE_NAMES = {"CAP_WORDS", "CAP_WORD_W", "CAP_SLICES", "HIST_RECORDS", "HIST_RECORD_WORDS",
+                 "HIST_LANE_W"}
+CAPTURE_ENUMS = {"cap_ram_e"}
+CAPTURE_REGISTERS = {"cap_ctrl_t": "CAP_CTRL", "cap_status_t": "CAP_STATUS", "cap_sel_t": "CAP_ADDR"}
+FLATTENED = {"trig"}  # struct members whose own fields are register fields
+FIELD_NAMES = {"batch_abort": "ABORT"}
+
 SV_LITERAL = re.compile(r"(\d+)?'([sS]?)([bodhBODH])([0-9a-fA-F_xXzZ]+)")
 SV_CAST = re.compile(r"\b\w+'\(")
 C_NUMBER = re.compile(r"\b(0[xX][0-9a-fA-F]+|\d+)[uUlL]*\b")
@@ -44,8 +52,9 @@ def sv_value(expr, known):
 
     expr = SV_LITERAL.sub(literal, expr)
     expr = SV_CAST.sub("(", expr)
-    expr = expr.replace("/", "//")
-    return eval(expr, {"__builtins__": {}}, dict(known))  # noqa: S307, constants only
+    expr = expr.replace("/", "//").replace("$clog2(", "clog2(")
+    names = dict(known, clog2=lambda value: (value - 1).bit_length())
+    return eval(expr, {"__builtins__": {}}, names)  # noqa: S307, constants only
 
 
 def parse_package(path, known):
@@ -73,6 +82,74 @@ def parse_package(path, known):
                 continue
             found[name] = (known[name], "param")
     return found
+
+
+def parse_types(path, known, widths):
+    """Add the bit width of every typedef of a package to widths, and return its packed structs."""
+    text = strip_comments(path.read_text())
+    structs = {}
+    for match in re.finditer(
+        r"typedef\s+(?:logic|bit)(?:\s+signed)?\s*\[(?P<msb>[^:\]]+):(?P<lsb>[^\]]+)\]\s*(?P<name>\w+)\s*;"
+        r"|typedef\s+enum\s+(?:logic|bit)\s*(?:\[(?P<emsb>[^:\]]+):(?P<elsb>[^\]]+)\])?[^}]*\}"
+        r"\s*(?P<ename>\w+)\s*;"
+        r"|typedef\s+struct\s+packed\s*\{(?P<body>[^}]*)\}\s*(?P<sname>\w+)\s*;",
+        text,
+    ):
+        if match.group("name"):
+            widths[match.group("name")] = (sv_value(match.group("msb"), known)
+                                           - sv_value(match.group("lsb"), known) + 1)
+        elif match.group("ename"):
+            width = 1
+            if match.group("emsb") is not None:
+                width = (sv_value(match.group("emsb"), known)
+                         - sv_value(match.group("elsb"), known) + 1)
+            widths[match.group("ename")] = width
+        else:
+            members = []
+            for line in match.group("body").split(";"):
+                member = re.fullmatch(r"(\w+)(?:\s*\[([^:\]]+):([^\]]+)\])?\s+(\w+)",
+                                      line.strip())
+                if member is None:
+                    continue
+                kind, msb, lsb, name = member.groups()
+                width = 1 if kind in ("logic", "bit") else widths.get(kind)
+                if msb is not None:
+                    width = sv_value(msb, known) - sv_value(lsb, known) + 1
+                members.append((name, kind, width))
+            if all(width is not None for _, _, width in members):
+                structs[match.group("sname")] = members
+                widths[match.group("sname")] = sum(width for _, _, width in members)
+    return structs
+
+
+def struct_fields(structs, name):
+    """Return (field, lsb, width) of a packed struct, nested structs in FLATTENED opened."""
+    fields = []
+    lsb = 0
+    for member, kind, width in reversed(structs[name]):
+        if member in FLATTENED and kind in structs:
+            fields += [(field, lsb + low, size) for field, low, size in struct_fields(structs, kind)]
+        else:
+            fields.append((member, lsb, width))
+        lsb += width
+    return fields
+
+
+def capture_macros(capture_items, structs):
+    """Map the capture geometry, buffer codes and register fields to their header macros."""
+    wanted = {}
+    for name, (value, kind) in capture_items.items():
+        if name in CAPTURE_NAMES or kind in CAPTURE_ENUMS:
+            wanted[f"TIC_{name}"] = (value, name)
+    for struct, register in CAPTURE_REGISTERS.items():
+        for field, lsb, width in struct_fields(structs, struct):
+            label = FIELD_NAMES.get(field, field).upper()
+            wanted[f"TIC_{register}_{label}_SHIFT"] = (lsb, f"{struct}.{field}")
+            wanted[f"TIC_{register}_{label}_MASK"] = (((1 << width) - 1) << lsb, f"{struct}.{field}")
+    for field, lsb, width in struct_fields(structs, "hist_lane_t"):
+        wanted[f"TIC_HIST_LANE_{field.upper()}_SHIFT"] = (lsb, f"hist_lane_t.{field}")
+        wanted[f"TIC_HIST_LANE_{field.upper()}_W"] = (width, f"hist_lane_t.{field}")
+    return wanted
 
 
 def parse_header(path):
@@ -113,17 +190,23 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--core-pkg", type=Path, default=ROOT / "rtl/tic_pkg.sv")
     parser.add_argument("--reg-pkg", type=Path, default=ROOT / "rtl/tic_reg_pkg.sv")
+    parser.add_argument("--capture-pkg", type=Path, default=ROOT / "rtl/tic_capture_pkg.sv")
     parser.add_argument("--header", type=Path, default=ROOT / "sw/tic_regs.h")
     args = parser.parse_args()
 
     known = {}
     core_items = parse_package(args.core_pkg, known)
     reg_items = parse_package(args.reg_pkg, known)
+    capture_items = parse_package(args.capture_pkg, known)
+    widths = {}
+    parse_types(args.core_pkg, known, widths)
+    structs = parse_types(args.capture_pkg, known, widths)
     header = parse_header(args.header)
     wanted = expected_macros(reg_items, core_items)
+    wanted.update(capture_macros(capture_items, structs))
 
     def show(name, value):
-        return f"{value:#05x}" if "ADDR_" in name and value >= 0 else str(value)
+        return f"{value:#05x}" if ("ADDR_" in name or "MASK" in name) and value >= 0 else str(value)
 
     problems = []
     for macro, (value, source) in wanted.items():
@@ -135,9 +218,9 @@ def main():
             problems.append(f"{macro} = {show(source, header[macro])}, but {source} = "
                             f"{show(source, value)}")
 
-    # addresses and counter indices in the header must come from the RTL map
+    # addresses, counter indices and capture fields in the header must come from the RTL
     for macro in header:
-        if re.match(r"TIC_(ADDR|CNT)_", macro) and macro not in wanted:
+        if re.match(r"TIC_(ADDR|CNT|CAP|HIST)_", macro) and macro not in wanted:
             problems.append(f"{macro}: not in {args.reg_pkg.name}")
 
     # the reset depth sits in the depth field
