@@ -476,8 +476,7 @@ Calibration units
 
 The calibration loop runs on the gocorr output and on the phase vector. The
 estimators, the divider and the update engine below are built, tested as
-units and connected in tic_top. tic_capture is built and tested as a unit
-but not yet instantiated. Latencies count as in ``tic_pkg``.
+units and connected in tic_top. Latencies count as in ``tic_pkg``.
 
 tic_top connects them as follows.
 
@@ -826,12 +825,22 @@ reordering.
      - logic
      - pulse with the rise of ``status_o.done``, for ``CAPTURE_DONE``
 
-The parameter ``CORR_DELAY`` is ``LATENCY`` by default. The corrected tap must
-carry the raw tap's beat exactly ``CORR_DELAY`` clocks later, so the raw tap
-of tic_top is the converted beat of the input clock, ``LATENCY`` clocks ahead
-of ``m_axis_tdata_o``. Taken at the ingest output instead, it is
-``GOCORR_LATENCY + SKEWCORR_LATENCY`` clocks ahead, and ``CORR_DELAY`` must be
-set to that.
+The corrected tap must carry the raw tap's beat exactly ``CORR_DELAY`` clocks
+later. tic_top takes the raw tap at the ingest output and the corrected tap at
+the skewcorr output, so it sets ``CORR_DELAY`` to ``GOCORR_LATENCY +
+SKEWCORR_LATENCY`` (50) and asserts that the valid, slot and mode bits of the
+two taps agree at that distance. The host trigger is ``host_cmd_t.capture``,
+the abort trigger is ``core_events_t.batch_abort`` and the slip trigger is
+``tic_skew_est.slip_o``. The swap, bank select, epoch and banks come from
+tic_coef. While the register file is isolated, tic_top drops the host trigger
+and drives ``ctrl_i`` as zero.
+
+tic_reg_file connects to the unit through ``cap_ctrl_o``, ``cap_read_o`` and
+``cap_sel_o`` (``CAP_CTRL``, the read request and ``CAP_ADDR``), and
+``cap_valid_i``, ``cap_data_i`` and ``cap_state_i`` (the answer and
+``CAP_STATUS``). It raises ``cap_read_o`` in the first access clock of a
+``CAP_DATA`` read, takes an answer from the next clock on and completes the
+transfer in the clock after the answer.
 
 Timing counts clocks as in ``tic_pkg``. An enabled trigger in clock t starts a
 capture when ``busy`` is low, and the raw beat of the first clock at or after

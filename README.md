@@ -52,12 +52,14 @@ The design is SystemVerilog for a single 480 MHz clock on ASAP7.
   per channel, with the settings of each batch carried to its update.
 - APB4 register file with PSTRB, PSLVERR, sticky interrupts, saturating
   counters and a C header (`sw/tic_regs.h`) checked against the RTL map.
+- Triggered capture of 256 raw and corrected beats (host, batch abort or
+  slip trigger) and a ring of 64 coefficient history records, read over APB
+  with wait states.
 - Resets synchronized on assertion and release, with isolation of the domain
   that is entering reset.
 
-Two units are built and pass their own testbenches but are not yet wired to
-the rest of the core (see the known issues): the batch checks of tic_qual
-and tic_capture.
+The batch checks of tic_qual are built and pass their own testbench but are
+not yet wired to the rest of the core (see the known issues).
 
 The specification is `doc/interface.rst`. The unit structure is in
 `doc/units.rst`, the filter design in `doc/filters.rst`, the calibration
@@ -117,8 +119,6 @@ uninitialized variables start from random values drawn from the test's seed.
 - The top-level reference model does not predict rollbacks yet, so host and
   automatic rollback are tested only in the tic_coef and register file unit
   testbenches, not at the top level.
-- tic_capture is built and passes its own testbench but is not instantiated
-  in tic_top. The `CAP_*` registers are plain storage and `CAP_DATA` reads 0.
 - The estimator duty cycle (`BATCH.DUTY`) is not built, and `test_mode_i`
   has no clock gate to drive yet.
 - Mode switches while tracking are exercised only by cal_states (one 16-to-8
