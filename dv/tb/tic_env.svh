@@ -450,7 +450,8 @@ class tic_env;
       check_irq_bit(what, irq, IRQ_DIV_OVF, tic_scoreboard::EV_DIV_OVF, irq_cycle);
       check_irq_bit(what, irq, IRQ_MODE_DONE, tic_scoreboard::EV_MODE_DONE, irq_cycle);
       check_irq_bit(what, irq, IRQ_COMMIT_DONE, tic_scoreboard::EV_COMMIT_DONE, irq_cycle);
-      tb_check(!irq[IRQ_ABORT] && !irq[IRQ_ROLLBACK] && !irq[IRQ_CAPTURE_DONE], $sformatf(
+      check_irq_bit(what, irq, IRQ_ABORT, tic_scoreboard::EV_REJECT, irq_cycle);
+      tb_check(!irq[IRQ_ROLLBACK] && !irq[IRQ_CAPTURE_DONE], $sformatf(
                "%s: IRQ_STATUS 0x%03h has a bit of a part that is not built", what, irq));
     end
     counter_seen = counts;

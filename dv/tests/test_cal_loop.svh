@@ -202,8 +202,9 @@ class tic_cal_steps;
     compare_irq(irq, irq_cycle, IRQ_SLIP, tic_scoreboard::EV_SLIP, what);
     compare_irq(irq, irq_cycle, IRQ_CLAMP, tic_scoreboard::EV_CLAMP, what);
     compare_irq(irq, irq_cycle, IRQ_DIV_OVF, tic_scoreboard::EV_DIV_OVF, what);
-    tb_check(!irq[IRQ_ABORT] && !irq[IRQ_ROLLBACK], $sformatf(
-             "%s: IRQ_STATUS 0x%03h has ABORT or ROLLBACK set", what, irq));
+    compare_irq(irq, irq_cycle, IRQ_ABORT, tic_scoreboard::EV_REJECT, what);
+    tb_check(!irq[IRQ_ROLLBACK], $sformatf(
+             "%s: IRQ_STATUS 0x%03h has ROLLBACK set", what, irq));
   endtask
 
 endclass
