@@ -1148,10 +1148,12 @@ module tb_regs;
     cap_read_check(6, 12'h310, "stale answer in the request clock");
     check(!cap_stale, "stale answer not given");
 
-    // a core reset ends a waiting read with PSLVERR in the next clock, also when the answer
-    // comes in the clock of the isolation
+    // A core reset ends a waiting read with PSLVERR in the next clock, also when the answer
+    // comes in the clock of the isolation and when the isolation comes with the request.
     write_reg(12'h308, 32'h0000_0ABC);
-    for (int variant = 0; variant < 3; variant++) begin
+    for (int variant = 0; variant < 4; variant++) begin
+      int iso_after;
+      iso_after = (variant == 3) ? 2 : 9;
       cap_delay = (variant == 1) ? 7 : 200;
       iso_cycle = -1;
       fork
@@ -1159,12 +1161,12 @@ module tb_regs;
           apb(1'b0, 12'h310, '0, '0, rdata, err);
         end
         begin
-          repeat (9) @(negedge clk);
+          repeat (iso_after) @(negedge clk);
           core_iso = 1'b1;
           iso_cycle = cyc;
         end
       join
-      check(iso_cycle == cap_request_cycle + 7, "isolation not where it was planned");
+      check(iso_cycle == last_setup + iso_after - 1, "isolation not where it was planned");
       check(err === 1'b1, "waiting read not ended with PSLVERR by the core reset");
       check(last_access == iso_cycle + 1, $sformatf(
             "waiting read ended in clock %0d, isolation in clock %0d", last_access, iso_cycle));
