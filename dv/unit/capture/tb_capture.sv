@@ -4,7 +4,7 @@ module tb_capture;
   import tic_pkg::*;
   import tic_capture_pkg::*;
 
-  localparam int DELAY = LATENCY;
+  localparam int DELAY = GOCORR_LATENCY + SKEWCORR_LATENCY;  // as tic_top sets CORR_DELAY
   localparam int WORDS = 256;
   localparam int SLICES = 8;
   localparam int RECORDS = 64;
@@ -46,7 +46,9 @@ module tb_capture;
     forever #5 clk = !clk;
   end
 
-  tic_capture dut (
+  tic_capture #(
+      .CORR_DELAY(DELAY)
+  ) dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .ctrl_i      (ctrl),
