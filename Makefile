@@ -86,10 +86,14 @@ formal:
 	dv/formal/run.sh
 
 # SYNTHESIS
-# Runs only the synthesis step of the OpenROAD flow, results in $(BUILD)/orfs.
+# Runs only the synthesis step of the OpenROAD flow, results in $(BUILD)/orfs. Every synthesis
+# run is held to 9 GB of address space, because the machine is shared.
+SYNTH_MEMORY := 9000000000
+SYNTH_LIMIT  := prlimit --as=$(SYNTH_MEMORY)
+
 synth:
 	mkdir -p $(BUILD)/orfs
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	$(SYNTH_LIMIT) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs synth
 
 clean:
@@ -99,7 +103,7 @@ clean:
 # Every unit synthesized as its own top at the slow corner, then timed with OpenSTA on the
 # netlist. Three runs at a time, results in build/synth/<unit>, timing in doc/timing.rst.
 SYNTH_UNITS := tic_gocorr tic_coef tic_ingest tic_reg_file tic_core_ctrl tic_qual tic_div \
-  tic_gain_est tic_off_est tic_skew_est tic_lms skew_filter_d skew_stage_4
+  tic_gain_est tic_off_est tic_skew_est tic_lms tic_capture skew_filter_d skew_stage_4
 
 .PHONY: synth-units
 synth-units:
@@ -109,8 +113,8 @@ synth-units:
 synth-unit-%:
 	rm -f build/synth/$*/summary.txt
 	mkdir -p build/synth/$*
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
+	$(SYNTH_LIMIT) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
 	  WORK_HOME=$(CURDIR)/build/synth/$* synth > build/synth/$*/flow.log 2>&1
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
+	$(SYNTH_LIMIT) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
 	  WORK_HOME=$(CURDIR)/build/synth/$* RUN_SCRIPT=$(CURDIR)/syn/units/report.tcl \
 	  RUN_LOG_NAME_STEM=unit_timing run >> build/synth/$*/flow.log 2>&1

@@ -31,6 +31,11 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 export NUM_CORES         := $(or $(JOBS),4)
 
+# The lanes of the skew corrector share their filter and stage modules, which keep their
+# hierarchy, so each is mapped once. Everything else is flattened.
+export SYNTH_CANONICALIZE_TCL = $(TIC_ROOT)/syn/share_modules.tcl
+export SHARED_KEEP            = tic_skew_filter tic_skew_stage
+
 # The summary and the path reports are written when the netlist is loaded at the end of
 # synthesis.
 export POST_SYNTH_TCL = $(TIC_ROOT)/syn/report.tcl

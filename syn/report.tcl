@@ -1,16 +1,12 @@
+source [file join [file dirname [info script]] common.tcl]
+
 set report_file $::env(REPORTS_DIR)/synth_timing.rpt
 set summary_file $::env(REPORTS_DIR)/synth_summary.txt
 
 # CELLS AND AREA
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set cells 0
-set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  incr cells
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
-}
+# The skew corrector is split into its filters, stages and delay lines.
+set split_units {u_skewcorr}
+set cells [design_cells $split_units]
 set flops [llength [all_registers -edge_triggered]]
 
 # ENDPOINTS
@@ -20,19 +16,6 @@ set data_pins [all_registers -data_pins]
 set clock_pins [all_registers -clock_pins]
 set endpoints [concat $data_pins [all_outputs]]
 
-proc path_line {path} {
-  return [format "%.1f %s %s" [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
-}
-
-proc worst_path {args} {
-  set paths [find_timing_paths -path_delay max -group_path_count 1 {*}$args]
-  if {[llength $paths] == 0} {
-    return "none"
-  }
-  return [path_line [lindex $paths 0]]
-}
-
 set groups [list \
   all [worst_path -to $endpoints] \
   reg_to_reg [worst_path -from $clock_pins -to $data_pins] \
@@ -40,15 +23,29 @@ set groups [list \
   reg_to_out [worst_path -from $clock_pins -to [all_outputs]] \
   in_to_out [worst_path -from [all_inputs] -to [all_outputs]]]
 
+proc failing_count {pins} {
+  return [llength [find_timing_paths -path_delay max -to $pins -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]]
+}
+
+# WORST PATH PER UNIT
+# A path counts for the unit of its end flop.
+set unit_pins [dict create]
+foreach pin $data_pins {
+  dict lappend unit_pins [unit_of [get_full_name $pin] $split_units] $pin
+}
+set unit_paths [dict create]
+dict for {unit pins} $unit_pins {
+  dict set unit_paths $unit [list [worst_path -to $pins] [failing_count $pins]]
+}
+
 # WORST ENDPOINTS
-# A path list is valid only until the next search, so each one is turned into text at once.
 set worst {}
 foreach path [find_timing_paths -path_delay max -to $endpoints -group_path_count 20 \
   -endpoint_path_count 1] {
   lappend worst [path_line $path]
 }
-set failing [llength [find_timing_paths -path_delay max -to $endpoints -slack_max 0 \
-  -group_path_count 100000 -endpoint_path_count 1]]
+set failing [failing_count $endpoints]
 
 set hold_paths [find_timing_paths -path_delay min -to $endpoints -group_path_count 1]
 set hold none
@@ -66,14 +63,28 @@ report_checks -path_delay min -to $endpoints -format full_clock_expanded -digits
 
 set out [open $summary_file w]
 puts $out [format "top %s" $::env(DESIGN_NAME)]
-puts $out [format "cells %d" $cells]
+lassign [dict get $cells all] total_cells total_area
+puts $out [format "cells %d" $total_cells]
 puts $out [format "flops %d" $flops]
-puts $out [format "area %.1f" $area]
+puts $out [format "area %.1f" $total_area]
 foreach {group line} $groups {
   puts $out [format "%s %s" $group $line]
 }
 puts $out [format "failing_endpoints %d" $failing]
 puts $out [format "hold %s" $hold]
+puts $out "units: cells area failing worst"
+foreach unit [lsort [dict keys $cells]] {
+  if {$unit eq "all"} {
+    continue
+  }
+  lassign [dict get $cells $unit] unit_cells unit_area
+  set path "none"
+  set unit_failing 0
+  if {[dict exists $unit_paths $unit]} {
+    lassign [dict get $unit_paths $unit] path unit_failing
+  }
+  puts $out [format "  %s %d %.1f %d %s" $unit $unit_cells $unit_area $unit_failing $path]
+}
 puts $out "worst endpoints"
 foreach line $worst {
   puts $out "  $line"

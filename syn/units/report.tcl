@@ -1,32 +1,15 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] .. common.tcl]
 load_design 1_2_yosys.v 1_synth.sdc
 
 set report_file $::env(REPORTS_DIR)/unit_timing.rpt
 set summary_file $::env(WORK_HOME)/summary.txt
 
 # CELLS AND AREA
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set cells 0
-set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  incr cells
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
-}
+lassign [dict get [design_cells] all] cells area
 
 # PATH GROUPS
-proc worst_path {args} {
-  set paths [find_timing_paths -path_delay max -group_path_count 1 {*}$args]
-  if {[llength $paths] == 0} {
-    return [list "" "" ""]
-  }
-  set path [lindex $paths 0]
-  return [list [format %.1f [get_property $path slack]] \
-    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
-}
-
-set groups [dict create \
+set groups [list \
   all [worst_path] \
   reg_to_reg [worst_path -from [all_registers -clock_pins] -to [all_registers -data_pins]] \
   in_to_reg [worst_path -from [all_inputs] -to [all_registers -data_pins]] \
@@ -46,9 +29,8 @@ puts $out [format "unit %s" $::env(DESIGN_NICKNAME)]
 puts $out [format "top %s" $::env(DESIGN_NAME)]
 puts $out [format "cells %d" $cells]
 puts $out [format "area %.1f" $area]
-dict for {group path} $groups {
-  lassign $path slack start end
-  puts $out [format "%s %s %s %s" $group $slack $start $end]
+foreach {group line} $groups {
+  puts $out [format "%s %s" $group $line]
 }
 puts $out [format "hold %s" $hold]
 close $out

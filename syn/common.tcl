@@ -1,0 +1,56 @@
+# Cell counts and path summaries shared by the top and unit reports, sourced after the netlist
+# is loaded.
+
+# CELLS AND AREA
+# Returns a dict of cells and area in um2 for every unit, keyed by the first level of the
+# instance name, and the totals under the key "all". Cells of the top itself count under
+# "(top)". A unit listed in split_units is counted per second level as "unit/child", with lane
+# indices dropped, so that the 16 lanes of a filter share one entry.
+proc unit_of {name split_units} {
+  set parts [split [string map {\\ ""} $name] "./"]
+  if {[llength $parts] < 2} {
+    return "(top)"
+  }
+  set unit [lindex $parts 0]
+  if {[lsearch -exact $split_units $unit] < 0 || [llength $parts] < 3} {
+    return $unit
+  }
+  set child [lindex $parts 1]
+  if {[regexp {^g_lane\[\d+\]$} $child] && [llength $parts] >= 4} {
+    set child [lindex $parts 2]
+  }
+  return "$unit/$child"
+}
+
+proc design_cells {{split_units {}}} {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set totals [dict create all [list 0 0.0]]
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+    foreach key [list all [unit_of [$inst getName] $split_units]] {
+      if {![dict exists $totals $key]} {
+        dict set totals $key [list 0 0.0]
+      }
+      lassign [dict get $totals $key] cells sum
+      dict set totals $key [list [expr {$cells + 1}] [expr {$sum + $area}]]
+    }
+  }
+  return $totals
+}
+
+# PATHS
+proc path_line {path} {
+  return [format "%.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+# A path list is valid only until the next search, so the path is turned into text at once.
+proc worst_path {args} {
+  set paths [find_timing_paths -path_delay max -group_path_count 1 {*}$args]
+  if {[llength $paths] == 0} {
+    return "none"
+  }
+  return [path_line [lindex $paths 0]]
+}
