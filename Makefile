@@ -86,15 +86,27 @@ formal:
 	dv/formal/run.sh
 
 # SYNTHESIS
-# Runs only the synthesis step of the OpenROAD flow, results in $(BUILD)/orfs. Every synthesis
-# run is held to 9 GB of address space, because the machine is shared.
+# make synth runs the synthesis step of the OpenROAD flow on $(SYNTH_TOP) up to the netlist,
+# results in $(BUILD)/orfs, then times the netlist block by block with OpenSTA, summaries in
+# $(BUILD)/timing. make synth-flat loads the whole netlist into OpenROAD instead and times it
+# flat with syn/report.tcl, which needs more memory than a shared machine has. Every synthesis
+# run is held to 9 GB of address space.
+SYNTH_TOP    ?= tic_top
 SYNTH_MEMORY := 9000000000
 SYNTH_LIMIT  := prlimit --as=$(SYNTH_MEMORY)
+SYNTH_FLOW   := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  SYNTH_TOP=$(SYNTH_TOP) WORK_HOME=$(CURDIR)/$(BUILD)/orfs
+SYNTH_NETLIST := $(CURDIR)/$(BUILD)/orfs/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v
 
+.PHONY: synth-flat
 synth:
 	mkdir -p $(BUILD)/orfs
-	$(SYNTH_LIMIT) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs synth
+	$(SYNTH_LIMIT) $(SYNTH_FLOW) $(SYNTH_NETLIST)
+	syn/time_blocks.sh $(SYNTH_NETLIST) $(BUILD)/timing
+
+synth-flat:
+	mkdir -p $(BUILD)/orfs
+	$(SYNTH_LIMIT) $(SYNTH_FLOW) synth
 
 clean:
 	rm -rf $(BUILD)

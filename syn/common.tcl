@@ -4,10 +4,10 @@
 # CELLS AND AREA
 # Returns a dict of cells and area in um2 for every unit, keyed by the first level of the
 # instance name, and the totals under the key "all". Cells of the top itself count under
-# "(top)". A unit listed in split_units is counted per second level as "unit/child", with lane
-# indices dropped, so that the 16 lanes of a filter share one entry.
+# "(top)". A unit listed in split_units is counted per second level as "unit/child", with the
+# lane scope dropped, so that the 16 lanes of a filter share one entry.
 proc unit_of {name split_units} {
-  set parts [split [string map {\\ ""} $name] "./"]
+  set parts [split [string map {\\ ""} $name] "/"]
   if {[llength $parts] < 2} {
     return "(top)"
   }
@@ -15,11 +15,14 @@ proc unit_of {name split_units} {
   if {[lsearch -exact $split_units $unit] < 0 || [llength $parts] < 3} {
     return $unit
   }
-  set child [lindex $parts 1]
-  if {[regexp {^g_lane\[\d+\]$} $child] && [llength $parts] >= 4} {
-    set child [lindex $parts 2]
-  }
+  regsub {^g_lane\[\d+\]\.} [lindex $parts 1] "" child
   return "$unit/$child"
+}
+
+# unit of the cell that a pin belongs to
+proc pin_unit {pin split_units} {
+  set cell [file dirname [string map {\\/ |} [get_full_name $pin]]]
+  return [unit_of [string map {| /} $cell] $split_units]
 }
 
 proc design_cells {{split_units {}}} {

@@ -12,6 +12,7 @@ set flops [llength [all_registers -edge_triggered]]
 # ENDPOINTS
 # Only flop data pins and outputs are timed. Before placement the reset nets are single
 # unbuffered nets with tens of thousands of loads, so their recovery checks mean nothing yet.
+set sta_recovery_removal_checks_enabled 0
 set data_pins [all_registers -data_pins]
 set clock_pins [all_registers -clock_pins]
 set endpoints [concat $data_pins [all_outputs]]
@@ -32,7 +33,7 @@ proc failing_count {pins} {
 # A path counts for the unit of its end flop.
 set unit_pins [dict create]
 foreach pin $data_pins {
-  dict lappend unit_pins [unit_of [get_full_name $pin] $split_units] $pin
+  dict lappend unit_pins [pin_unit $pin $split_units] $pin
 }
 set unit_paths [dict create]
 dict for {unit pins} $unit_pins {

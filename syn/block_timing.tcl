@@ -1,0 +1,105 @@
+# Slow-corner timing of one block of the synthesized tic_top netlist, run by OpenSTA.
+source [file join [file dirname [info script]] common.tcl]
+
+set netlist $::env(NETLIST)
+set top $::env(TIMING_TOP)
+set black_boxes [expr {[info exists ::env(BLACK_BOXES)] ? $::env(BLACK_BOXES) : ""}]
+set summary_file $::env(SUMMARY)
+set report_file $::env(REPORT)
+
+# NETLIST
+# A block that is too large to load whole is timed with the modules in BLACK_BOXES removed, so
+# that they link as black boxes. Paths that enter or leave a black box are not timed here.
+if {[llength $black_boxes] > 0} {
+  set in [open $netlist r]
+  set text [read $in]
+  close $in
+  foreach module $black_boxes {
+    set start [string first "module \\$module " $text]
+    if {$start < 0} {
+      error "module $module is not in $netlist"
+    }
+    set end [string first "endmodule" $text $start]
+    set text [string replace $text $start [expr {$end + [string length "endmodule"] - 1}] ""]
+  }
+  set netlist [file rootname $summary_file].v
+  set out [open $netlist w]
+  puts -nonewline $out $text
+  close $out
+  unset text
+}
+
+# DESIGN
+foreach lib $::env(TIMING_LIBS) {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design $top
+set ::env(DESIGN_NAME) $top
+read_sdc $::env(SDC_FILE)
+
+# ENDPOINTS
+# Flop data pins and outputs only, because the resets are single unbuffered nets before
+# placement and their recovery checks mean nothing yet.
+set sta_recovery_removal_checks_enabled 0
+set data_pins [all_registers -data_pins]
+set clock_pins [all_registers -clock_pins]
+set endpoints [concat $data_pins [all_outputs]]
+
+proc failing_count {pins} {
+  return [llength [find_timing_paths -path_delay max -to $pins -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]]
+}
+
+set groups [list \
+  all [worst_path -to $endpoints] \
+  reg_to_reg [worst_path -from $clock_pins -to $data_pins] \
+  in_to_reg [worst_path -from [all_inputs] -to $data_pins] \
+  reg_to_out [worst_path -from $clock_pins -to [all_outputs]] \
+  in_to_out [worst_path -from [all_inputs] -to [all_outputs]]]
+
+# WORST PATH PER UNIT
+# Only a block with units under it has a breakdown, and a path counts for the unit of its end
+# flop.
+set unit_pins [dict create]
+if {[info exists ::env(PER_UNIT)] && $::env(PER_UNIT)} {
+  foreach pin $data_pins {
+    dict lappend unit_pins [pin_unit $pin {}] $pin
+  }
+}
+
+set worst {}
+foreach path [find_timing_paths -path_delay max -to $endpoints -group_path_count 10 \
+  -endpoint_path_count 1] {
+  lappend worst [path_line $path]
+}
+
+set hold none
+set hold_paths [find_timing_paths -path_delay min -to $endpoints -group_path_count 1]
+if {[llength $hold_paths] > 0} {
+  set hold [format %.1f [get_property [lindex $hold_paths 0] slack]]
+}
+
+# REPORTS
+report_checks -path_delay max -to $endpoints -group_path_count 5 -endpoint_path_count 1 \
+  -format full_clock_expanded -fields {slew cap input fanout} -digits 1 > $report_file
+
+set out [open $summary_file w]
+puts $out [format "block %s" $top]
+puts $out [format "black_boxes %s" $black_boxes]
+puts $out [format "flops %d" [llength $clock_pins]]
+foreach {group line} $groups {
+  puts $out [format "%s %s" $group $line]
+}
+puts $out [format "failing_endpoints %d" [failing_count $endpoints]]
+puts $out [format "hold %s" $hold]
+puts $out "units: failing worst"
+foreach unit [lsort [dict keys $unit_pins]] {
+  set pins [dict get $unit_pins $unit]
+  puts $out [format "  %s %d %s" $unit [failing_count $pins] [worst_path -to $pins]]
+}
+puts $out "worst endpoints"
+foreach line $worst {
+  puts $out "  $line"
+}
+close $out

@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Times the netlist of make synth block by block with OpenSTA. Usage: time_blocks.sh <netlist> <out>
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+netlist=$(realpath "$1")
+out=$2
+mkdir -p "$out"
+
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+export TIMING_LIBS="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  $lib_dir/fakeram7_256x256.lib"
+export NETLIST=$netlist
+
+# MODULES
+mapfile -t modules < <(sed -n 's/^module \\\{0,1\}\([^ (]*\).*/\1/p' "$netlist")
+lane_modules=()
+corrector=""
+for module in "${modules[@]}"; do
+  case $module in
+    tic_skew_filter\$* | tic_skew_stage\$*) lane_modules+=("$module") ;;
+    tic_skewcorr\$*) corrector=$module ;;
+  esac
+done
+
+# One block a run, each held to the synthesis memory limit.
+run_block() {
+  local name=$1 top=$2 sdc=$3
+  shift 3
+  echo "timing $name"
+  TIMING_TOP=$top SDC_FILE=$sdc SUMMARY=$out/$name.txt REPORT=$out/$name.rpt "$@" \
+    prlimit --as=9000000000 sta -no_init -exit "$root/syn/block_timing.tcl" > "$out/$name.log" 2>&1
+}
+
+# BLOCKS
+# The top is timed with the skew corrector as a black box, which holds every other unit and
+# the paths between them. The corrector is timed with its filters and stages as black boxes,
+# and every filter and stage on its own.
+run_block top tic_top "$root/syn/constraint.sdc" env PER_UNIT=1 BLACK_BOXES="$corrector"
+run_block skewcorr "$corrector" "$root/syn/units/constraint.sdc" \
+  env BLACK_BOXES="${lane_modules[*]}"
+for module in "${lane_modules[@]}"; do
+  name=${module##*.}
+  flops=""
+  # filt_i, sample_i and valid_i of a stage come straight from flops in the corrector
+  [[ $module == tic_skew_stage* ]] && flops="filt_i sample_i valid_i"
+  run_block "$name" "$module" "$root/syn/units/constraint.sdc" env UNIT_FLOP_INPUTS="$flops"
+done
+
+for name in top skewcorr "${lane_modules[@]##*.}"; do
+  head -8 "$out/$name.txt" | sed "s/^/$name: /"
+done
