@@ -40,14 +40,18 @@ run_block() {
 # The top is timed with the skew corrector as a black box, which holds every other unit and
 # the paths between them. The corrector is timed with its filters and stages as black boxes,
 # and every filter and stage on its own.
-run_block top tic_top "$root/syn/constraint.sdc" env PER_UNIT=1 BLACK_BOXES="$corrector"
-run_block skewcorr "$corrector" "$root/syn/units/constraint.sdc" \
-  env BLACK_BOXES="${lane_modules[*]}"
+if [[ -z ${LANES_ONLY:-} ]]; then
+  run_block top tic_top "$root/syn/constraint.sdc" env PER_UNIT=1 BLACK_BOXES="$corrector"
+  run_block skewcorr "$corrector" "$root/syn/units/constraint.sdc" \
+    env BLACK_BOXES="${lane_modules[*]}"
+fi
 for module in "${lane_modules[@]}"; do
   name=${module##*.}
   flops=""
   # filt_i, sample_i and valid_i of a stage come straight from flops in the corrector
-  [[ $module == tic_skew_stage* ]] && flops="filt_i sample_i valid_i"
+  if [[ $module == tic_skew_stage* ]]; then
+    flops="filt_i sample_i valid_i"
+  fi
   run_block "$name" "$module" "$root/syn/units/constraint.sdc" env UNIT_FLOP_INPUTS="$flops"
 done
 
