@@ -1,222 +1,373 @@
 Timing at 480 MHz
 =================
 
-The core runs on one 480 MHz clock (2083 ps) on ASAP7. The full design is too
-large for a quick synthesis run, so we synthesize every unit as its own top
-and time its netlist at the slow (WC) corner. Every unit meets 480 MHz after
-synthesis. The tightest margin is 190 ps, in tic_coef and tic_div, and the
-tightest path inside a unit, from flop to flop, has 418 ps.
+The core runs on one 480 MHz clock (2083 ps) on ASAP7. We synthesize the
+whole of tic_top with the stock OpenROAD flow and time the netlist at the
+slow (WC) corner. The netlist has 2.14 million cells, 82 % of them in the
+skew corrector. No data path fails, apart from the paths that start at the
+reset synchronizers, which wait for the reset tree. The tightest margin is
+230 ps, in tic_qual.
 
 These are post-synthesis, pre-placement figures. The clock is ideal, there
 is no wire load from placement and the resets are not yet buffered, so the
 margins will shrink after placement.
 
-Method
-------
-
-``make synth-units`` runs the OpenROAD flow's synthesis step for each unit,
-three at a time, then times the netlist with OpenSTA through the flow's own
-loader. The setup is in ``syn/units/``:
-
-- ``config.mk`` takes the unit name from ``UNIT`` and selects its top,
-  files and parameters. The front end is ``read_slang``, ``SYNTH_ARGS`` is
-  ``-noabc`` and the adder map is empty, as in ``syn/config.mk``. The flow
-  uses ``JOBS`` cores when it is set, and all of them otherwise.
-- ``constraint.sdc`` follows ``syn/constraint.sdc``: a 2083 ps clock on
-  ``clk_i`` with 25 ps uncertainty, input and output delays of 625 ps
-  (30 % of the period) for setup and 104 ps and 0 ps for hold, a BUFx2
-  driver on the inputs and 2 fF on the outputs. ``rst_ni`` and
-  ``ext_interf_i`` are false paths.
-- ``report.tcl`` writes ``build/synth/<unit>/summary.txt`` with the cell
-  count, the area and the worst setup path overall and per group (input to
-  flop, flop to flop, flop to output). Full path reports are in
-  ``build/synth/<unit>/reports/asap7/<unit>/base/unit_timing.rpt``.
-
-tic_skewcorr is not synthesized whole. Its 16 D filters alone come to about
-374,000 cells, so we take two slices as tops with the parameters that
-tic_skewcorr passes:
-
-- ``skew_filter_d`` is tic_skew_filter with ``KIND = FILTER_D``,
-  ``IN_W = 19``, ``IN_FRAC = 2`` and ``LEVELS = 4``, the 61-tap D filter on
-  s3 (129 terms, 38-bit sums).
-- ``skew_stage_4`` is tic_skew_stage with ``PRODUCTS = 3``, ``OUT_W = 16``
-  and ``OUT_SHIFT = 19``, the step 4 multiply-and-sum.
-
-In the corrector, ``filt_i``, ``sample_i`` and ``valid_i`` of a stage come
-straight from flops. For ``skew_stage_4`` they get 104 ps as their maximum
-input delay instead of 625 ps, because the 30 % budget would put part of the
-multiplier's path in the parent.
-
-Results
--------
-
-Slack is the worst setup slack at WC in ps. Area is the sum of cell areas in
-um\ :sup:`2`. Hold slack is positive in every unit (at least 5.8 ps with ideal
-clocks).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area
-     - Slack
-     - Flop to flop
-     - Worst path
-   * - tic_gocorr
-     - 36,595
-     - 4,854
-     - 418
-     - 418
-     - ``mul_gain_q[128]`` to ``prod_q[270]``
-   * - tic_coef (with tic_coef_builder)
-     - 43,733
-     - 5,811
-     - 190
-     - 708
-     - ``applied_i[169]`` to ``store_o[221]``
-   * - tic_ingest (with tic_framer, tic_sync2)
-     - 4,038
-     - 785
-     - 1,005
-     - 1,500
-     - ``cal_en_i`` to ``u_framer.count_q[6]``
-   * - tic_reg_file
-     - 11,952
-     - 1,545
-     - 844
-     - 1,353
-     - ``events_i[16]`` to ``count_q[510]``
-   * - tic_core_ctrl
-     - 1,276
-     - 160
-     - 536
-     - 1,646
-     - ``regs_iso_i`` to ``status_o[10]``
-   * - tic_qual
-     - 184
-     - 32
-     - 1,169
-     - 1,729
-     - ``side_i[45]`` to ``line_q[32]``
-   * - tic_div
-     - 20,246
-     - 2,813
-     - 195
-     - 987
-     - ``req_num_i[0]`` to ``num_mag_q[47]``
-   * - tic_gain_est
-     - 83,419
-     - 10,586
-     - 418
-     - 418
-     - ``diff_add_q[272]`` to ``diff_low_q[304]``
-   * - tic_off_est
-     - 13,491
-     - 1,737
-     - 825
-     - 1,320
-     - ``beat_i[305]`` to ``open_q``
-   * - tic_skew_est (with tic_skew_est_seq)
-     - 18,658
-     - 2,709
-     - 826
-     - 826
-     - ``chk_diff_q[160]`` to ``acc_q[527]``
-   * - tic_lms (with tic_lms_step)
-     - 15,709
-     - 2,133
-     - 628
-     - 1,107
-     - ``skew_req_i`` to ``div_chan_o[0]``
-   * - skew_filter_d
-     - 23,380
-     - 3,248
-     - 505
-     - 676
-     - ``taps_i[779]`` to ``g_tap[11].g_used.pair_q[18]``
-   * - skew_stage_4
-     - 7,624
-     - 947
-     - 733
-     - 740
-     - ``filt_i[42]`` to ``prod_q[110]``
-
-No path fails. The paths with the least margin are:
-
-- tic_coef, 190 ps. The bound ``applied_i`` fans out through a buffer tree to
-  the bound compare of the load clamp of all 16 channels, then the clamp mux
-  into ``store_q``. The input budget covers the register file and core
-  control in front of it, so this path must be checked again at the top.
-- tic_div, 195 ps. The 48-bit negation of ``req_num_i`` into ``num_mag_q``
-  is mapped as a long chain of OR gates and starts after the 625 ps input
-  delay. Inside the divider the worst step is ``rem_q`` to ``rem_q`` at
-  987 ps.
-- tic_gocorr, 418 ps. The registered gain multiply, ``mul_gain_q`` to
-  ``prod_q``, is about 36 cells deep, mostly majority cells of the adder
-  array.
-- tic_gain_est, 418 ps. The low half of the split accumulator,
-  ``diff_add_q`` plus ``diff_low_q``.
-
-In tic_top the divider's request comes from the merge of the requests of
-tic_skew_est and tic_lms. The longest such path starts at the request valid
-flop of tic_skew_est, passes the output gating of tic_lms (about 180 ps, its
-``skew_req_i`` to ``div_chan_o`` path), the AND-OR merge and the negation in
-tic_div (about 1,240 ps from ``req_num_i`` to ``num_mag_q``). That leaves
-roughly 500 ps at the top, so the merge needs no register of its own.
-
 Whole design
 ------------
 
-``make synth`` runs the synthesis step of the OpenROAD flow on tic_top, with
-``syn/config.mk`` and ``syn/constraint.sdc``. ``make synth
-SYNTH_TOP=tic_skewcorr`` runs the same step on the skew corrector alone, read
-from its own files. The settings are those of the unit runs: the netlist is
-flattened, ``SYNTH_ARGS`` is ``-noabc``, RAMs enter through tic_ram_sp as the
-fakeram7_256x256 macro, and the clock is 2083 ps at WC. The constraints are
-those of the units, and the false paths cover only the ports that the top
-has.
+``make synth`` runs the synthesis step of the OpenROAD flow on tic_top with
+``syn/config.mk`` and ``syn/constraint.sdc``:
 
-When the flow loads the netlist at the end of the step, ``syn/report.tcl``
-writes two files to ``reports/asap7/<top>/base`` in the build folder.
-``synth_summary.txt`` holds the cell, flop and area totals, the worst setup
-path per group, the 20 worst endpoints, the number of failing endpoints and
-the worst hold slack. ``synth_timing.rpt`` holds the full paths. Only flop
-data pins and outputs are timed, because the reset nets have no buffers
-before placement.
+- The front end is ``read_slang``, ``SYNTH_ARGS`` is ``-noabc`` and the
+  adder map is empty. RAMs enter through tic_ram_sp as the
+  fakeram7_256x256 macro.
+- The clock is 2083 ps on ``clk_i`` with 25 ps uncertainty. Inputs and
+  outputs have 625 ps (30 % of the period) for setup, and 104 ps and 0 ps
+  for hold, a BUFx2 driver on the inputs and 2 fF on the outputs. The reset
+  pins, ``ext_interf_i`` (synchronized inside) and ``test_mode_i`` (static)
+  are false paths.
+- The run is held to 9 GB of address space with ``prlimit``.
 
-We ran tic_skewcorr whole (16 lanes, all four steps) once with ``JOBS=4``,
-on a machine shared with simulation and synthesis runs. The run did not
-produce a netlist:
+``read_slang`` elaborates one module per instance, so the 16 lanes of
+tic_skewcorr arrive as 16 copies of each filter and stage. A flat synthesis
+of tic_skewcorr alone was stopped at 10.5 GB after 72 minutes in ABC
+mapping. ``syn/share_modules.tcl`` runs after the front end and merges the
+modules whose RTLIL is the same apart from the name, children before
+parents. The 16 copies of a filter become one module with 16 instances, and
+the two E2 filters of steps 3 and 4 and the stages of steps 2 and 3 merge
+too, because their parameters are equal. The shared filters and stages and
+every unit under tic_top keep their hierarchy, and everything inside a unit
+is flattened. Each filter is then mapped once. Keeping the unit hierarchy
+gives up optimization across unit ports, which a layout by units gives up
+as well.
+
+After the netlist is written, ``syn/time_blocks.sh`` times it with OpenSTA
+and writes one summary and one path report per block to ``build/top/timing``.
+A summary holds the worst setup path per group, the failing endpoints, the
+worst hold slack, the ten worst endpoints and, for tic_top, the worst path
+of each unit (a path counts for the unit of its end flop). Only flop data
+pins and outputs are timed, because the reset nets have no buffers before
+placement. ``make synth-flat`` instead continues to the flow's own load of
+the netlist, where ``syn/report.tcl`` times the whole design flat and adds
+the cells and area of each unit. The cell and path procedures are shared
+with the unit runs in ``syn/common.tcl``.
+
+We ran ``make synth`` once, with ``JOBS=3`` on a machine shared with
+simulation runs (load average 20 to 30 on 8 cores). The netlist is of
+tic_top before tic_capture was instantiated in it.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Time
-     - Memory
-   * - Front end (``read_slang``)
-     - 20 s
-     - 0.6 GB
-   * - Coarse and fine synthesis of the flattened design, flop mapping
-     - 32 min
-     - 8.2 GB in Yosys
-   * - ABC mapping of 2.59 million simple gates
-     - stopped after 40 min
-     - 2.2 GB in ABC, 10.5 GB for the run
+     - Peak memory
+   * - Front end and module sharing (748 of 824 modules merged)
+     - 39 s
+     - 0.63 GB
+   * - Synthesis and ABC mapping, one module at a time
+     - 63 min
+     - 1.97 GB
+   * - Block timing with OpenSTA, the largest block (tic_top without the
+       skew corrector)
+     - 157 s
+     - 1.45 GB
 
-We stopped the run when the available memory of the machine fell below
-6 GB. There are therefore no cell, area or path figures for tic_skewcorr as
-a whole. tic_top was not attempted, because it contains tic_skewcorr and
-adds the calibration units, so it needs more than the 10.5 GB and 72 minutes
-above.
+We also loaded the whole netlist into OpenROAD, as ``make synth-flat``
+does. The link of the 2.14 million cells took 113 s, and the process was
+stopped by the kernel's out-of-memory handler at 5.8 GB while the timing
+graph was built, because the other jobs held the rest of the memory. There
+is therefore no flat timing run. ``syn/time_blocks.sh`` times the same
+netlist in blocks instead:
 
-Not measured
-------------
+- tic_top with tic_skewcorr as a black box. This holds every other unit
+  and every path between them, including the divider requests of
+  tic_skew_est and tic_lms, and the bank and bound paths of tic_coef.
+- tic_skewcorr with its filters and stages as black boxes, which holds the
+  delay lines, the windows and the output, with the constraints of a unit.
+- Every shared filter and stage on its own, with the constraints of a unit.
+  ``filt_i``, ``sample_i`` and ``valid_i`` of a stage come straight from
+  flops in the corrector, so they get 104 ps as their maximum input delay
+  instead of 625 ps.
 
-- tic_skewcorr as a whole, with its delay lines, windows and the other seven
-  filters of each lane. Its run needs more than 10.5 GB and more than
-  72 minutes. The two slices above cover its longest filter and its widest
-  stage.
-- tic_top, and so the paths between units. The 30 % input and output budget
-  stands in for them.
+The paths that cross the boundary of tic_skewcorr or of a filter are timed
+against the 625 ps budget of the side that is not loaded. The paths that
+start at a reset synchronizer are reported as their own group. Their
+output drives every reset pin of its domain as one unbuffered net, so such
+a path carries the delay of a net with tens of thousands of loads, and it
+must be timed again once the reset tree is built.
+
+Results
+-------
+
+The netlist holds 2,139,055 cells with 291,494 um\ :sup:`2` of cell area.
+tic_skewcorr takes 1,749,246 cells (240,188 um\ :sup:`2`), and the other
+units 389,809. The counts are from the flow's ``synth_stat.txt``, whose
+hierarchy total counts a shared module once for every instance.
+
+.. list-table:: Cells per unit, ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+   * - tic_qual
+     - 128,626
+     - 16,412
+   * - tic_gain_est
+     - 83,072
+     - 10,545
+   * - tic_coef (with tic_coef_builder)
+     - 51,783
+     - 7,011
+   * - tic_gocorr
+     - 36,467
+     - 4,838
+   * - tic_div
+     - 20,357
+     - 2,823
+   * - tic_skew_est (with tic_skew_est_seq)
+     - 18,894
+     - 2,736
+   * - tic_lms (with tic_lms_step)
+     - 15,800
+     - 2,152
+   * - tic_reg_file
+     - 15,059
+     - 1,922
+   * - tic_off_est
+     - 13,493
+     - 1,728
+   * - tic_ingest (with tic_framer, tic_sync2)
+     - 4,024
+     - 784
+   * - tic_core_ctrl
+     - 1,206
+     - 170
+   * - two tic_rst_sync
+     - 8
+     - 2
+   * - tic_top itself
+     - 1,020
+     - 182
+   * - tic_skewcorr, all 16 lanes
+     - 1,749,246
+     - 240,188
+
+.. list-table:: Cells of tic_skewcorr per instance, ``make synth``
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells each
+     - Area each (um\ :sup:`2`)
+   * - D1 on x
+     - 16
+     - 6,608
+     - 907
+   * - D2 on s1
+     - 16
+     - 10,054
+     - 1,406
+   * - E2 on s1
+     - 16
+     - 7,030
+     - 973
+   * - D3 on s2
+     - 16
+     - 14,022
+     - 1,934
+   * - E2 on s2 and s3
+     - 32
+     - 6,948
+     - 964
+   * - D on s3
+     - 16
+     - 23,788
+     - 3,293
+   * - E3 on s3
+     - 16
+     - 10,650
+     - 1,475
+   * - step 1 stage
+     - 16
+     - 2,547
+     - 326
+   * - step 2 and 3 stages
+     - 32
+     - 5,153
+     - 646
+   * - step 4 stage
+     - 16
+     - 7,474
+     - 927
+   * - delay lines, windows and output
+     - 1
+     - 47,246
+     - 8,772
+
+A lane takes 106,375 cells, of which 86,048 are in its eight filters. The
+D filter on s3 alone is 22 % of the corrector.
+
+.. list-table:: tic_top without the skew corrector, worst setup slack in ps by end unit, ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Worst path
+   * - tic_qual
+     - 230
+     - ``u_qual/side_3_q[49]`` to ``u_qual/hp_acc_q[403]``
+   * - tic_gocorr
+     - 306
+     - ``u_gocorr/mul_sample_q[70]`` to ``u_gocorr/prod_q[169]``
+   * - tic_gain_est
+     - 357
+     - ``u_gain_est/power_low_q[68]`` to ``u_gain_est/power_low_q[99]``
+   * - tic_coef
+     - 389
+     - ``u_core_ctrl/boot_q`` to ``u_coef/store_o[427]``
+   * - tic_div
+     - 508
+     - ``u_skew_est/u_seq.div_req_valid_o`` to ``u_div/num_mag_q[46]``
+   * - tic_reg_file
+     - 780
+     - ``paddr_i[3]`` to ``u_reg_file/prdata_o[3]``
+   * - tic_skew_est
+     - 893
+     - ``u_skew_est/acc_q[432]`` to ``u_skew_est/acc_q[479]``
+   * - tic_lms
+     - 1,068
+     - ``u_lms/index_q[1]`` to ``u_lms/num_q[46]``
+   * - tic_off_est
+     - 1,265
+     - ``u_off_est/acc_q[205]`` to ``u_off_est/acc_q[235]``
+   * - tic_ingest
+     - 1,376
+     - ``u_core_ctrl/boot_q`` to ``u_ingest/u_framer.count_q[16]``
+   * - tic_core_ctrl
+     - 1,610
+     - ``u_core_ctrl/boot_q`` to ``u_core_ctrl/applied_q[165]``
+   * - tic_top itself
+     - 1,763
+     - ``u_core_ctrl/boot_q`` to ``frame_stop_q``
+
+No path ends with negative slack. The worst output path has 1,233 ps and the
+worst input path 780 ps. Hold slack is at least 42 ps.
+
+The paths that cross units have room. The divider request from the
+sequencer of tic_skew_est through the request merge and the negation in
+tic_div has 508 ps, and the path from core control into the store of
+tic_coef has 389 ps.
+
+The paths from the two reset synchronizers fail by up to 17,875 ps, at
+2,267 endpoints. The worst starts at ``u_core_rst_sync/stage_q[2]``, whose
+output net has 15,761 loads in this block, and ends at the event counters
+of tic_reg_file (``count_q[482]``). Of its 19,894 ps, 17,981 ps are the
+unbuffered net, and the logic after the synchronizer takes 1,913 ps. The
+same holds for ``u_regs_rst_sync`` into ``store_o`` of tic_coef. These
+paths must be timed again with the reset tree in place. The synchronizer
+flop drives both the reset net and the gate that leaves tic_rst_sync toward
+the logic, so a flop of its own for that output would keep these data paths
+off the root of the reset tree.
+
+.. list-table:: Skew corrector blocks, worst setup slack in ps, ``make synth``
+   :header-rows: 1
+
+   * - Block
+     - Slack
+     - Flop to flop
+     - Worst path
+   * - tic_skewcorr without filters and stages
+     - 1,265
+     - 1,708
+     - ``beat_i[319]`` to ``u_x_line`` tap 1
+   * - D1 on x
+     - 664
+     - 1,106
+     - ``taps_i`` to ``g_tap[8].g_used.pair_q``
+   * - D2 on s1
+     - 505
+     - 660
+     - ``taps_i`` to ``g_tap[12].g_used.pair_q``
+   * - E2 on s1
+     - 533
+     - 990
+     - ``taps_i`` to ``g_tap[5].g_used.pair_q``
+   * - D3 on s2
+     - 502
+     - 752
+     - ``taps_i`` to ``g_tap[4].g_used.pair_q``
+   * - E2 on s2 and s3
+     - 527
+     - 989
+     - ``taps_i`` to ``g_tap[5].g_used.pair_q``
+   * - D on s3
+     - 505
+     - 666
+     - ``taps_i`` to ``g_tap[25].g_used.pair_q``
+   * - E3 on s3
+     - 505
+     - 750
+     - ``taps_i`` to ``g_tap[6].g_used.pair_q``
+   * - step 1 stage
+     - 762
+     - 764
+     - ``filt_i`` to ``prod_q``
+   * - step 2 and 3 stages
+     - 741
+     - 749
+     - ``filt_i`` to ``prod_q``
+   * - step 4 stage
+     - 596
+     - 616
+     - ``filt_i`` to ``prod_q``
+
+No path of the skew corrector fails. Hold slack is at least 42 ps in every
+block. The worst path of every filter is the pair sum from ``taps_i`` into
+``pair_q``, which starts after the 625 ps input budget. In the corrector
+the taps come from delay line flops through the window's mode select, whose
+select flop drives every sample of the window, so the real margin of these
+paths is known only after placement. Inside the filters the adder tree
+levels leave at least 660 ps.
+
+
+Layout
+------
+
+At 2.14 million cells the core is far past the 40,000 cells up to which a
+block is laid out whole, so the release layout is unit by unit, from the one
+config and SDC of ``syn/config.mk`` and ``syn/constraint.sdc``. No place and
+route has been run.
+
+- Every shared filter and stage of the skew corrector is laid out once as a
+  block of its own and placed 16 or 32 times. The largest, the D filter on
+  s3, has 23,788 cells.
+- tic_qual (128,626 cells), tic_gain_est (83,072), tic_coef (51,783) and
+  the delay lines and windows of tic_skewcorr (47,246) are above 40,000
+  cells themselves. They must be split into their submodules or laid out at
+  reduced sizes.
+- The other units are laid out whole, and the top joins the blocks.
+
+The per-unit layouts need the port budgets of the unit constraints, which
+the block timing above already uses.
+
+Unit runs
+---------
+
+``make synth-units`` synthesizes single units as their own tops from the
+same file list, with ``syn/units/config.mk`` and ``syn/units/constraint.sdc``
+(the constraints of the top), three at a time, and writes
+``build/synth/<unit>/summary.txt``. It is a quick check while a unit is
+being changed. Two slices of tic_skewcorr are units of their own:
+
+- ``skew_filter_d`` is tic_skew_filter with ``KIND = FILTER_D``,
+  ``IN_W = 19``, ``IN_FRAC = 2`` and ``LEVELS = 4``, the 61-tap D filter on
+  s3.
+- ``skew_stage_4`` is tic_skew_stage with ``PRODUCTS = 3``, ``OUT_W = 16``
+  and ``OUT_SHIFT = 19``, the step 4 multiply-and-sum. Its ``filt_i``,
+  ``sample_i`` and ``valid_i`` come straight from flops in the corrector, so
+  they get 104 ps as their maximum input delay instead of 625 ps.
+
+A unit run charges 625 ps to every input, which the whole design replaces
+with the real path. The figures above are from ``make synth``.

@@ -55,7 +55,7 @@ set endpoints [concat $data_pins [all_outputs]]
 set reset_flops {}
 foreach pin $clock_pins {
   if {[string match *rst_sync* [pin_unit $pin {}]]} {
-    lappend reset_flops [get_property $pin instance]
+    lappend reset_flops [get_cells -of_objects $pin]
   }
 }
 

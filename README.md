@@ -87,7 +87,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make converge` | the convergence sweep from reset, every tone and skew pattern in both modes (not run in CI, about 40 s a run) |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (not run in CI, about nine minutes) |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
-| `make synth` | the OpenROAD flow's synthesis step, `SYNTH_TOP` selects the top (not run in CI) |
+| `make synth` | the OpenROAD flow's synthesis step on tic_top, then slow-corner timing of the netlist block by block with OpenSTA (not run in CI, about an hour) |
 
 ## Measured results
 
@@ -104,7 +104,8 @@ uninitialized variables start from random values drawn from the test's seed.
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
 | Update path, last accumulated beat to the swap, worst case stated and asserted | 177 clocks (158 seen in 16-way, 126 in 8-way) | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
-| Worst setup slack per unit after synthesis, slow corner, 2083 ps | +190 ps (tic_coef) | not negative | `make synth-units` |
+| Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
+| Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
 | `.ci/run` on a clean clone, 8 cores, while a formal run loaded the machine | lint 24 s, elab 41 s, test 701 s, mutants 849 s, whole run 1618 s | about ten minutes for lint, elab and test | `.ci/run` |
 | `.ci/run` on a clean clone, pinned to 2 cores, while other jobs loaded the machine, before tic_qual, rollback and tic_capture were added | 51 minutes (3073 s) | under 60 minutes | `taskset -c 6,7 .ci/run` |
 
@@ -130,10 +131,13 @@ uninitialized variables start from random values drawn from the test's seed.
   estimator's slip window of a quarter interval, so the skew part of many
   batches is rejected as a slip (8 of 12 in the float model of skew_limit's
   draw). A wider window has not been evaluated.
-- Timing is shown per unit after synthesis only (`make synth-units`, see
-  `doc/timing.rst`). A synthesis of tic_skewcorr as a whole was stopped at
-  the memory limit during mapping, and tic_top has not been synthesized,
-  placed or routed.
+- tic_top is synthesized whole but timed in blocks (`make synth`, see
+  `doc/timing.rst`), because a flat timing run of its 2.14 million cells ran
+  out of memory on a shared machine. Paths that cross into tic_skewcorr or
+  its filters are timed against the unit input budget. Data paths from the
+  reset synchronizers fail before the reset tree is built. At this size the
+  layout is unit by unit from one config and SDC, and no place and route has
+  been run.
 - `make formal` proves the three invariants in about nine minutes and is not
   run in CI. The proof that a swapped-in bank equals the clamped store is
   bounded at 60 clocks and covers lanes 0 and 15 only; simulation checks all
