@@ -155,6 +155,24 @@ module tic_coef
     end
   end
 
+  // BOUND CHANGE
+  // A commit that changes the mode applies its bounds at the commit point but loads the store
+  // only at the mode switch, so every change of the bounds re-clamps the store by itself.
+  bounds_t bounds_q;
+  logic bounds_moved;
+  logic reclamp;
+
+  assign bounds_moved = applied_i.bounds != bounds_q;
+  assign reclamp = load_i || rollback_i || bounds_moved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bounds_q <= '0;
+    end else begin
+      bounds_q <= applied_i.bounds;
+    end
+  end
+
   // STORE UPDATE
   // A load or a rollback re-clamps every value. The load takes the override stages
   // from ovr_i and the rollback takes the automatic stages from last-good, so both in
@@ -192,7 +210,7 @@ module tic_coef
         else source = current[param];
         next[param] = take_cand ? cand_value[param] : current[param];
         changed[NUM_PARAMS*chan+param] = take_cand && cand_limited[param];
-        if ((load_i || rollback_i) && (take_host || take_good || !take_cand)) begin
+        if (reclamp && (take_host || take_good || !take_cand)) begin
           next[param] = source;
           changed[NUM_PARAMS*chan+param] = 1'b0;
           if (source < bound_lo[param]) begin
@@ -204,7 +222,7 @@ module tic_coef
           end
         end
         outside[NUM_PARAMS*chan+param] = (next[param] < bound_lo[param] ||
-            next[param] > bound_hi[param]) && (take_cand || load_i || rollback_i);
+            next[param] > bound_hi[param]) && (take_cand || reclamp);
       end
       store_d[chan] = narrow(next);
     end
@@ -381,6 +399,20 @@ module tic_coef
       applied_i.bounds.skew_max >= SKEW_ZERO;
   assign slew_positive = applied_i.slew.gain >= 0 && applied_i.slew.offset >= 0 &&
       applied_i.slew.skew >= 0;
+
+  logic store_inside;
+
+  always_comb begin
+    store_inside = 1'b1;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      store_inside &= store_q[chan].gain >= applied_i.bounds.gain_min &&
+          store_q[chan].gain <= applied_i.bounds.gain_max &&
+          store_q[chan].offset >= applied_i.bounds.offset_min &&
+          store_q[chan].offset <= applied_i.bounds.offset_max &&
+          store_q[chan].skew >= applied_i.bounds.skew_min &&
+          store_q[chan].skew <= applied_i.bounds.skew_max;
+    end
+  end
 `endif
 
   `TIC_ASSERT_INIT(count_holds_every_value, NUM_VALUES < (1 << COUNT_W))
@@ -401,6 +433,7 @@ module tic_coef
   `TIC_ASSERT(candidates_before_build, clk_i, rst_ni, cand_valid_q |-> state_q != COEF_BUILDING)
   `TIC_ASSERT(no_candidate_in_rollback, clk_i, rst_ni, rollback_i |-> !cand_valid_q)
   `TIC_ASSERT(store_written_in_bounds, clk_i, rst_ni, outside == '0)
+  `TIC_ASSERT(store_within_bounds, clk_i, rst_ni, !bounds_moved |-> store_inside)
   `TIC_ASSERT(bounds_hold_neutral, clk_i, rst_ni, bounds_neutral)
   `TIC_ASSERT(slew_not_negative, clk_i, rst_ni, slew_positive)
 

@@ -1,4 +1,4 @@
-// Proof harness of the store bounds of tic_coef after loads, rollbacks and candidates.
+// Proof harness of the store bounds of tic_coef under bound changes, loads and rollbacks.
 module tic_formal_coef_store
   import tic_pkg::*;
 (
@@ -62,26 +62,22 @@ module tic_formal_coef_store
   );
 
   // BOUNDS IN FORCE
-  // The store is held to the bounds from the clock after a load or a rollback, which
-  // re-clamp it, for as long as the bounds stay the same. After a reset the store is neutral,
-  // which every allowed bound contains. A commit that changes the mode changes the bounds
-  // without a load, and the store follows at the load of the mode switch.
+  // The store holds the bounds from the clock after they change, with or without a load,
+  // because tic_coef re-clamps it on every change. After a reset the store is neutral, which
+  // every allowed bound contains.
   logic prev_valid_q;
   bounds_t prev_bounds_q;
-  logic in_force_q;
   logic in_force;
 
-  assign in_force = in_force_q && (!prev_valid_q || applied_i.bounds == prev_bounds_q);
+  assign in_force = !prev_valid_q || applied_i.bounds == prev_bounds_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
       prev_bounds_q <= '0;
-      in_force_q <= 1'b1;
     end else begin
       prev_valid_q <= 1'b1;
       prev_bounds_q <= applied_i.bounds;
-      in_force_q <= load_i || rollback_i || in_force;
     end
   end
 

@@ -244,6 +244,8 @@ module tb_coef #(
   model_store_t model;
   model_store_t model_batch;  // store taken by the last snapshot
   model_store_t model_good;  // last-good store
+  bounds_t model_bounds;  // bounds of the previous clock, zero after a reset
+  int bound_reclamps = 0;  // clocks that re-clamped the store on a bound change alone
   int errors = 0;
   int swaps = 0;
   int window_limited = 0;
@@ -275,6 +277,7 @@ module tb_coef #(
   // One clock of store writes. The candidate registered in the previous clock is limited
   // against the present value, then a rollback takes last-good into the automatic stages,
   // a load takes the host values into the override stages, and both re-clamp every value.
+  // A change of the bounds re-clamps every value as well, with or without a load.
   // The batch copy and last-good move at the end of the clock.
   task automatic model_write(input applied_t settings, input store_t host, input logic load_now,
                              input logic rollback_now, input logic snapshot_now,
@@ -284,6 +287,10 @@ module tb_coef #(
                              output int count);
     model_store_t next;
     params_t requested;
+    logic bounds_moved;
+    bounds_moved = settings.bounds != model_bounds;
+    if (bounds_moved && !load_now && !rollback_now) bound_reclamps++;
+    model_bounds = settings.bounds;
     next = model;
     count = 0;
     requested = split(cand_now_value);
@@ -306,7 +313,7 @@ module tb_coef #(
           flag = stepped != requested[param] || next[chan][param] != stepped;
           cands_applied++;
         end
-        if (load_now || rollback_now) begin
+        if (load_now || rollback_now || bounds_moved) begin
           longint source;
           source = next[chan][param];
           if (load_now && stage_of(settings, param) == STAGE_OVERRIDE) begin
@@ -527,6 +534,7 @@ module tb_coef #(
     model = neutral_model();
     model_batch = neutral_model();
     model_good = neutral_model();
+    model_bounds = '0;
     repeat (clocks) begin
       @(posedge clk);
       #1;
@@ -677,6 +685,54 @@ module tb_coef #(
     end
   endtask
 
+  // BOUND CHANGE CASES
+  // A commit that changes the mode applies narrower bounds without a load, and the override
+  // load follows at the mode switch. The store must hold the new bounds from the next clock.
+  int bound_checks = 0;
+
+  task automatic check_within_bounds(string where);
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      params_t got;
+      got = split(store[chan]);
+      for (int param = 0; param < NUM_PARAMS; param++) begin
+        if (got[param] < low_bound(applied, param) || got[param] > high_bound(applied, param)) begin
+          fail($sformatf("%s: channel %0d param %0d at %0d outside the bounds", where, chan, param,
+                         got[param]));
+        end
+      end
+    end
+    bound_checks++;
+  endtask
+
+  task automatic bound_change_cases();
+    int clocks;
+    dir_reset(4);
+    for (int k = 0; k < 16; k++) begin
+      applied_t narrow;
+      // a store of host values in full-range bounds
+      applied = wide_applied(mode_e'(k % 2));
+      ovr = draw_store();
+      load = 1'b1;
+      dir_build(clocks);
+
+      // the commit point: new bounds, stages and mode, no load
+      narrow = draw_applied();
+      applied.bounds = narrow.bounds;
+      applied.stages = narrow.stages;
+      dir_clock();
+      check_within_bounds("clock after the bound change");
+      repeat (LATENCY) dir_clock();
+      check_within_bounds("end of the drain");
+
+      // the mode switch: override load and build
+      applied.mode = mode_e'(!applied.mode);
+      ovr = draw_store();
+      load = 1'b1;
+      dir_build(clocks);
+      check_within_bounds("after the switch");
+    end
+  endtask
+
   initial begin
     int seed;
     bank_t neutral_bank;
@@ -708,6 +764,7 @@ module tb_coef #(
     model = neutral_model();
     model_batch = neutral_model();
     model_good = neutral_model();
+    model_bounds = '0;
 
     // RESET
     repeat (3) @(posedge clk);
@@ -910,6 +967,7 @@ module tb_coef #(
 
     reset_sweep();
     rollback_sweep();
+    bound_change_cases();
 
     $display("%0d swaps (%0d paced by the read-only window), %0d restarts", swaps, window_limited,
              restarts);
@@ -927,6 +985,8 @@ module tb_coef #(
              rollbacks, rollback_loads, rollback_updates, rollback_8way);
     $display("%0d values restored, %0d of them clamped to the present bounds", rollback_restored,
              rollback_clamped);
+    $display("%0d re-clamps on a bound change alone, %0d bound checks", bound_reclamps,
+             bound_checks);
     if (longint'(READ_ONLY_CLOCKS) > free_build && window_limited == 0) begin
       fail("no swap was held by the read-only window");
     end
@@ -935,7 +995,8 @@ module tb_coef #(
         q_saturated == 0 ||
         c_saturated == 0 || busy_resets == 0 || post_reset_builds != mid_resets ||
         rollback_restored == 0 || rollback_clamped == 0 || rollback_loads == 0 ||
-        rollback_updates == 0 || rollback_8way == 0 || after_reset_rollbacks == 0) begin
+        rollback_updates == 0 || rollback_8way == 0 || after_reset_rollbacks == 0 ||
+        bound_reclamps == 0) begin
       fail("stimulus did not reach every case");
     end
     foreach (stage_combos[combo]) begin
