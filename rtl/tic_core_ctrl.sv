@@ -30,6 +30,9 @@ module tic_core_ctrl
     output logic                       build_o,
     output cal_state_e                 cal_state_o,
     output logic                       coef_ok_o,
+    // qualification
+    input  logic                       hold_i,
+    input  logic                       abort_i,
     // update engine
     input  logic                       update_done_i,
     input  logic                       update_converged_i,
@@ -89,6 +92,8 @@ module tic_core_ctrl
   logic         request_d;
   logic         rollback_request_q;  // host rollback waiting for its commit point
   logic         rollback_request_d;
+  logic         abort_request_q;  // automatic rollback of an abort waiting for its commit point
+  logic         abort_request_d;
   logic         active_q;  // past its commit point, waiting for the swap
   logic         active_d;
   logic         apply_active_q;  // the same, for a commit that applies settings
@@ -115,6 +120,8 @@ module tic_core_ctrl
   cal_state_e   state_d;
   cal_state_e   hold_from_q;  // state that hold returns to
   cal_state_e   hold_from_d;
+  logic         hold_batch_q;  // a batch has ended since hold was entered
+  logic         hold_batch_d;
   run_t         run_q;  // converged updates in a row
   run_t         run_d;
   logic         update_live_q;  // batch ended, update not done
@@ -137,6 +144,8 @@ module tic_core_ctrl
   // COMMIT POINT
   // A host rollback waits for the same commit point as an apply and shares its build. It
   // drops the update in flight, whose statistics were measured against the store it replaces.
+  // While qualification holds the framer off and no update runs, no batch can start before
+  // the swap, so the commit point is taken at once as with calibration off.
   logic host_apply;
   logic host_rollback;
   logic host_pending;
@@ -151,14 +160,18 @@ module tic_core_ctrl
   logic update_merge;
   logic update_end;
   logic auto_rollback;
+  logic abort_hit;
+  logic held;
 
   assign host_apply     = cmd_i.apply && !regs_iso_i;
   assign host_rollback  = cmd_i.rollback && !regs_iso_i;
-  assign host_pending   = request_q || rollback_request_q;
+  assign abort_hit      = abort_i && state_q != CAL_OFF;
+  assign held           = hold_i && !update_live_q && !update_swap_q;
+  assign host_pending   = request_q || rollback_request_q || abort_request_q;
   assign commit_ready   = host_pending && !active_q && !drain_q && !build_busy_i && !regs_iso_i;
-  assign commit_point   = commit_ready && (!applied_o.cal_en || guard_start_i);
+  assign commit_point   = commit_ready && (!applied_o.cal_en || guard_start_i || held);
   assign apply_point    = commit_point && request_q;
-  assign rollback_point = commit_point && rollback_request_q;
+  assign rollback_point = commit_point && (rollback_request_q || abort_request_q);
   assign mode_change    = apply_point && (req_i.mode != applied_o.mode);
   assign update_drop    = rollback_point || mode_change || (apply_point && !req_i.cal_en);
   assign update_merge   = apply_point && update_live_q && !update_drop;
@@ -194,6 +207,11 @@ module tic_core_ctrl
 
   assign request_d = (request_q && !commit_point) || host_apply;
   assign rollback_request_d = (rollback_request_q && !commit_point) || host_rollback;
+
+  // An abort under ROLLBACK_AUTO rolls back like a host rollback. A rollback that replaces a
+  // rejected update meanwhile serves it as well.
+  assign abort_request_d = (abort_request_q && !commit_point && !auto_rollback) ||
+      (abort_hit && applied_o.rollback_auto);
 
   always_comb begin
     active_d = active_q;
@@ -240,6 +258,13 @@ module tic_core_ctrl
 
   // CALIBRATION STATE
   // The state follows the settings taken at a commit point in the same clock as they apply.
+  // Hold is left only by an update of a batch that ended after hold was entered, because an
+  // update still running at an abort measured the input before the disturbance. The framer
+  // abandons the batch that an abort hits, so such a batch also started after the hold.
+  logic leave_hold;
+
+  assign leave_hold = state_q != CAL_HOLD || hold_batch_q;
+
   always_comb begin
     state_d = state_q;
     hold_from_d = hold_from_q;
@@ -250,13 +275,15 @@ module tic_core_ctrl
     end else if (state_q == CAL_OFF || mode_change) begin
       state_d = CAL_ACQUIRE;
       run_d   = '0;
+    end else if (abort_hit || (outcome && outcome_rejected_q)) begin
+      run_d = '0;
+      if (state_q != CAL_HOLD) begin
+        state_d = CAL_HOLD;
+        hold_from_d = state_q;
+      end
     end else if (outcome) begin
-      if (outcome_rejected_q) begin
+      if (!leave_hold) begin
         run_d = '0;
-        if (state_q != CAL_HOLD) begin
-          state_d = CAL_HOLD;
-          hold_from_d = state_q;
-        end
       end else begin
         run_d = outcome_converged_q ? run_q + run_t'(1) : '0;
         if (run_q == run_t'(TRACK_RUN)) begin
@@ -275,6 +302,15 @@ module tic_core_ctrl
     end
   end
 
+  always_comb begin
+    hold_batch_d = hold_batch_q;
+    if (abort_hit || (state_d == CAL_HOLD && state_q != CAL_HOLD)) begin
+      hold_batch_d = 1'b0;
+    end else if (batch_last_i) begin
+      hold_batch_d = 1'b1;
+    end
+  end
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,6 +318,7 @@ module tic_core_ctrl
       applied_q           <= APPLIED_RESET;
       request_q           <= 1'b1;
       rollback_request_q  <= 1'b0;
+      abort_request_q     <= 1'b0;
       active_q            <= 1'b0;
       apply_active_q      <= 1'b0;
       drain_q             <= 1'b0;
@@ -301,6 +338,7 @@ module tic_core_ctrl
       mode_done_q         <= 1'b0;
       state_q             <= CAL_OFF;
       hold_from_q         <= CAL_ACQUIRE;
+      hold_batch_q        <= 1'b0;
       run_q               <= '0;
       update_live_q       <= 1'b0;
       update_swap_q       <= 1'b0;
@@ -316,6 +354,7 @@ module tic_core_ctrl
       applied_q          <= applied_d;
       request_q          <= request_d;
       rollback_request_q <= rollback_request_d;
+      abort_request_q    <= abort_request_d;
       active_q           <= active_d;
       apply_active_q     <= apply_active_d;
       drain_q            <= drain_d;
@@ -339,6 +378,7 @@ module tic_core_ctrl
       mode_done_q     <= drain_last;
       state_q         <= state_d;
       hold_from_q     <= hold_from_d;
+      hold_batch_q    <= hold_batch_d;
       run_q           <= run_d;
       update_live_q   <= update_live_d;
       update_swap_q   <= update_swap_d;
@@ -420,11 +460,19 @@ module tic_core_ctrl
       state_q == CAL_OFF || state_q == CAL_ACQUIRE || state_q == CAL_TRACK || state_q == CAL_HOLD)
   `TIC_ASSERT(hold_returns_below, clk_i, rst_ni,
               hold_from_q == CAL_ACQUIRE || hold_from_q == CAL_TRACK)
+  `TIC_ASSERT(abort_enters_hold, clk_i, rst_ni,
+              abort_hit && !mode_change && applied_d.cal_en |=> state_q == CAL_HOLD)
+  `TIC_ASSERT(
+      hold_left_by_later_batch, clk_i, rst_ni,
+      state_q == CAL_HOLD && state_d == hold_from_q && !mode_change |-> hold_batch_q && outcome)
 
 `ifndef SYNTHESIS
-  // independent counts of the drain length and of a commit while calibration is off
-  int drain_run_q;
-  int idle_wait_q;
+  // independent counts of the drain length and of a commit while no batch can run
+  int   drain_run_q;
+  int   idle_wait_q;
+  logic no_batch;
+
+  assign no_batch = !applied_o.cal_en || (hold_i && !update_live_q && !update_swap_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,7 +480,7 @@ module tic_core_ctrl
       idle_wait_q <= 0;
     end else begin
       drain_run_q <= drain_o ? drain_run_q + 1 : 0;
-      if (!(host_pending || active_q) || applied_o.cal_en || drain_q || regs_iso_i) begin
+      if (!(host_pending || active_q) || !no_batch || drain_q || regs_iso_i) begin
         idle_wait_q <= 0;
       end else begin
         idle_wait_q <= idle_wait_q + 1;

@@ -159,6 +159,17 @@ module tic_top
   cal_state_e cal_state;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // QUALIFICATION
+  tic_qual_pkg::qual_cfg_t qual_cfg_req;
+  tic_qual_pkg::qual_cfg_t qual_cfg_prev_q;
+  tic_qual_pkg::qual_cfg_t qual_cfg_q;
+  logic qual_abort;
+  logic qual_hold;
+  tic_qual_pkg::cause_mask_t qual_cause;
+  logic [4:0] qual_impulse_count;
+  logic qual_reject_valid;
+  tic_qual_pkg::part_mask_t qual_reject;
+
   // RESET SYNCHRONIZERS
   tic_rst_sync u_core_rst_sync (
       .clk_i (clk_i),
@@ -175,7 +186,6 @@ module tic_top
   );
 
   // INGEST
-  // Qualification does not yet hold or abort batches, so both inputs are tied low.
   tic_ingest u_ingest (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
@@ -188,8 +198,8 @@ module tic_top
       .drain_i      (drain),
       .cal_en_i     (applied.cal_en),
       .batch_cfg_i  (batch_cfg),
-      .hold_i       (1'b0),
-      .abort_i      (1'b0),
+      .hold_i       (qual_hold),
+      .abort_i      (qual_abort),
       .beat_o       (ingest_beat),
       .phase_o      (phase),
       .guard_start_o(guard_start),
@@ -221,25 +231,31 @@ module tic_top
       .sat_count_o(sat_count)
   );
 
-  // QUALIFICATION
-  // The batch-level outputs wait for the loop's abort handling.
-  tic_qual_pkg::qual_cfg_t qual_cfg_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic qual_abort;
-  logic qual_hold;
-  tic_qual_pkg::cause_mask_t qual_cause;
-  logic [4:0] qual_impulse_count;
-  logic qual_reject_valid;
-  tic_qual_pkg::part_mask_t qual_reject;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // QUALIFICATION SETTINGS
+  // QUAL_* is taken in the clock in which the framer latches the other batch settings, one
+  // clock before its guard_start pulse, and followed while no batch can start.
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      qual_cfg_prev_q <= '0;
+      qual_cfg_q <= '0;
+    end else begin
+      if (!regs_iso) begin
+        qual_cfg_prev_q <= qual_cfg_req;
+      end
+      if (guard_start || !applied.cal_en || drain || qual_hold) begin
+        qual_cfg_q <= qual_cfg_prev_q;
+      end
+    end
+  end
 
+  // QUALIFICATION
   tic_qual u_qual (
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
       .beat_i         (gocorr_beat),
       .cal_state_i    (cal_state),
       .batch_cfg_i    (batch_cfg_framed),
-      .qual_cfg_i     (qual_cfg_req),
+      .qual_cfg_i     (qual_cfg_q),
       .slip_i         (skew_slip),
       .gain_valid_i   (gain_sums_valid),
       .highpass_sum_i (highpass_sum),
@@ -290,7 +306,7 @@ module tic_top
     end else begin
       skew_phase_q <= phase;
       batch_open_q <= batch_open_d;
-      frame_stop_q <= !applied.cal_en || drain;
+      frame_stop_q <= !applied.cal_en || drain || qual_hold;
       beat_in_batch_q <= beat_in_batch && !batch_abort;
       beat_slot_q <= ingest_beat.side.slot;
       batch_last_q <= ingest_beat.side.batch_last;
@@ -324,12 +340,11 @@ module tic_top
   end
 
   // ESTIMATORS
-  // Impulses matter only to qualification, which is not built, so the threshold is tied off.
   tic_gain_est u_gain_est (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
       .beat_i          (gocorr_beat),
-      .impulse_thresh_i('0),
+      .impulse_thresh_i(qual_cfg_q.impulse_thresh),
       .impulse_o       (impulse),
       .sums_valid_o    (gain_sums_valid),
       .highpass_sum_o  (highpass_sum),
@@ -398,6 +413,25 @@ module tic_top
       .res_kind_o (div_res_kind)
   );
 
+  // BATCH REJECTS
+  // tic_qual answers every batch that reaches its last beat well before tic_lms starts its
+  // candidate stream, which takes the rejected parts. The assertion below holds it to that.
+  tic_qual_pkg::part_mask_t update_reject_q;
+  logic reject_ready_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      update_reject_q <= '0;
+      reject_ready_q  <= 1'b0;
+    end else if (ingest_beat.side.batch_last) begin
+      update_reject_q <= '0;
+      reject_ready_q  <= 1'b0;
+    end else if (qual_reject_valid) begin
+      update_reject_q <= qual_reject;
+      reject_ready_q  <= 1'b1;
+    end
+  end
+
   // UPDATE ENGINE
   // Statistics reach tic_lms only while their batch's update is live, so the late sums of a
   // dropped update cannot open a new one.
@@ -411,7 +445,7 @@ module tic_top
       .mode_i         (update_mode_q),
       .batch_cfg_i    (update_cfg_q),
       .stages_i       (applied.stages),
-      .reject_i       ('0),
+      .reject_i       (update_reject_q),
       .gain_valid_i   (gain_sums_valid && update_live),
       .highpass_sum_i (highpass_sum),
       .offset_valid_i (offset_sums_valid && update_live),
@@ -515,6 +549,8 @@ module tic_top
       .build_o           (build),
       .cal_state_o       (cal_state),
       .coef_ok_o         (coef_ok),
+      .hold_i            (qual_hold),
+      .abort_i           (qual_abort),
       .update_done_i     (update_done),
       .update_converged_i(update_converged),
       .update_rejected_i (update_rejected != '0),
@@ -541,10 +577,10 @@ module tic_top
   assign events.rollback = rollback_done;
   assign events.slip = skew_slip;
   assign events.div_ovf = div_res_valid && div_res_ovf;
-  // Aborts are not yet taken by the framer and capture is not instantiated, so none is counted.
-  assign events.batch_abort = 1'b0;
-  assign events.abort_cause = '0;
-  assign events.impulse_count = '0;
+  assign events.batch_abort = qual_abort;
+  assign events.abort_cause = qual_cause;
+  assign events.impulse_count = qual_impulse_count;
+  // capture is not instantiated
   assign events.capture_done = 1'b0;
   assign events.clamp_count = clamp_count;
   assign events.sat_count = sat_count;
@@ -570,5 +606,41 @@ module tic_top
   `TIC_ASSERT(skew_tag_kind, clk_i, core_rst_n,
               skew_req_valid |-> skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] == SKEW_KIND)
   `TIC_ASSERT(skew_window_closes, clk_i, core_rst_n, batch_last_q |-> skew_accum)
+
+`ifndef SYNTHESIS
+  // tic_lms takes reject_i as its candidate stream starts, at most 11 clocks before the first
+  // candidate, so the rejects must have been ready at least that long.
+  localparam int REJECT_LEAD = 11;
+  int reject_age_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      reject_age_q <= 0;
+    end else if (!reject_ready_q) begin
+      reject_age_q <= 0;
+    end else if (reject_age_q < REJECT_LEAD) begin
+      reject_age_q <= reject_age_q + 1;
+    end
+  end
+
+  `TIC_ASSERT(reject_before_candidates, clk_i, core_rst_n,
+              cand_valid |-> reject_ready_q && reject_age_q >= REJECT_LEAD)
+
+  // The store holds the applied bounds from the clock after they change.
+  logic store_inside;
+
+  always_comb begin
+    store_inside = 1'b1;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      store_inside &= store[chan].gain >= applied.bounds.gain_min &&
+          store[chan].gain <= applied.bounds.gain_max &&
+          store[chan].offset >= applied.bounds.offset_min &&
+          store[chan].offset <= applied.bounds.offset_max &&
+          store[chan].skew >= applied.bounds.skew_min && store[chan].skew <= applied.bounds.skew_max;
+    end
+  end
+
+  `TIC_ASSERT(store_within_bounds, clk_i, core_rst_n, $stable(applied.bounds) |-> store_inside)
+`endif
 
 endmodule

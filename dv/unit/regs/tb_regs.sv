@@ -86,6 +86,10 @@ module tb_regs;
   logic reject;
   logic rollback_done;
 
+  // behavioural qualification
+  logic qual_hold;
+  logic qual_abort;
+
   // behavioural coefficient unit
   logic build_busy;
   logic swap;
@@ -153,6 +157,8 @@ module tb_regs;
       .build_o      (build),
       .cal_state_o  (cal_state),
       .coef_ok_o    (coef_ok),
+      .hold_i       (qual_hold),
+      .abort_i      (qual_abort),
       .update_done_i(update_done),
       .update_converged_i(update_converged),
       .update_rejected_i(update_rejected),
@@ -1436,6 +1442,147 @@ module tb_regs;
     write_reg(12'h084, 32'hFFFF_FFFF);
   endtask
 
+  // ABORTS
+  // Qualification is modelled by an abort pulse that raises the hold. An abort enters hold, an
+  // update of a batch that started before it cannot end the hold, and commits while the framer
+  // is held take effect within the idle bound without a guard.
+  task automatic abort_now();
+    @(negedge clk);
+    qual_abort = 1'b1;
+    qual_hold  = 1'b1;
+    @(negedge clk);
+    qual_abort = 1'b0;
+  endtask
+
+  task automatic release_hold();
+    @(negedge clk);
+    qual_hold = 1'b0;
+    @(negedge clk);
+    batch_first = 1'b1;
+    @(negedge clk);
+    batch_first = 1'b0;
+  endtask
+
+  task automatic held_commit(input logic [31:0] command, input string what);
+    int swaps;
+    int apply_cycle;
+    swaps = n_swap;
+    write_reg(12'h00C, command);
+    apply_cycle = last_access;
+    wait_swap_count(swaps + 1);
+    check(last_swap - apply_cycle <= COMMIT_IDLE_CLOCKS, {what, ": swap later than the bound"});
+    idle(3);
+    check(n_swap == swaps + 1 && !status.commit_pending, {what, ": not one swap"});
+  endtask
+
+  task automatic test_aborts();
+    data_t rdata;
+    int rollbacks;
+    int swaps;
+    int commits;
+    int abort_cycle;
+    $display("aborts and holds");
+    commit_now(32'h0);
+    commit_now(32'h1);
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    write_reg(count_addr(CNT_ROLLBACK), 32'h0);
+    check(cal_state == CAL_ACQUIRE, "enable did not give acquire");
+
+    // an abort in acquire holds, and the return needs a converged run of two again
+    run_update(1'b1, 1'b0, CAL_ACQUIRE, "first converged update before the abort");
+    abort_now();
+    check(cal_state == CAL_HOLD && !coef_ok, "abort in acquire did not hold");
+    expect_irq(32'h1 << IRQ_BIT_HOLD, "HOLD on an abort");
+    release_hold();
+    run_update(1'b1, 1'b0, CAL_ACQUIRE, "accepted update ends the abort hold in acquire");
+    run_update(1'b1, 1'b0, CAL_TRACK, "second converged update after the abort");
+
+    // an update that runs at the abort cannot end the hold
+    end_batch(1'b1);
+    abort_now();
+    check(cal_state == CAL_HOLD, "abort in track did not hold");
+    swaps = n_swap;
+    finish_update(1'b1, 1'b0);
+    wait_swap_count(swaps + 1);
+    idle(3);
+    check(cal_state == CAL_HOLD, "update of a batch from before the abort ended the hold");
+
+    // commits and rollbacks while held need no guard
+    commits = n_commit_done;
+    rollbacks = n_rollback;
+    write_reg(12'h044, 32'd70000);
+    held_commit(32'h1, "apply while held");
+    check(applied.bounds.gain_max == gain_t'(70000) && n_commit_done == commits + 1,
+          "apply while held not applied");
+    held_commit(32'h2, "host rollback while held");
+    check(n_rollback == rollbacks + 1, "host rollback while held not issued");
+    check(cal_state == CAL_HOLD, "commit while held left hold");
+    release_hold();
+    run_update(1'b0, 1'b0, CAL_TRACK, "accepted update returns to track");
+    expect_irq((32'h1 << IRQ_BIT_HOLD) | (32'h1 << IRQ_BIT_CONVERGED) |
+               (32'h1 << IRQ_BIT_COMMIT_DONE), "events around the held commits");
+
+    // a commit written while an update runs in the hold waits for that update's swap
+    end_batch(1'b1);
+    abort_now();
+    swaps = n_swap;
+    write_reg(12'h00C, 32'h1);
+    idle(20);
+    check(n_swap == swaps && status.commit_pending, "held commit did not wait for the update");
+    finish_update(1'b1, 1'b0);
+    wait_swap_count(swaps + 2);
+    idle(3);
+    check(n_swap == swaps + 2 && !status.commit_pending, "update and held commit not two swaps");
+    release_hold();
+    run_update(1'b1, 1'b0, CAL_TRACK, "back to track before the automatic rollbacks");
+
+    // with ROLLBACK_AUTO an abort rolls back through its own build and swap
+    commit_now(32'h5);
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    rollbacks = n_rollback;
+    swaps = n_swap;
+    commits = n_commit_done;
+    abort_now();
+    abort_cycle = cyc;
+    wait_swap_count(swaps + 1);
+    check(last_swap - abort_cycle <= COMMIT_IDLE_CLOCKS, "abort rollback later than the bound");
+    idle(3);
+    check(n_rollback == rollbacks + 1 && last_rollback == last_build, "abort did not roll back");
+    check(n_commit_done == commits && n_swap == swaps + 1, "abort rollback not a swap alone");
+    read_reg(count_addr(CNT_ROLLBACK), rdata);
+    check(rdata != 0, "abort rollback not counted");
+    check(cal_state == CAL_HOLD, "abort with ROLLBACK_AUTO did not hold");
+    release_hold();
+    run_update(1'b1, 1'b0, CAL_TRACK, "accepted update after the abort rollback");
+
+    // an abort while an update runs rolls back after that update's swap
+    end_batch(1'b1);
+    abort_now();
+    rollbacks = n_rollback;
+    swaps = n_swap;
+    idle(20);
+    check(n_rollback == rollbacks, "abort rollback did not wait for the update");
+    finish_update(1'b1, 1'b0);
+    wait_swap_count(swaps + 2);
+    idle(3);
+    check(n_rollback == rollbacks + 1 && n_swap == swaps + 2, "rollback after the update's swap");
+
+    // a rejected update in the same hold shares its rollback with the abort
+    release_hold();
+    end_batch(1'b1);
+    abort_now();
+    rollbacks = n_rollback;
+    swaps = n_swap;
+    finish_update(1'b1, 1'b1);
+    wait_swap_count(swaps + 1);
+    idle(40);
+    check(n_rollback == rollbacks + 1 && n_swap == swaps + 1,
+          "rejected update and abort not one rollback");
+    release_hold();
+    run_update(1'b1, 1'b0, CAL_TRACK, "accepted update after the shared rollback");
+    commit_now(32'h1);
+  endtask
+
   task automatic test_mode_change(input logic cal_en);
     int swaps;
     int builds;
@@ -1596,6 +1743,8 @@ module tb_regs;
     pwdata = '0;
     pstrb = '0;
     guard_start = 1'b0;
+    qual_hold = 1'b0;
+    qual_abort = 1'b0;
     inj_swap = 1'b0;
     inj_commit_done = 1'b0;
     inj_mode_done = 1'b0;
@@ -1626,6 +1775,7 @@ module tb_regs;
     test_commit_guard();
     test_updates();
     test_rollback();
+    test_aborts();
     test_mode_change(1'b1);
     write_reg(12'h004, 32'h2);
     write_reg(12'h00C, 32'h1);
