@@ -6,12 +6,10 @@ writes its results into the coefficient store through the clamp and slew path
 of tic_coef. Its estimators run on common batches framed by tic_ingest (see
 "Batches" in ``doc/interface.rst``). The correction path, the store, the
 banks, the commit path, the batch framer, the estimators, the divider and the
-update engine are built and connected, and the loop is closed. Rollback is
-built in tic_coef and core control. tic_qual holds every batch check, but its
-aborts, holds and rejects are not yet connected to the framer and core
-control, so no batch is aborted today. The rules for those parts bind them
-when they are, and the known-issues list in the README names what is
-missing.
+update engine are built and connected, and the loop is closed. tic_qual
+holds the framer off while the input is unfit, aborts the batch in progress
+and rejects parts of finished batches, and core control turns aborts and
+rejects into the hold state and, when enabled, into rollbacks.
 
 Flow
 ----
@@ -49,11 +47,15 @@ The calibration state is off, acquire, track or hold, and it is read in
 * In acquire, a converged update without a rejected part extends the run and
   any other update ends it. The second converged update in a row moves
   acquire to track.
-* A batch with a rejected part (or, once aborts are built, an aborted batch)
-  moves acquire or track to hold and clears the run. Hold returns to the state
-  it came from with the next update that has no rejected part, never further.
-  That update counts in the new run like any other, so a return to acquire
-  needs one more converged update to reach track.
+* An abort, or an update with a rejected part, moves acquire or track to hold
+  and clears the run. An abort takes effect in the clock after ``abort_o``.
+* Hold returns to the state it came from with the next update without a
+  rejected part whose batch reached its last beat after hold was entered,
+  never further. An update that was still running at an abort measured the
+  input before the disturbance, so it leaves the state in hold and the run
+  at 0 even when it is accepted. The update that ends a hold counts in the
+  new run like any other, so a return to acquire needs one more converged
+  update to reach track.
 * Track stays in track on an update that is not converged.
 
 An update's outcome takes effect in the clock after the swap that carries it,
@@ -80,7 +82,8 @@ not bypassed) and not rejected get candidates.
   no difference was accepted.
 * A parameter with a divider overflow on any channel is rejected for that
   batch (gain on a gain division, skew on a skew division).
-* Qualification rejects are not built, so no other part is rejected yet.
+* A part that tic_qual rejects at the batch end (see "Batch-end rejects"
+  below) is rejected for that batch.
 
 Qualification and rejection
 ---------------------------
@@ -92,7 +95,10 @@ and it rejects parts of a finished batch whose statistics disagree too much
 across channels. Every threshold is a ``QUAL_*`` field (see "Registers" in
 ``doc/interface.rst``), and a field of 0 turns its check off. With the reset
 values only interference and invalid input abort a batch, and nothing is
-rejected.
+rejected. A batch uses the ``QUAL_*`` values taken with its other settings in
+the clock in which the framer sends the first beat of its guard. While
+calibration is off or the framer is held, the written values apply within
+four clocks of the write, so the test that ends a hold uses them.
 
 We form the highpass ``h = (x - x_prev) / 2`` of each channel's own sequence
 inside tic_qual instead of reading it from tic_gain_est. The highpass, the
@@ -153,7 +159,7 @@ The batch and sub-block counts are 16 bits wide and saturate. We chose not
 to abort on a slip. tic_skew_est already leaves the skew part of a slipped
 batch without a result, and the gain and offset statistics of that batch are
 still good, so a slip rejects only the skew part at the batch end and neither
-aborts nor holds.
+aborts nor holds. ``CNT_ABORT_SLIP`` therefore stays 0.
 
 A sub-block is 256 samples of each channel (256 beats in 16-way mode, 128 in
 8-way mode). Sub-blocks restart at the first beat of every guard and of every
@@ -183,6 +189,14 @@ sub-block test. The framer starts a guard on the next beat, so the first batch
 after a disturbance has its last beat at most ``778 + N`` clocks after the
 last disturbed beat (17,162 clocks at the default depth), one batch period
 after the hold ends, and its update swaps at most 177 clocks later.
+
+The recovery bound is therefore ``955 + N`` clocks (17,339 at the default
+depth), from the clock in which the last disturbed beat leaves gocorr to the
+swap of the first accepted update after it, with no new disturbance in
+between. In 8-way mode the first beat after the hold can come one clock
+later, and the update path is shorter by more than that. While the hold is
+high the framer is idle, so commits take their commit point at once (see
+"Commits while held" below).
 
 A cause can reach tic_qual after the framer has already closed its batch,
 because the abort takes about 11 clocks to come back to the framer. Such a
@@ -346,22 +360,47 @@ the same commit point as ``COMMIT.APPLY``.
   ``COMMIT_DONE``. A rollback written before the swap of the previous one gets
   a swap of its own.
 
-When ``CTRL.ROLLBACK_AUTO`` is applied, a rollback replaces the update of a
-batch with a rejected part. It is issued in the clock after tic_lms reports
-the update done, together with the update's build, so it overwrites the
-candidates just written into the automatic stages and the batch still gives
-one swap. The update's outcome is taken as usual, so the state moves to hold
-and ``CNT_REJECT`` counts. Without ``ROLLBACK_AUTO`` the rejected update keeps
-the candidates of its accepted parameters.
+When ``CTRL.ROLLBACK_AUTO`` is applied, the core rolls back automatically on
+a rejected update and on an abort.
 
-The following rules bind the parts that are not built yet.
+* A rollback replaces the update of a batch with a rejected part. It is
+  issued in the clock after tic_lms reports the update done, together with
+  the update's build, so it overwrites the candidates just written into the
+  automatic stages and the batch still gives one swap. The update's outcome
+  is taken as usual, so the state moves to hold and ``CNT_REJECT`` counts.
+* An abort requests a rollback that waits for the next commit point like a
+  host rollback, with a build and a swap of its own. Because the framer is
+  held, that commit point comes as soon as no update is running (see
+  "Commits while held" below). When the update that is running has a
+  rejected part, its rollback serves the abort as well, so the two give one
+  rollback and one swap.
+* An automatic rollback does not raise ``COMMIT_DONE``. It counts in
+  ``CNT_ROLLBACK`` and raises ``ROLLBACK`` like any other, and it restores
+  only the stages in automatic mode, without the slew limit.
 
-* Whenever no batch is accumulating because the framer is held off by a
-  disturbance, host commits and rollbacks take effect within the same 128
-  clocks as when calibration is disabled.
-* An aborted batch rolls back like a batch with a rejected part when
-  ``ROLLBACK_AUTO`` is applied, and that rollback follows the same 128-clock
-  rule.
+Without ``ROLLBACK_AUTO`` a rejected update keeps the candidates of its
+accepted parameters, and an abort changes no coefficient.
+
+Commits while held
+~~~~~~~~~~~~~~~~~~
+
+While qualification holds the framer off, no batch accumulates and no guard
+starts, so a commit cannot wait for a guard. A pending commit, host rollback
+or abort rollback then takes its commit point as soon as the hold is high and
+no update is running or waiting for its swap, exactly as with calibration
+disabled. No batch can start before its swap, because a batch starts only
+after a guard of 256 clocks and a build takes at most 64.
+
+* The swap comes at most 128 clocks after the write of ``COMMIT.APPLY`` or
+  ``COMMIT.ROLLBACK``, or after the abort that requests a rollback. When an
+  update is still running at that time, the 128 clocks count from that
+  update's swap. The RTL asserts this bound together with the one of a
+  disabled loop.
+* A commit point while held drops no update, because none is running. A
+  commit that changes the mode drains as usual.
+* Commits while held leave the calibration state as it is, apart from the
+  changes of state that the commit itself makes (off on a disable, acquire on
+  an enable or a mode change).
 
 Resets
 ------

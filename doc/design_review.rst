@@ -165,8 +165,10 @@ into ``doc/calibration.rst``.
      - serious
      - Hold returns to the state it came from, and track is reached only
        through the two-batch convergence test after a reset or mode change.
-     - planned: abort in acquire, and 8-to-16 switch, each checked against
-       the state and the qualified flag
+     - ``dv/unit/regs`` (abort in acquire and in track, an update running at
+       the abort, the return from hold), planned at the top level: abort in
+       acquire, and 8-to-16 switch, each checked against the state and the
+       qualified flag
    * - 19
      - A weak tone at fs/16 passes qualification and is learned as channel
        offsets.
@@ -180,8 +182,8 @@ into ``doc/calibration.rst``.
      - Rollback restores only stages in automatic mode and not frozen.
      - ``dv/unit/coef`` (rollback with all 64 stage control combinations
        restores only automatic stages), ``dv/unit/regs`` (automatic rollback
-       on a rejected update). Planned at the top level: an override committed,
-       then an aborted batch with automatic rollback
+       on a rejected update and on an abort). Planned at the top level: an
+       override committed, then an aborted batch with automatic rollback
    * - 21
      - Asynchronous assertion of one reset corrupts the domain that keeps
        running, which samples its signals on the same clock.
@@ -195,8 +197,9 @@ into ``doc/calibration.rst``.
        commits and rollbacks wait for the whole disturbance.
      - serious
      - With no batch accumulating, commits apply within the idle bound.
-     - ``dv/unit/regs`` (idle bound with calibration off), planned: commit
-       during a held-off framer
+     - ``dv/unit/regs`` (idle bound with calibration off, commits, host
+       rollbacks and abort rollbacks while held), planned at the top level:
+       commit during a held-off framer
    * - 23
      - Duty cycling gates the impulse detector, so impulses in idle periods
        leave as qualified.

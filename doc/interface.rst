@@ -184,8 +184,11 @@ Qualification flag
 
 Bit j of ``m_axis_tuser_o[15:0]`` is set when the beat's coefficients are fit
 for use and no beat within six beat slots before or after it, itself
-included, is a bubble or carries a clip, invalid or interference flag on any
-sample. Coefficients are fit when the calibration state is track, or when
+included, is a bubble or carries a clip, invalid or interference flag or an
+impulse on any sample. A sample is an impulse when ``QUAL_IMPULSE.THRESH`` is
+not 0 and the sample differs from its predecessor in its channel by more than
+twice ``THRESH`` (see "Sample flags" in ``doc/calibration.rst``).
+Coefficients are fit when the calibration state is track, or when
 calibration is disabled, all three stages are in override and no commit is
 pending. The flag is the
 same for the 16 samples of a beat.
@@ -239,8 +242,11 @@ Every value enters the store through the bound clamp. Automatic updates (from
 the calibration loop) also pass the slew limit, which keeps the change of each
 value within ``SLEW_*`` of the present value. On every commit the store values
 of stages in override are loaded from ``OVR_*``, and every store value is
-clamped to the new bounds, so the store always equals what the banks use. The
-store can be read at ``LIVE_*``.
+clamped to the new bounds, so the store always equals what the banks use. Any
+change of the applied bounds re-clamps the store in the clock after it, so
+``LIVE_*`` never reads a value outside the applied bounds from that clock on.
+This holds for a commit that changes the mode as well, whose override load
+waits for the mode switch in the drain. The store can be read at ``LIVE_*``.
 
 Commits
 ~~~~~~~
@@ -254,7 +260,10 @@ the ``OVR_*`` values as they are in that clock, loads the store, builds the
 shadow bank and swaps. When calibration is enabled the commit point is the
 first beat of the next batch's guard, so the swap lands before its first
 accumulated beat. When calibration is disabled the swap follows within 128
-clocks of the write. Every commit ends in exactly one swap, raises
+clocks of the write. While qualification holds the framer off, no guard
+comes, and the swap follows within 128 clocks of the write, or of the swap of
+an update that is still running at the write (see "Commits while held" in
+``doc/calibration.rst``). Every commit ends in exactly one swap, raises
 ``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
 
 While calibrating, the update of the batch that has just ended is still
@@ -282,6 +291,8 @@ are latched at the first beat of the guard and hold for that batch and its
 update. The first batch starts with the first beat after calibration is
 enabled, after a core reset, or after a mode change. A batch period is
 ``256 + N`` clocks in both modes, 16,640 clocks at the default depth of 2^14.
+While calibration is off or qualification holds the framer, no batch runs and
+the ``QUAL_*`` values as written apply to qualification within four clocks.
 
 The skew estimator accumulates the phase vectors of exactly the N clocks of
 the batch. In 8-way mode these are both clocks of every accumulated pair,
@@ -318,19 +329,22 @@ Calibration state
    * - acquire
      - 1
      - enable, core reset, mode change, or the end of a hold entered from acquire
-     - the second converged update in a row, to track, or a rejected batch, to hold
+     - the second converged update in a row, to track, or an abort or a
+       rejected batch, to hold
    * - track
      - 2
      - two converged updates in a row, or the end of a hold entered from track
-     - a rejected batch, to hold
+     - an abort or a rejected batch, to hold
    * - hold
      - 3
-     - a batch with a rejected part
-     - the next update without a rejected part, back to the state before hold
+     - an abort, or an update with a rejected part
+     - the next update without a rejected part of a batch that ended after
+       hold was entered, back to the state before hold
 
 Disabling calibration gives off from any state. Enabling it, a core reset and
-a mode change clear the run of converged updates. An update's outcome takes
-effect in the clock after its swap, and a commit's change of state in the
+a mode change clear the run of converged updates, and so does the entry to
+hold. An update's outcome takes effect in the clock after its swap, an abort
+in the clock after it leaves tic_qual, and a commit's change of state in the
 clock after its commit point. The convergence and rejection rules are in
 ``doc/calibration.rst``.
 
@@ -512,7 +526,8 @@ above W-1.
      - RW
      - 0x1
      - 0 ``CAL_EN``, 1 ``MODE`` (1 = 8-way), 2 ``ROLLBACK_AUTO`` (roll back
-       instead of an update with a rejected part, applied at a commit)
+       instead of an update with a rejected part, and after every abort,
+       applied at a commit)
    * - 0x008
      - ``STAGE``
      - RW
@@ -666,7 +681,7 @@ a change one clock later. The interrupt bits are set as follows.
      - the state enters hold
    * - 2
      - ``ABORT``
-     - a batch is aborted (aborts are not yet connected, never set)
+     - qualification aborts the batch or guard in progress
    * - 3
      - ``SLIP``
      - an accumulation clock is marked as a slip by the skew estimator
@@ -703,8 +718,10 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - batches that reach their last accumulated beat
    * - 1 to 7
      - ``CNT_ABORT_*``
-     - aborts by clip, impulse, interference, invalid input, slip, tone and
-       power (not built, stay 0)
+     - aborts by cause: clip, impulse, interference, invalid input, slip,
+       tone and power. An abort with several causes counts in each of them.
+       A slip never aborts (it rejects the skew part of its batch and counts
+       in ``CNT_SLIP``), so ``CNT_ABORT_SLIP`` stays 0.
    * - 8
      - ``CNT_REJECT``
      - updates of batches with a rejected part, at their swap
@@ -716,7 +733,7 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - clipped input samples
    * - 11
      - ``CNT_IMPULSE``
-     - impulses (not built, stays 0)
+     - impulse samples, with calibration on or off
    * - 12
      - ``CNT_ROLLBACK``
      - swaps that carry a rollback, by the host or automatic
@@ -755,6 +772,12 @@ Where requests meet
 * A host rollback at a commit point drops the update in flight and has a swap
   of its own. An automatic rollback shares the swap of the update that it
   replaces.
+* The rollback that an abort requests under ``ROLLBACK_AUTO`` merges with a
+  pending host rollback, and with the automatic rollback of a rejected update
+  that is issued before its commit point, into one rollback and one swap.
+* An abort in the clock in which a commit disables calibration or changes the
+  mode leaves the state to the commit (off or acquire). An abort in the clock
+  of an update's outcome sends the state to hold whatever the outcome.
 * ``CNT_CLAMP`` counts every value that the bound clamp or the slew limit
   changes on its way into the store, at a commit's override load and re-clamp
   as well as in automatic updates, even where the store already held the

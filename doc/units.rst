@@ -219,6 +219,10 @@ Coefficients and control
 
 The shadow bank is written only after every beat stamped with it has left
 skewcorr. A build takes at most 64 clocks from ``build_i`` to ``swap_o``.
+tic_coef re-clamps the store by itself in every clock in which ``applied_i``
+carries bounds that differ from those of the clock before, so the store holds
+the applied bounds from the next clock whether or not a load comes with the
+change. The RTL asserts that.
 
 A commit merged with an update reaches tic_coef as a ``load_i`` pulse, then
 the update's candidates, then one ``build_i`` pulse. The unit stays busy from
@@ -318,6 +322,11 @@ that every value written into the store lies within the applied bounds.
      - logic
      - pulses, drop the update (mode change or disable at a commit) and clear
        skew_est's reference (mode change)
+   * - ``hold_i``, ``abort_i``
+     - in (core)
+     - logic
+     - ``hold_o`` and ``abort_o`` of tic_qual, for the state, the automatic
+       rollback and the commit point while held
    * - ``build_busy_i``, ``swap_i``, ``bank_sel_i``, ``epoch_i``
      - in (core)
      - logic, logic, logic, 8 bits
@@ -338,8 +347,14 @@ commit keeps the mode and the calibration enable. Then ``build_o`` waits for
 ``update_done_i`` and one swap serves both. An update that is not merged is
 built in the clock after ``update_done_i``. The state machine follows
 "States" in ``doc/calibration.rst`` and takes an update's outcome at its
-swap. The RTL asserts that the swap of an update comes at most 177 clocks
-after the batch's last beat and before the next ``batch_first_i``.
+swap and an abort in the clock after ``abort_i``. While ``hold_i`` is high and
+no update is running, a pending commit takes its commit point without a guard.
+An abort under ``ROLLBACK_AUTO`` leaves a rollback request that waits for a
+commit point like a host rollback, unless the rollback of a rejected update
+serves it first. The RTL asserts that the swap of an update comes at most
+177 clocks after the batch's last beat and before the next
+``batch_first_i``, and that a commit with calibration off or while held swaps
+within 128 clocks.
 
 tic_qual
 --------
@@ -349,9 +364,11 @@ through the framer, and rejects parts of a finished batch. It takes the gocorr
 output and forms its own highpass, so none of it depends on estimator logic
 that a duty cycle may gate. The rules are in "Qualification and rejection" of
 ``doc/calibration.rst``. The thresholds come as ``qual_cfg_t`` from
-``tic_qual_pkg``, one field per ``QUAL_*`` field, and are latched at each
-guard start and followed directly while calibration is off or a hold is in
-force. tic_qual is built from tic_qual_flags (flag window and delay line),
+``tic_qual_pkg``, one field per ``QUAL_*`` field. tic_top takes them in the
+clock in which the framer latches the batch settings and follows the
+register file while calibration is off, during a drain or while the hold is
+high. tic_qual latches them again at the guard start on its own input, and
+follows them directly while calibration is off or a hold is in force. tic_qual is built from tic_qual_flags (flag window and delay line),
 tic_qual_power (tone and power tests of a sub-block) and tic_qual_reject
 (batch-end rejects, with one tic_qual_spread per statistic that scans one
 channel per clock), and it shares tic_batch_window with the estimators.
@@ -482,19 +499,28 @@ but not yet instantiated. Latencies count as in ``tic_pkg``.
 tic_top connects them as follows.
 
 * tic_gain_est and tic_off_est take the gocorr output beat. The impulse
-  threshold of tic_gain_est is tied to 0, because tic_qual forms its own
-  impulse flags.
+  threshold of tic_gain_est is the batch's ``QUAL_IMPULSE.THRESH``. Its
+  impulse mask is not used, because tic_qual forms its own impulse flags on
+  logic that a duty cycle never gates.
 * tic_skew_est takes ingest's phase vector one clock late, with
   ``accum_i``, ``batch_last_i`` and ``abort_i`` formed from the framed beat
   at that delay. In 8-way mode ``accum_i`` covers both clocks of every
   accumulated pair. ``abort_i`` closes a batch that the framer leaves without
-  its last beat (calibration disabled or a drain), which the commit rules
-  prevent today.
+  its last beat, which happens on a qualification hold or abort.
 * The batch settings and the mode are taken with the framed ``batch_last``
   and held for the update, because the framer shows the next batch's
   settings from the next clock.
 * The statistic pulses reach tic_lms only while ``update_live_o`` is high.
-  Its stage controls are the applied ones, and ``reject_i`` is tied to 0.
+  Its stage controls are the applied ones. ``reject_i`` is the last
+  ``reject_o`` of tic_qual, cleared at every batch's last beat. tic_qual
+  answers at most 96 clocks after the last beat, and tic_lms samples the
+  rejects as its candidate stream starts, after all divisions have returned
+  and at most 11 clocks before the first candidate. The RTL asserts that the
+  answer is there at least 11 clocks before every candidate.
+* ``hold_o`` and ``abort_o`` of tic_qual drive the framer's ``hold_i`` and
+  ``abort_i`` and core control. ``cause_o``, ``abort_o`` and
+  ``impulse_count_o`` feed ``CNT_ABORT_*``, ``IRQ_STATUS.ABORT`` and
+  ``CNT_IMPULSE``.
 * The two divider requesters are each gated by their own valid and merged
   by an OR. A collision is asserted never to happen.
 

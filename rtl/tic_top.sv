@@ -160,6 +160,8 @@ module tic_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   // QUALIFICATION
+  localparam int SLIP_CAUSE = tic_qual_pkg::CAUSE_SLIP;
+
   tic_qual_pkg::qual_cfg_t qual_cfg_req;
   tic_qual_pkg::qual_cfg_t qual_cfg_prev_q;
   tic_qual_pkg::qual_cfg_t qual_cfg_q;
@@ -578,7 +580,8 @@ module tic_top
   assign events.slip = skew_slip;
   assign events.div_ovf = div_res_valid && div_res_ovf;
   assign events.batch_abort = qual_abort;
-  assign events.abort_cause = qual_cause;
+  // A slip rejects only the skew part of its batch and never aborts, so it is left out here.
+  assign events.abort_cause = qual_cause & ~(NUM_ABORT_CAUSES'(1) << SLIP_CAUSE);
   assign events.impulse_count = qual_impulse_count;
   // capture is not instantiated
   assign events.capture_done = 1'b0;

@@ -44,8 +44,13 @@ The design is SystemVerilog for a single 480 MHz clock on ASAP7.
   leakage and saturation. Every update lands in the next batch's guard.
 - Calibration states off, acquire, track and hold, with host commits merged
   into the automatic update at the guard, so each batch ends in one swap.
+- Batch qualification that flags every beat, holds the framer off and aborts
+  the batch while the input is clipped, interfered, invalid, impulsive, tonal
+  or quiet, and rejects parts of finished batches whose statistics spread too
+  far across channels. Commits still take effect while the framer is held.
 - A per-channel coefficient store with bound clamp, slew limit, a last-good
-  copy and rollback (host command or automatic on a rejected batch), two lane
+  copy and rollback (host command, or automatic on a rejected or aborted
+  batch), two lane
   banks with an atomic swap on a beat boundary, an 8-bit epoch in TUSER, and
   freeze, override or bit-exact bypass per stage.
 - A batch framer with a 256-clock guard and depths of 2^12 to 2^18 samples
@@ -55,9 +60,8 @@ The design is SystemVerilog for a single 480 MHz clock on ASAP7.
 - Resets synchronized on assertion and release, with isolation of the domain
   that is entering reset.
 
-Two units are built and pass their own testbenches but are not yet wired to
-the rest of the core (see the known issues): the batch checks of tic_qual
-and tic_capture.
+tic_capture is built and passes its own testbench but is not yet wired to
+the rest of the core (see the known issues).
 
 The specification is `doc/interface.rst`. The unit structure is in
 `doc/units.rst`, the filter design in `doc/filters.rst`, the calibration
@@ -108,12 +112,11 @@ uninitialized variables start from random values drawn from the test's seed.
 
 ## Known issues
 
-- Batch qualification is built as a unit (tic_qual, with its own testbench)
-  but its batch-level outputs are not connected: the framer's hold and abort
-  inputs are tied low, the `QUAL_*` thresholds reach the core as 0, no batch
-  is aborted, and `CNT_ABORT_*` and `CNT_IMPULSE` stay 0. The per-sample
-  qualified flag is built and tested. The interference scenarios and their
-  recovery bound have not been run.
+- Batch qualification is connected, but the top-level reference model does
+  not predict aborts, holds or batch-end rejects yet, and the interference
+  scenarios and their recovery bound have not been run at the top level. The
+  abort, hold and held-commit rules of core control are tested in
+  `dv/unit/regs`.
 - The top-level reference model does not predict rollbacks yet, so host and
   automatic rollback are tested only in the tic_coef and register file unit
   testbenches, not at the top level.
@@ -138,7 +141,3 @@ uninitialized variables start from random values drawn from the test's seed.
   run in CI. The proof that a swapped-in bank equals the clamped store is
   bounded at 60 clocks and covers lanes 0 and 15 only; simulation checks all
   lanes.
-- A commit that changes the mode and narrows the bounds applies the bounds at
-  the commit point, but the store is re-clamped only at the mode-switch load
-  at the end of the drain, so `LIVE_*` can read values outside the applied
-  bounds during the drain. No bank built in that window is used.
