@@ -365,10 +365,11 @@ output and forms its own highpass, so none of it depends on estimator logic
 that a duty cycle may gate. The rules are in "Qualification and rejection" of
 ``doc/calibration.rst``. The thresholds come as ``qual_cfg_t`` from
 ``tic_qual_pkg``, one field per ``QUAL_*`` field. tic_top takes them in the
-clock in which the framer latches the batch settings and follows the
+clock in which the framer latches the batch settings, and follows the
 register file while calibration is off, during a drain or while the hold is
 high. tic_qual latches them again at the guard start on its own input, and
-follows them directly while calibration is off or a hold is in force. tic_qual is built from tic_qual_flags (flag window and delay line),
+follows them directly while calibration is off or a hold is in force.
+tic_qual is built from tic_qual_flags (flag window and delay line),
 tic_qual_power (tone and power tests of a sub-block) and tic_qual_reject
 (batch-end rejects, with one tic_qual_spread per statistic that scans one
 channel per clock), and it shares tic_batch_window with the estimators.
@@ -518,9 +519,9 @@ tic_top connects them as follows.
   and at most 11 clocks before the first candidate. The RTL asserts that the
   answer is there at least 11 clocks before every candidate.
 * ``hold_o`` and ``abort_o`` of tic_qual drive the framer's ``hold_i`` and
-  ``abort_i`` and core control. ``cause_o``, ``abort_o`` and
-  ``impulse_count_o`` feed ``CNT_ABORT_*``, ``IRQ_STATUS.ABORT`` and
-  ``CNT_IMPULSE``.
+  ``abort_i`` and core control. ``cause_o`` without its slip bit,
+  ``abort_o`` and ``impulse_count_o`` feed ``CNT_ABORT_*``,
+  ``IRQ_STATUS.ABORT`` and ``CNT_IMPULSE``.
 * The two divider requesters are each gated by their own valid and merged
   by an OR. A collision is asserted never to happen.
 

@@ -50,9 +50,8 @@ The design is SystemVerilog for a single 480 MHz clock on ASAP7.
   far across channels. Commits still take effect while the framer is held.
 - A per-channel coefficient store with bound clamp, slew limit, a last-good
   copy and rollback (host command, or automatic on a rejected or aborted
-  batch), two lane
-  banks with an atomic swap on a beat boundary, an 8-bit epoch in TUSER, and
-  freeze, override or bit-exact bypass per stage.
+  batch), two lane banks with an atomic swap on a beat boundary, an 8-bit
+  epoch in TUSER, and freeze, override or bit-exact bypass per stage.
 - A batch framer with a 256-clock guard and depths of 2^12 to 2^18 samples
   per channel, with the settings of each batch carried to its update.
 - APB4 register file with PSTRB, PSLVERR, sticky interrupts, saturating
