@@ -159,7 +159,8 @@ The batch and sub-block counts are 16 bits wide and saturate. We chose not
 to abort on a slip. tic_skew_est already leaves the skew part of a slipped
 batch without a result, and the gain and offset statistics of that batch are
 still good, so a slip rejects only the skew part at the batch end and neither
-aborts nor holds. ``CNT_ABORT_SLIP`` therefore stays 0.
+aborts nor holds. The first slip of a batch still counts in
+``CNT_ABORT_SLIP``.
 
 A sub-block is 256 samples of each channel (256 beats in 16-way mode, 128 in
 8-way mode). Sub-blocks restart at the first beat of every guard and of every
