@@ -50,8 +50,10 @@ into ``doc/calibration.rst``.
        store), ``test_bounds``, ``test_cal_slew`` (a channel that needs +3 %
        gain rises by at most the slew limit per batch and settles without
        overshoot), ``dv/unit/coef`` (rollback with every stage control,
-       merged with a load and candidates). Rollback at the top level is
-       planned.
+       merged with a load and candidates), ``test_cal_rollback`` (host
+       rollback followed by an accepted batch that starts from the restored
+       store), ``test_cal_rollback_auto`` and ``test_cal_rollback_abort``
+       (automatic rollback of a rejected and of an aborted batch)
    * - 4
      - Rollback after a mode switch or a bound change restores a bank built
        for the old mode or outside the new bounds.
@@ -59,7 +61,9 @@ into ``doc/calibration.rst``.
      - As 3, the rebuild uses the present mode and bounds.
      - ``test_bounds`` (a bound change re-clamps the store), ``dv/unit/coef``
        (rollback after a bound change and after a mode change, rebuilt for the
-       present mode and bounds). Rollback at the top level is planned.
+       present mode and bounds), ``test_cal_rollback`` (the same at the top
+       level, with the bank and the store checked against the model and the
+       bounds)
    * - 5
      - Rejecting a disturbed batch only at its end delays tracking by two
        batch periods.
@@ -165,23 +169,28 @@ into ``doc/calibration.rst``.
      - serious
      - Hold returns to the state it came from, and track is reached only
        through the two-batch convergence test after a reset or mode change.
-     - planned: abort in acquire, and 8-to-16 switch, each checked against
-       the state and the qualified flag
+     - ``test_cal_track_rule`` (a hold from acquire and each mode switch
+       need two converged updates), ``test_cal_hold`` (an abort in acquire
+       returns to acquire), both with the state and the qualified flag
+       checked against the model
    * - 19
      - A weak tone at fs/16 passes qualification and is learned as channel
        offsets.
      - serious
      - A tight spread limit on the corrected channel means rejects the offset
        update in track.
-     - planned: fs/16 tone at 0.5 % of full scale during track
+     - ``test_cal_offset_track`` (fs/16 tone at 0.5 % of full scale during
+       track)
    * - 20
      - Rollback overwrites host override values and frozen coefficients.
      - serious
      - Rollback restores only stages in automatic mode and not frozen.
      - ``dv/unit/coef`` (rollback with all 64 stage control combinations
        restores only automatic stages), ``dv/unit/regs`` (automatic rollback
-       on a rejected update). Planned at the top level: an override committed,
-       then an aborted batch with automatic rollback
+       on a rejected update), ``test_cal_rollback_auto`` (frozen gain and
+       override offset kept on a rejected batch), ``test_cal_rollback_abort``
+       (an override committed, then an aborted batch with automatic
+       rollback)
    * - 21
      - Asynchronous assertion of one reset corrupts the domain that keeps
        running, which samples its signals on the same clock.
@@ -195,8 +204,9 @@ into ``doc/calibration.rst``.
        commits and rollbacks wait for the whole disturbance.
      - serious
      - With no batch accumulating, commits apply within the idle bound.
-     - ``dv/unit/regs`` (idle bound with calibration off), planned: commit
-       during a held-off framer
+     - ``dv/unit/regs`` (idle bound with calibration off),
+       ``test_cal_commit_held`` (a commit and a rollback during a held-off
+       framer)
    * - 23
      - Duty cycling gates the impulse detector, so impulses in idle periods
        leave as qualified.

@@ -78,6 +78,38 @@ Top-level tests
      - a phase jump in track leaves the skew store alone, counts one slip and
        one rejected batch, sets ``SLIP`` and ``HOLD``, and the next clean
        batch returns to track
+   * - ``cal_rollback``
+     - host rollbacks while calibrating after accepted batches, after a bound
+       change (last-good outside the new bounds, clamped and counted) and after
+       a switch to 8-way mode (bank rebuilt for the mode), and a rollback with
+       ``APPLY`` in one write. Each drops the update in flight, leaves
+       ``COMMIT_PENDING`` clear, and the next accepted update starts from the
+       restored store.
+   * - ``cal_rollback_auto``
+     - with ``ROLLBACK_AUTO``, gain frozen and offset in override, a slip
+       rejects a batch, and only the skew stage takes last-good. ``ROLLBACK``,
+       ``HOLD``, ``CNT_ROLLBACK`` and ``CNT_REJECT``, then recovery.
+   * - ``cal_rollback_abort``
+     - with ``ROLLBACK_AUTO`` and an offset override, an interference abort
+       rolls back the automatic stages within the idle commit bound and keeps
+       the host offsets
+   * - ``cal_track_rule``
+     - track only after two converged updates in a row: from reset, after a
+       hold entered from acquire by a slip, and after each of a 16-to-8 and an
+       8-to-16 switch
+   * - ``cal_hold``
+     - aborts by interference in acquire, in track and in a guard, by invalid
+       input in track, and one abort for a train of pulses. The framer restarts
+       within the hold bound, ``CNT_ABORT_*``, ``ABORT`` and ``HOLD`` match the
+       model, and hold returns to the state it came from.
+   * - ``cal_offset_track``
+     - a tone at fs/16 of 0.5 % of full scale in track passes the tone test
+       and is rejected by ``QUAL_SPREAD.OFFSET_TRACK``, the offsets keep their
+       values, and the loop returns to track once the tone is gone
+   * - ``cal_commit_held``
+     - a commit and a rollback while an interference train holds the framer
+       off for three batch periods each swap within 128 clocks, and the loop
+       resumes after the train
    * - ``latency``
      - latency of 53 clocks in both modes and after each reset
    * - ``reset_core``, ``reset_apb``
@@ -133,14 +165,6 @@ These tests belong to parts that are not built yet. Their rules are in
 ``doc/calibration.rst``.
 
 * Skew estimate error at the default depth.
-* An abort in acquire followed by an accepted batch must not reach track, and
-  neither may an 8-to-16 switch without two converged batches.
-* A tone at fs/16 of 0.5 % of full scale in track must be rejected by the
-  offset spread limit.
-* A committed override followed by an aborted batch with automatic rollback
-  must keep the host values.
-* A commit while the framer is held off by a disturbance must land within
-  128 clocks.
 * An impulse in an idle period with a duty cycle of 3 must clear the
   qualified bits around it.
 * The interference scenarios (tone at k fs/16, clipping bursts, impulse

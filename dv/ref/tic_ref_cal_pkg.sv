@@ -6,6 +6,7 @@
 package tic_ref_cal_pkg;
 
   import tic_pkg::*;
+  import tic_qual_pkg::*;
   import tic_ref_pkg::*;
 
   // FORMATS
@@ -486,6 +487,236 @@ package tic_ref_cal_pkg;
     return count;
   endfunction
 
+
+  // ROLLBACK
+  // automatic stages take last-good, every value passes the bound clamp, no slew limit
+  function automatic store_t ref_rollback(store_t store, store_t last_good, applied_t applied);
+    store_t result;
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      chan_param_t value = store[m];
+      if (applied.stages.gain == STAGE_AUTO) value.gain = last_good[m].gain;
+      if (applied.stages.offset == STAGE_AUTO) value.offset = last_good[m].offset;
+      if (applied.stages.skew == STAGE_AUTO) value.skew = last_good[m].skew;
+      result[m] = ref_clamp_param(value, applied.bounds);
+    end
+    return result;
+  endfunction
+
+  function automatic int ref_rollback_clamp_count(store_t store, store_t last_good,
+                                                  applied_t applied);
+    store_t result = ref_rollback(store, last_good, applied);
+    int count = 0;
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      chan_param_t value = store[m];
+      if (applied.stages.gain == STAGE_AUTO) value.gain = last_good[m].gain;
+      if (applied.stages.offset == STAGE_AUTO) value.offset = last_good[m].offset;
+      if (applied.stages.skew == STAGE_AUTO) value.skew = last_good[m].skew;
+      count += int'(value.gain != result[m].gain);
+      count += int'(value.offset != result[m].offset);
+      count += int'(value.skew != result[m].skew);
+    end
+    return count;
+  endfunction
+
+  // BATCH-END REJECTS
+  // spread of one statistic over the active channels
+  function automatic longint ref_spread(mode_e mode, chan_sums_t value, output longint total);
+    longint lo = 0;
+    longint hi = 0;
+    total = 0;
+    for (int i = 0; i < ref_active_count(mode); i++) begin
+      longint v = value[ref_active_channel(mode, i)];
+      if (i == 0 || v < lo) lo = v;
+      if (i == 0 || v > hi) hi = v;
+      total += v;
+    end
+    return hi - lo;
+  endfunction
+
+  // bit 0 gain, 1 offset, 2 skew
+  function automatic bit [2:0] ref_spread_reject(mode_e mode, qual_cfg_t cfg, int depth_log2,
+                                                 cal_state_e state, chan_sums_t highpass,
+                                                 chan_sums_t offset, chan_sums_t interval,
+                                                 bit slip);
+    bit [2:0] rejected = '0;
+    longint count = ref_active_count(mode);
+    longint total;
+    longint spread;
+
+    spread = ref_spread(mode, highpass, total);
+    if (cfg.spread_gain != 0 && spread * 256 * count > longint'(cfg.spread_gain) * total)
+      rejected[PART_GAIN] = 1;
+
+    spread = ref_spread(mode, offset, total);
+    if (cfg.spread_offset != 0 &&
+        spread > (longint'(cfg.spread_offset) * 16) <<< depth_log2)
+      rejected[PART_OFFSET] = 1;
+    if (state == CAL_TRACK && cfg.spread_offset_track != 0 &&
+        spread * 16 > longint'(cfg.spread_offset_track) <<< depth_log2)
+      rejected[PART_OFFSET] = 1;
+
+    spread = ref_spread(mode, interval, total);
+    if (cfg.spread_skew != 0 && spread * 256 * count > longint'(cfg.spread_skew) * total)
+      rejected[PART_SKEW] = 1;
+    if (slip) rejected[PART_SKEW] = 1;
+    return rejected;
+  endfunction
+
+  // SAMPLE AND SUB-BLOCK CAUSES
+  typedef struct {
+    cause_mask_t causes;
+    lane_mask_t impulse;
+    int impulses;
+    int clips;  // clipped samples counted in the batch
+    bit block_done;  // the beat closed a sub-block
+    bit block_failed;  // that sub-block failed its tone or power test
+  } ref_qual_beat_t;
+
+  function automatic int ref_popcount(lane_mask_t mask);
+    int count = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) count += int'(mask[lane]);
+    return count;
+  endfunction
+
+  // Impulses, causes and sub-block tests of tic_qual on the gocorr output, one valid beat at a
+  // time. The predecessor follows the lane order of tic_ref_cal_stats.
+  class tic_ref_qual_check;
+
+    protected longint previous[NUM_CHANNELS];
+    protected bit known[NUM_CHANNELS];
+    protected longint diff_sum[NUM_CHANNELS];  // sum (x - x_prev)^2 over the sub-block
+    protected longint power_sum[NUM_CHANNELS];  // sum x^2
+    protected int block_beats;
+    protected bit accumulating;
+    protected int clip_count;
+    protected int impulse_count;
+
+    function new();
+      restart();
+    endfunction
+
+    // after a bubble, a reset or a mode change
+    function void restart();
+      for (int m = 0; m < NUM_CHANNELS; m++) begin
+        previous[m] = 0;
+        known[m] = 0;
+      end
+      accumulating = 0;
+      clip_count = 0;
+      impulse_count = 0;
+      clear_block();
+    endfunction
+
+    protected function void clear_block();
+      for (int m = 0; m < NUM_CHANNELS; m++) begin
+        diff_sum[m]  = 0;
+        power_sum[m] = 0;
+      end
+      block_beats = 0;
+    endfunction
+
+    // the framer left the batch, no beat counts as accumulated
+    function void end_batch();
+      accumulating = 0;
+    endfunction
+
+    function int batch_clips();
+      return clip_count;
+    endfunction
+
+    function int batch_impulses();
+      return impulse_count;
+    endfunction
+
+    // tone and power tests of the finished sub-block, 1 when one fails
+    protected function void block_tests(mode_e mode, qual_cfg_t cfg, output bit tone_fail,
+                                        output bit power_fail);
+      longint power = 0;
+      int count = ref_active_count(mode);
+      tone_fail  = 0;
+      power_fail = 0;
+      for (int i = 0; i < count; i++) begin
+        int m = ref_active_channel(mode, i);
+        power += power_sum[m];
+        if (cfg.tone_fraction != 0 &&
+            (diff_sum[m] <<< cfg.tone_shift) < 4 * longint'(cfg.tone_fraction) * power_sum[m])
+          tone_fail = 1;
+      end
+      if (cfg.power_floor != 0 && power < longint'(cfg.power_floor) * SUBBLOCK_SAMPLES * count)
+        power_fail = 1;
+    endfunction
+
+    // guard_first and accum_first restart the sub-block, accum marks an accumulated beat
+    function ref_qual_beat_t push_beat(mode_e mode, qual_cfg_t cfg, lanes_t g, lane_mask_t clip,
+                                       lane_mask_t invalid, lane_mask_t interf, bit guard_first,
+                                       bit accum_first, bit accum);
+      ref_qual_beat_t result;
+      int block_length = (mode == MODE_8WAY) ? SUBBLOCK_SAMPLES / 2 : SUBBLOCK_SAMPLES;
+      result.causes = '0;
+      result.impulse = '0;
+      result.impulses = 0;
+      result.block_done = 0;
+      result.block_failed = 0;
+
+      if (guard_first || accum_first) clear_block();
+      if (accum_first) begin
+        accumulating = 1;
+        clip_count = 0;
+        impulse_count = 0;
+      end
+      if (!accum) accumulating = 0;
+
+      // IMPULSES AND SUB-BLOCK SUMS
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int m = int'(lane_channel(mode, lane));
+        longint x = longint'(g[lane]);
+        longint diff = known[m] ? x - previous[m] : 0;
+        if (cfg.impulse_thresh != 0 && ref_abs(diff) > 2 * longint'(cfg.impulse_thresh))
+          result.impulse[lane] = 1;
+        diff_sum[m] += diff * diff;
+        power_sum[m] += x * x;
+        previous[m] = x;
+        known[m] = 1;
+      end
+      result.impulses = ref_popcount(result.impulse);
+
+      // SAMPLE CAUSES
+      if (interf != '0) result.causes[CAUSE_INTERF] = 1;
+      if (invalid != '0) result.causes[CAUSE_INVALID] = 1;
+
+      // BATCH COUNTS
+      if (accumulating) begin
+        int clips_before = clip_count;
+        int impulses_before = impulse_count;
+        clip_count += ref_popcount(clip);
+        impulse_count += result.impulses;
+        if (clip_count > 65535) clip_count = 65535;
+        if (impulse_count > 65535) impulse_count = 65535;
+        if (cfg.clip_limit != 0 && clip_count >= cfg.clip_limit &&
+            clips_before < cfg.clip_limit)
+          result.causes[CAUSE_CLIP] = 1;
+        if (cfg.impulse_limit != 0 && impulse_count >= cfg.impulse_limit &&
+            impulses_before < cfg.impulse_limit)
+          result.causes[CAUSE_IMPULSE] = 1;
+      end
+      result.clips = clip_count;
+
+      // SUB-BLOCK
+      block_beats++;
+      if (block_beats == block_length) begin
+        bit tone_fail, power_fail;
+        block_tests(mode, cfg, tone_fail, power_fail);
+        result.block_done = 1;
+        result.block_failed = tone_fail || power_fail;
+        result.causes[CAUSE_TONE] = tone_fail;
+        result.causes[CAUSE_POWER] = power_fail;
+        clear_block();
+      end
+      return result;
+    endfunction
+
+  endclass
+
   // STATE MACHINE
   typedef struct packed {
     logic entered_track;
@@ -514,6 +745,19 @@ package tic_ref_cal_pkg;
       state  = CAL_ACQUIRE;
       resume = CAL_ACQUIRE;
       run    = 0;
+    endfunction
+
+    // an aborted batch counts like a rejected one, without an update
+    function ref_cal_events_t abort();
+      ref_cal_events_t events = '0;
+      if (state == CAL_OFF) return events;
+      if (state != CAL_HOLD) begin
+        resume = state;
+        state = CAL_HOLD;
+        events.entered_hold = 1;
+      end
+      run = 0;
+      return events;
     endfunction
 
     function ref_cal_events_t update(bit converged, bit rejected);

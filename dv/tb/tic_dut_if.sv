@@ -49,6 +49,9 @@ interface tic_dut_if (
   tic_pkg::bank_t coef_bank_a;
   tic_pkg::bank_t coef_bank_b;
   logic guard_start;
+  logic framer_abort;
+  logic framer_hold;
+  logic framer_last;
 
   // one falling edge, where the testbench changes inputs
   task automatic drive_point();

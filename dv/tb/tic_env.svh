@@ -55,8 +55,10 @@ class tic_env;
       ADDR_MU: return 32'h0FFF_0FFF;
       ADDR_CONV: return 32'h0000_FFFF;
       ADDR_NOMINAL: return 32'hFFFF_FFFF;
-      ADDR_QUAL_CLIP, ADDR_QUAL_IMPULSE, ADDR_QUAL_TONE, ADDR_QUAL_FLOOR, ADDR_QUAL_SPREAD:
-      return 32'h0000_00FF;  // width not given, only the low byte is checked
+      ADDR_QUAL_CLIP: return 32'h0000_FFFF;
+      ADDR_QUAL_IMPULSE, ADDR_QUAL_SPREAD: return 32'hFFFF_FFFF;
+      ADDR_QUAL_TONE: return 32'h0000_0F0F;
+      ADDR_QUAL_FLOOR: return 32'h00FF_FFFF;
       ADDR_IRQ_ENABLE: return 32'h0000_03FF;
       default: ;
     endcase
@@ -124,10 +126,11 @@ class tic_env;
     apb.write(12'(addr), data, strb, refused);
     if (!refused) image[addr] = value;
     if (!refused && (addr == ADDR_BATCH || addr == ADDR_MU || addr == ADDR_CONV ||
-                     addr == ADDR_NOMINAL)) begin
+                     addr == ADDR_NOMINAL || (addr >= ADDR_QUAL_CLIP && addr <= ADDR_QUAL_SPREAD)))
+    begin
       last_settings_write = apb.last_end_cycle;
       sb.settings_write(apb.last_end_cycle, batch_settings(), image[ADDR_NOMINAL][15:0],
-                        image[ADDR_NOMINAL][31:16]);
+                        image[ADDR_NOMINAL][31:16], qual_settings());
     end
   endtask
 
@@ -171,6 +174,12 @@ class tic_env;
     cfg.leak_skew = image[ADDR_MU][27:24];
     cfg.conv_thresh = image[ADDR_CONV][15:0];
     return cfg;
+  endfunction
+
+  function qual_cfg_t qual_settings();
+    return qual_cfg_from_words(image[ADDR_QUAL_CLIP], image[ADDR_QUAL_IMPULSE],
+                               image[ADDR_QUAL_TONE], image[ADDR_QUAL_FLOOR],
+                               image[ADDR_QUAL_SPREAD]);
   endfunction
 
   function store_t ovr_values();
@@ -263,6 +272,22 @@ class tic_env;
     write_cycle = apb.last_end_cycle;
   endtask
 
+  // Writes COMMIT.ROLLBACK, with COMMIT.APPLY when apply is set, and registers its swap. A
+  // rollback alone leaves COMMIT_PENDING clear.
+  task automatic rollback(string what, bit apply = 1'b0, output int unsigned write_cycle);
+    applied_t next_applied = requested();
+    wait_quiet(16);
+    while (vif.cycle < last_settings_write + 12) vif.wait_cycles(1);
+    apb.write(ADDR_COMMIT, (32'h1 << COMMIT_ROLLBACK) | (32'(apply) << COMMIT_APPLY));
+    write_cycle = apb.last_end_cycle;
+    sb.host_commit(next_applied, ovr_values(), write_cycle, what, apply, 1'b1);
+    last_clamp_count = sb.last_commit_clamps;
+    if (apply) begin
+      applied = next_applied;
+      commits_expected++;
+    end
+  endtask
+
   // the swap of a commit written earlier, with the register image as it is now
   function void commit_expect(string what, int unsigned write_cycle);
     applied_t next_applied = requested();
@@ -279,6 +304,8 @@ class tic_env;
     while (sb.sched_on || sb.sched_wait_origin) begin
       int unsigned now = vif.cycle;
       int unsigned batch_start = (now > sb.last_at) ? sb.last_at + 1 : sb.guard_at;
+      // a framer held off by a disturbance starts no guard
+      if (sb.held) break;
       if (sb.sched_on && sb.next_guard(
               now
           ) - now > margin && now - batch_start > GUARD_CLOCKS + LATENCY + 16)
@@ -437,10 +464,11 @@ class tic_env;
       check_counter_step(what, CNT_SWAP, tic_scoreboard::EV_SWAP, counts, cycles);
       check_counter_step(what, CNT_CLAMP, tic_scoreboard::EV_CLAMP, counts, cycles);
       for (int i = CNT_ABORT_CLIP; i <= CNT_ABORT_POWER; i++)
-      tb_check(counts[i] == counter_seen[i], $sformatf(
-               "%s: abort counter %0d moved from %0d to %0d", what, i, counter_seen[i], counts[i]));
-      tb_check(counts[CNT_ROLLBACK] == counter_seen[CNT_ROLLBACK], $sformatf(
-               "%s: CNT_ROLLBACK moved to %0d", what, counts[CNT_ROLLBACK]));
+      check_counter_step(what, counter_e'(i),
+                         tic_scoreboard::event_e'(int'(tic_scoreboard::EV_ABORT_CLIP) + i - 1),
+                         counts, cycles);
+      check_counter_step(what, CNT_IMPULSE, tic_scoreboard::EV_IMPULSE, counts, cycles);
+      check_counter_step(what, CNT_ROLLBACK, tic_scoreboard::EV_ROLLBACK, counts, cycles);
 
       // INTERRUPTS
       check_irq_bit(what, irq, IRQ_CONVERGED, tic_scoreboard::EV_CONVERGED, irq_cycle);
@@ -450,8 +478,8 @@ class tic_env;
       check_irq_bit(what, irq, IRQ_DIV_OVF, tic_scoreboard::EV_DIV_OVF, irq_cycle);
       check_irq_bit(what, irq, IRQ_MODE_DONE, tic_scoreboard::EV_MODE_DONE, irq_cycle);
       check_irq_bit(what, irq, IRQ_COMMIT_DONE, tic_scoreboard::EV_COMMIT_DONE, irq_cycle);
-      tb_check(!irq[IRQ_ABORT] && !irq[IRQ_ROLLBACK] && !irq[IRQ_CAPTURE_DONE], $sformatf(
-               "%s: IRQ_STATUS 0x%03h has a bit of a part that is not built", what, irq));
+      check_irq_bit(what, irq, IRQ_ABORT, tic_scoreboard::EV_ABORT, irq_cycle);
+      check_irq_bit(what, irq, IRQ_ROLLBACK, tic_scoreboard::EV_ROLLBACK, irq_cycle);
     end
     counter_seen = counts;
     counter_cycle = cycles;

@@ -25,6 +25,8 @@ class tic_scoreboard;
     bit rejected;
     bit entered_track;
     bit entered_hold;
+    bit rollback;  // the swap carries a rollback
+    bit commit_done;  // the swap carries COMMIT.APPLY
     string what;
   } commit_t;
 
@@ -34,6 +36,8 @@ class tic_scoreboard;
     store_t ovr;
     int unsigned write_cycle;
     bit at_release;
+    bit apply;
+    bit rollback;
     string what;
   } request_t;
 
@@ -42,6 +46,7 @@ class tic_scoreboard;
     batch_cfg_t  cfg;
     logic [15:0] nominal_min;
     logic [15:0] nominal_max;
+    qual_cfg_t qual;
   } settings_t;
 
   typedef struct {
@@ -62,6 +67,16 @@ class tic_scoreboard;
     EV_DIV_OVF,
     EV_COMMIT_DONE,
     EV_MODE_DONE,
+    EV_ROLLBACK,
+    EV_ABORT,
+    EV_IMPULSE,
+    EV_ABORT_CLIP,  // CNT_ABORT_* in counter order
+    EV_ABORT_IMPULSE,
+    EV_ABORT_INTERF,
+    EV_ABORT_INVALID,
+    EV_ABORT_SLIP,
+    EV_ABORT_TONE,
+    EV_ABORT_POWER,
     EV_COUNT
   } event_e;
 
@@ -87,6 +102,9 @@ class tic_scoreboard;
     int clamps;
     bit host;  // a host commit was merged in the same guard
     cal_state_e state;  // after the update
+    bit [2:0] qual_rejected;  // parts rejected by qualification
+    bit rolled_back;  // automatic rollback instead of the update
+    store_t last_good;  // after the update
   } update_record_t;
 
   typedef struct {
@@ -167,6 +185,30 @@ class tic_scoreboard;
   bit origin_after_gap;  // the next origin must be the first beat of the next segment
   int unsigned segment_first_clock;
 
+  // QUALIFICATION AND ROLLBACK MODEL
+  // Set once tic_qual drives the framer, core control and the counters. Until then the model
+  // expects no abort, hold, qualification reject or CNT_ABORT_* and CNT_IMPULSE step.
+  static bit qual_connected = 1'b0;
+  tic_ref_cal_pkg::tic_ref_qual_check qual_check;
+  qual_cfg_t batch_qual;  // latched at the guard start
+  store_t last_good;
+  store_t batch_copy;
+  bit held;  // the framer is held off after an abort
+  bit origin_after_hold;  // the next origin ends a hold
+  int unsigned hold_from;  // cycle of the abort
+  int unsigned last_dirty;  // input cycle of the last disturbed beat
+  bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
+  bit skew_abort_due;
+  bit update_rejected_ready;
+  bit [2:0] update_rejected;
+  int unsigned abort_scan;  // design aborts checked up to this cycle
+  bit abort_probe[int unsigned];  // u_ingest.abort_i, by cycle
+  bit hold_probe[int unsigned];  // u_ingest.hold_i
+  bit last_probe[int unsigned];  // batch_last on u_ingest.beat_o
+  cause_mask_t abort_claim[int unsigned];  // the model's cause of each design abort
+  int unsigned aborts_seen;
+  int unsigned rollbacks_modelled;
+
   // EXPECTED EVENTS
   event_t events[EV_COUNT][$];
   state_change_t state_log[$];
@@ -215,6 +257,9 @@ class tic_scoreboard;
     stats = new();
     skew_est = new();
     fsm = new();
+    qual_check = new();
+    last_good = ref_neutral_store();
+    batch_copy = ref_neutral_store();
     core_reset_state();
     next_mode = MODE_16WAY;
     gap_until = 0;
@@ -222,6 +267,7 @@ class tic_scoreboard;
     live.cfg = default_cfg();
     live.nominal_min = '0;
     live.nominal_max = '0;
+    live.qual = '0;
     store = ref_neutral_store();
   endfunction
 
@@ -273,6 +319,8 @@ class tic_scoreboard;
     r.ovr = ovr;
     r.write_cycle = cycle;
     r.at_release = 1'b1;
+    r.apply = 1'b1;
+    r.rollback = 1'b0;
     r.what = what;
     // the reset commit is pending, so the neutral banks are never fit
     reset_fitness = 0;
@@ -288,27 +336,31 @@ class tic_scoreboard;
     s.cfg = default_cfg();
     s.nominal_min = '0;
     s.nominal_max = '0;
+    s.qual = '0;
     settings.push_back(s);
   endfunction
 
   function void settings_write(int unsigned cycle, batch_cfg_t cfg, logic [15:0] nominal_min,
-                               logic [15:0] nominal_max);
+                               logic [15:0] nominal_max, qual_cfg_t qual = '0);
     settings_t s;
     s.cycle = cycle;
     s.cfg = cfg;
     s.nominal_min = nominal_min;
     s.nominal_max = nominal_max;
+    s.qual = qual;
     settings.push_back(s);
   endfunction
 
   // COMMAND.APPLY written in write_cycle, with the settings and override values it will take
   function void host_commit(applied_t requested, store_t ovr, int unsigned write_cycle,
-                            string what);
+                            string what, bit apply = 1'b1, bit rollback = 1'b0);
     request_t r;
     r.applied = requested;
     r.ovr = ovr;
     r.write_cycle = write_cycle;
     r.at_release = 1'b0;
+    r.apply = apply;
+    r.rollback = rollback;
     r.what = what;
     if (reset_pending || !released) after_reset_requests.push_back(r);
     else begin
@@ -365,6 +417,8 @@ class tic_scoreboard;
     c.rejected = 1'b0;
     c.entered_track = 1'b0;
     c.entered_hold = 1'b0;
+    c.rollback = 1'b0;
+    c.commit_done = 1'b0;
     c.what = "";
     return c;
   endfunction
@@ -480,6 +534,7 @@ class tic_scoreboard;
     bank_t bank;
     seen_t record;
     int coef_ok;
+    lane_mask_t impulse;
     int unsigned at = cycle - LATENCY;
 
     if (!seg_open) open_segment(cycle);
@@ -514,12 +569,12 @@ class tic_scoreboard;
     record.tuser = tuser;
     record.coef_ok = coef_ok;
     seen[seg_slots] = record;
-    push_slot(1'b1, beat, bank, coef_ok);
-    check_ready();
 
-    // the calibration model sees every clock of the beat
-    if (seg_mode == MODE_8WAY) cal_clock(at - 1, 1'b0, '0);
-    cal_clock(at, 1'b1, ref_gocorr_beat(beat.x, bank));
+    // the calibration model sees every clock of the beat, and gives the impulse flags
+    if (seg_mode == MODE_8WAY) void'(cal_clock(at - 1, 1'b0, '0, beat));
+    impulse = cal_clock(at, 1'b1, ref_gocorr_beat(beat.x, bank), beat);
+    push_slot(1'b1, beat, bank, coef_ok, impulse);
+    check_ready();
   endfunction
 
   // beat whose last input clock is at, with the 8-way pairing
@@ -545,13 +600,13 @@ class tic_scoreboard;
     if (unfit_valid && seq_of_epoch.exists(
             epoch
         ) && seq_of_epoch[epoch] <= unfit_seq && input_cycle + 2 >= unfit_from)
-      return (input_cycle <= unfit_from + 4) ? -1 : 0;
+      return (input_cycle <= unfit_from + 12) ? -1 : 0;
     if (epoch_first_cycle.exists(
             epoch
         ) && cycle - epoch_first_cycle[epoch] < 2 * slot_clocks() && (fit != prior || fit == 1))
       return -1;
     if (cal_fit_of_epoch[epoch]) return fit;
-    if (fit != 1 || pending.size() == 0) return fit;
+    if (fit != 1 || pending.size() == 0 || !pending[0].commit_done) return fit;
     if (input_cycle + 4 < pending[0].write_cycle) return fit;
     if (input_cycle <= pending[0].write_cycle + 1) return -1;
     return 0;
@@ -561,10 +616,11 @@ class tic_scoreboard;
     return (seg_mode == MODE_8WAY) ? 2 : 1;
   endfunction
 
-  protected function void push_slot(bit valid, ref_beat_in_t beat, bank_t bank, int coef_ok);
+  protected function void push_slot(bit valid, ref_beat_in_t beat, bank_t bank, int coef_ok,
+                                    lane_mask_t impulse = '0);
     path.push_beat(valid, beat.x, bank);
     // an unknown fitness is pushed as fit, then only the flag window is checked
-    qual.push_slot(valid, beat.clip, beat.invalid, beat.interf, coef_ok != 0);
+    qual.push_slot(valid, beat.clip, beat.invalid, beat.interf | impulse, coef_ok != 0);
     seg_slots++;
   endfunction
 
@@ -703,7 +759,8 @@ class tic_scoreboard;
     int unsigned lo = (c.host ? c.write_cycle : c.guard);
     int unsigned hi = stamp_cycle + 4;
     log_event(EV_SWAP, lo, hi);
-    if (c.host) log_event(EV_COMMIT_DONE, lo, hi);
+    if (c.commit_done) log_event(EV_COMMIT_DONE, lo, hi);
+    if (c.rollback) log_event(EV_ROLLBACK, lo, hi);
     if (c.update) begin
       log_event(EV_REJECT, lo, hi, longint'(c.rejected));
       log_event(EV_CONVERGED, lo, hi, longint'(c.entered_track));
@@ -726,6 +783,7 @@ class tic_scoreboard;
     segments++;
     clock_first = 1'b1;
     stats.restart();
+    qual_check.restart();
     segment_first_clock = cycle - LATENCY - ((seg_mode == MODE_8WAY) ? 1 : 0);
     if (mode_done_due)
       log_event(EV_MODE_DONE, segment_first_clock - 8, segment_first_clock + LATENCY + 8);
@@ -770,6 +828,12 @@ class tic_scoreboard;
     void'(design_swaps.pop_front());
 
     store = ref_neutral_store();
+    last_good = ref_neutral_store();
+    batch_copy = ref_neutral_store();
+    held = 1'b0;
+    origin_after_hold = 1'b0;
+    batch_hit = 1'b0;
+    qual_check.restart();
     requests.delete();
     skew_est.reset();
     stats.restart();
@@ -871,18 +935,31 @@ class tic_scoreboard;
   endfunction
 
   // Requests are taken in order. With calibration off the commit point follows the write, so a
-  // request is taken at once. While calibrating it waits for the next guard start.
-  protected function void take_idle_requests();
-    while (requests.size() != 0 && !applied.cal_en && !reset_pending) begin
+  // request is taken at once. While calibrating it waits for the next guard start, and while the
+  // framer is held off it is taken when the model reaches its write.
+  protected function void take_idle_requests(int unsigned upto = 0);
+    while (requests.size() != 0 && !reset_pending &&
+           (!applied.cal_en || (held && requests[0].write_cycle < upto))) begin
       request_t r = requests.pop_front();
       commit_t c = blank_commit();
-      bit mode_change = r.applied.mode != applied.mode;
+      bit was_enabled = applied.cal_en;
+      bit mode_change = r.apply && r.applied.mode != applied.mode;
       c.write_cycle = r.write_cycle;
       c.host = 1'b1;
+      c.commit_done = r.apply;
+      c.rollback = r.rollback;
       c.mode_change = mode_change;
       c.what = r.what;
-      load_store(r);
-      if (applied.cal_en) begin
+      take_request(r);
+      if (was_enabled && !applied.cal_en) begin
+        // disabling ends the hold at once
+        fsm.disable_cal();
+        held = 1'b0;
+        sched_wait_origin = 1'b0;
+        unfit_valid = 1'b1;
+        unfit_from = r.write_cycle;
+        unfit_seq = swaps_expected;
+      end else if (applied.cal_en && (!was_enabled || mode_change)) begin
         // enabled, the first batch starts with the first beat after the commit point
         fsm.restart();
         sched_wait_origin = 1'b1;
@@ -910,6 +987,20 @@ class tic_scoreboard;
     log_event(EV_CLAMP, lo, lo + 2 * GUARD_CLOCKS, last_commit_clamps);
   endfunction
 
+  // rollback first and load second, both with the settings applied at that point
+  protected function void take_request(request_t r);
+    applied_t settings_in_force = r.apply ? r.applied : applied;
+    if (r.rollback) rollback_store(settings_in_force, r.write_cycle);
+    if (r.apply) load_store(r);
+  endfunction
+
+  protected function void rollback_store(applied_t settings_in_force, int unsigned lo);
+    int clamps = tic_ref_cal_pkg::ref_rollback_clamp_count(store, last_good, settings_in_force);
+    store = tic_ref_cal_pkg::ref_rollback(store, last_good, settings_in_force);
+    log_event(EV_CLAMP, lo, lo + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, clamps);
+    rollbacks_modelled++;
+  endfunction
+
   protected function void push_swap(commit_t c);
     swaps_expected++;
     c.seq = swaps_expected;
@@ -926,41 +1017,54 @@ class tic_scoreboard;
 
   // CALIBRATION MODEL
   // One input clock, in order. The gocorr output is given for the clock that completes a beat.
-  protected function void cal_clock(int unsigned c, bit beat_done, lanes_t g);
+  protected function lane_mask_t cal_clock(int unsigned c, bit beat_done, lanes_t g,
+                                           ref_beat_in_t flags);
     phase_vec_t vec;
     tic_ref_cal_pkg::ref_skew_result_t skew_result;
     tic_ref_cal_pkg::ref_stats_t batch_stats;
-    bit guard, accum, last, first_beat;
+    tic_ref_cal_pkg::ref_qual_beat_t qual_beat;
+    bit guard, accum, last, first_beat, guard_first;
     bit stats_closed, skew_closed;
     longint slips_before, slips_now;
     int unsigned first_beat_clock;
+    int unsigned probe = c + INGEST_LATENCY;  // the framer shows the beat of clock c here
 
-    if (!inputs.exists(c) || !phases.exists(c)) return;
+    if (!inputs.exists(c) || !phases.exists(c)) return '0;
     settings_until(c);
     skew_est.nominal_min = longint'(live.nominal_min);
     skew_est.nominal_max = longint'(live.nominal_max);
 
+    // DESIGN ABORTS AND HOLDS
+    if (beat_done) design_aborts(c, probe);
+    if (held) take_idle_requests(probe);
+
     // BATCH FRAMING
+    guard_first = 1'b0;
     if (sched_wait_origin && guard_seen(c)) begin
-      if (origin_after_gap && c != segment_first_clock)
+      if (origin_after_hold) check_hold_origin(c);
+      else if (origin_after_gap && c != segment_first_clock)
         tb_fail($sformatf(
                 "sb: first batch after a reset or mode change starts at input cycle %0d, the first beat is at %0d",
                 c,
                 segment_first_clock
                 ));
-      if (!origin_after_gap && (c < enable_cycle || c > enable_cycle + COMMIT_IDLE_CLOCKS + 8))
+      else if (!origin_after_gap && (c < enable_cycle || c > enable_cycle + COMMIT_IDLE_CLOCKS + 8))
         tb_fail($sformatf(
                 "sb: first batch after enabling calibration in cycle %0d starts at input cycle %0d",
                 enable_cycle,
                 c
                 ));
       sched_wait_origin = 1'b0;
+      origin_after_hold = 1'b0;
+      held = 1'b0;
       sched_on = 1'b1;
       batch_origin = c;
       cal_schedule = 1'b1;
       guard_start(c);
+      guard_first = 1'b1;
     end else if (sched_on && c == last_at + 1) begin
       guard_start(c);
+      guard_first = 1'b1;
     end else if (guard_seen(c)) begin
       tb_fail($sformatf("sb: the framer starts a guard at input cycle %0d, not expected", c));
     end
@@ -985,9 +1089,25 @@ class tic_scoreboard;
         pending[i].accum_first = c + 1000000;  // reported once
       end
 
+    // the batch copy of the store is taken with the first accumulated beat
+    if (first_beat) begin
+      batch_copy = store;
+      batch_hit  = 1'b0;
+    end
+
+    // QUALIFICATION
+    qual_beat.impulse = '0;
+    if (beat_done) begin
+      qual_cfg_t cfg = (fsm.state == CAL_OFF || held || !sched_on) ? live.qual : batch_qual;
+      qual_beat = qual_check.push_beat(seg_mode, cfg, g, flags.clip, flags.invalid, flags.interf,
+                                       guard_first, first_beat, accum && beat_done);
+      if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
+      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+    end
+
     // The estimators are idle while calibration is off, and the guard before the first
     // accumulation refills everything they carry from one clock to the next.
-    if (!sched_on && !sched_wait_origin) return;
+    if (!sched_on && !sched_wait_origin) return qual_beat.impulse;
 
     // SKEW ESTIMATOR
     vec.valid = inputs[c].adc_valid;
@@ -996,9 +1116,12 @@ class tic_scoreboard;
     vec.phase = phases[c];
     clock_first = 1'b0;
     slips_before = skew_est.slips_so_far();
-    skew_closed = skew_est.push_clock(vec, accum, last, 1'b0, skew_result);
+    skew_closed = skew_est.push_clock(vec, accum, last, skew_abort_due, skew_result);
+    skew_abort_due = 1'b0;
     slips_now = (skew_closed ? skew_result.slips : skew_est.slips_so_far()) - slips_before;
     if (slips_now > 0) log_event(EV_SLIP, c, c + 16, slips_now);
+    // the first slip of a batch is a cause of its own, counted but not aborting
+    if (qual_connected && slips_before == 0 && slips_now > 0) log_event(EV_ABORT_SLIP, c, c + 24);
 
     // GAIN AND OFFSET STATISTICS
     stats_closed = 1'b0;
@@ -1017,6 +1140,8 @@ class tic_scoreboard;
     if (last) begin
       if (!skew_closed || !stats_closed)
         tb_fail($sformatf("sb: model statistics did not close at input cycle %0d", c));
+      if (!last_probe.exists(probe))
+        tb_fail($sformatf("sb: the framer does not end the batch at input cycle %0d", c));
       log_event(EV_BATCH, c, c + 16);
       update_ready = 1'b1;
       update_stats = batch_stats;
@@ -1025,6 +1150,172 @@ class tic_scoreboard;
       update_batch = batch_index;
       update_accum_first = accum_at;
       update_accum_last = last_at;
+
+      // BATCH-END REJECTS
+      update_rejected = tic_ref_cal_pkg::ref_spread_reject(
+          seg_mode,
+          batch_qual,
+          int'(batch_cfg.depth_log2),
+          fsm.state,
+          batch_stats.highpass,
+          batch_stats.offset,
+          skew_result.interval,
+          skew_result.slips != 0
+      );
+      if (batch_hit) update_rejected = 3'b111;
+      if (!qual_connected) update_rejected = 3'b000;
+      batch_hit = 1'b0;
+    end
+    return qual_beat.impulse;
+  endfunction
+
+  // A cause of the model is matched with an abort of the design within the clocks that tic_qual
+  // and the framer take, unless a hold is in force or calibration is off.
+  localparam int ABORT_DELAY_MIN = 4;
+  localparam int ABORT_DELAY_MAX = 34;
+
+  protected function void model_cause(int unsigned c, cause_mask_t causes, bit accum);
+    bit matched = 1'b0;
+    bit hold_in_force = 1'b0;
+    causes[CAUSE_SLIP] = 1'b0;
+    if (causes == '0) return;
+    last_dirty = c;
+    if (accum) batch_hit = 1'b1;
+    if (fsm.state == CAL_OFF) return;
+    for (int unsigned q = c + ABORT_DELAY_MIN; q <= c + ABORT_DELAY_MAX && !matched; q++) begin
+      if (abort_probe.exists(q) && !abort_claim.exists(q)) begin
+        abort_claim[q] = causes;
+        matched = 1'b1;
+      end
+      if (abort_claim.exists(q)) matched = 1'b1;
+    end
+    for (int unsigned q = c + 2; q <= c + ABORT_DELAY_MAX; q++)
+    if (hold_probe.exists(q) && hold_probe[q]) hold_in_force = 1'b1;
+    if (!matched && !hold_in_force)
+      tb_fail($sformatf(
+              "sb: causes %b in the beat of input cycle %0d, no abort or hold follows by cycle %0d",
+              causes,
+              c,
+              c + ABORT_DELAY_MAX
+              ));
+  endfunction
+
+  // design aborts that the framer has shown by this beat
+  protected function void design_aborts(int unsigned c, int unsigned probe);
+    // a registered framer shows an abort from the next beat on
+    while (abort_scan + 1 < probe) begin
+      abort_scan++;
+      if (abort_probe.exists(abort_scan)) begin
+        if (qual_connected) take_abort(c, abort_scan);
+        else tb_fail($sformatf("sb: the design aborts in cycle %0d", abort_scan));
+      end
+    end
+  endfunction
+
+  protected function void take_abort(int unsigned c, int unsigned q);
+    tic_ref_cal_pkg::ref_cal_events_t outcome;
+    cal_state_e prior_state = fsm.state;
+    cause_mask_t causes = abort_claim.exists(q) ? abort_claim[q] : '0;
+    aborts_seen++;
+    if (!abort_claim.exists(q))
+      tb_fail($sformatf("sb: the design aborts in cycle %0d, the model has no cause before it", q));
+    if (held) tb_fail($sformatf("sb: the design aborts in cycle %0d while a hold is in force", q));
+    $display("[%0d] sb: abort in cycle %0d, causes %b, state %s", last_cycle, q, causes,
+             prior_state.name());
+
+    // EVENTS
+    log_event(EV_ABORT, q - 2, q + 8);
+    for (int i = 0; i < NUM_CAUSES; i++)
+    if (causes[i]) log_event(event_e'(int'(EV_ABORT_CLIP) + i), q - 2, q + 8);
+    outcome = fsm.abort();
+    log_event(EV_HOLD, q - 2, q + 24, longint'(outcome.entered_hold));
+    if (fsm.state != prior_state) log_state(q - 2, q + 24, fsm.state);
+    if (prior_state == CAL_TRACK) begin
+      unfit_valid = 1'b1;
+      unfit_from = q - INGEST_LATENCY;
+      unfit_seq = swaps_expected;
+    end
+
+    // FRAMER
+    // A batch whose last beat has left the framer still gives its update, without a commit point.
+    if (update_ready) update_alone(q - INGEST_LATENCY);
+    if (sched_on && !(c == last_at && last_probe.exists(c + INGEST_LATENCY))) begin
+      if (c <= last_at) begin
+        stats.abort();
+        skew_abort_due = 1'b1;
+        qual_check.end_batch();
+        batch_hit = 1'b0;
+      end
+    end
+    sched_on = 1'b0;
+    sched_wait_origin = 1'b1;
+    origin_after_hold = 1'b1;
+    held = 1'b1;
+    hold_from = q;
+
+    // ROLLBACK
+    if (applied.rollback_auto) begin
+      commit_t entry = blank_commit();
+      entry.write_cycle = q;
+      entry.rollback = 1'b1;
+      entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
+      rollback_store(applied, q);
+      entry.state_after = fsm.state;
+      entry.store = store;
+      entry.bank = ref_build_bank(store, applied);
+      set_fitness(entry);
+      push_swap(entry);
+    end
+    take_idle_requests(q);
+  endfunction
+
+  protected function void update_alone(int unsigned c);
+    commit_t entry = blank_commit();
+    cal_update(entry, c);
+    update_ready = 1'b0;
+    entry.cal_en = 1'b1;
+    entry.guard = c;
+    entry.accum_first = c + 1000000;
+    entry.write_cycle = c;
+    entry.what = $sformatf("update of batch %0d after an abort", entry.batch);
+    entry.state_after = fsm.state;
+    entry.store = store;
+    entry.bank = ref_build_bank(store, applied);
+    set_fitness(entry);
+    push_swap(entry);
+  endfunction
+
+  // the first guard after a hold, against the bound after the last disturbed beat
+  protected function void check_hold_origin(int unsigned g);
+    int unsigned probe = g + INGEST_LATENCY;
+    int unsigned latest = last_dirty + GOCORR_LATENCY + 2 * GUARD_CLOCKS + 11;
+    if (hold_probe.exists(probe) && hold_probe[probe])
+      tb_fail($sformatf("sb: the framer starts a guard at input cycle %0d with the hold high", g));
+    if (g < last_dirty + GUARD_CLOCKS)
+      tb_fail($sformatf(
+              "sb: the framer starts a guard at input cycle %0d, less than a clean sub-block after the disturbed beat at %0d",
+              g,
+              last_dirty
+              ));
+    if (g > latest)
+      tb_fail($sformatf(
+              "sb: the framer starts a guard at input cycle %0d after the hold, the disturbed beat at %0d allows %0d",
+              g,
+              last_dirty,
+              latest
+              ));
+  endfunction
+
+  // u_ingest hold, abort and batch end, by the cycle of the framer
+  function void design_framer(int unsigned cycle, bit abort_seen, bit hold, bit batch_last);
+    if (abort_seen) abort_probe[cycle] = 1'b1;
+    hold_probe[cycle] = hold;
+    if (batch_last) last_probe[cycle] = 1'b1;
+    if (cycle >= 4096) begin
+      if (abort_probe.exists(cycle - 4096)) abort_probe.delete(cycle - 4096);
+      if (abort_claim.exists(cycle - 4096)) abort_claim.delete(cycle - 4096);
+      if (hold_probe.exists(cycle - 4096)) hold_probe.delete(cycle - 4096);
+      if (last_probe.exists(cycle - 4096)) last_probe.delete(cycle - 4096);
     end
   endfunction
 
@@ -1034,9 +1325,11 @@ class tic_scoreboard;
     bit took = 1'b0;
     bit mode_change = 1'b0;
     bit disabled = 1'b0;
+    bit rolled_back = 1'b0;
+    bit applied_commit = 1'b0;
     string took_what = "";
 
-    // HOST COMMITS
+    // HOST COMMITS AND ROLLBACKS
     while (requests.size() != 0 && (requests[0].write_cycle < c || requests[0].at_release)) begin
       request_t r = requests.pop_front();
       if (!r.at_release && r.write_cycle + 8 >= c)
@@ -1046,13 +1339,20 @@ class tic_scoreboard;
                 r.write_cycle,
                 c
                 ));
-      mode_change |= r.applied.mode != applied.mode;
-      disabled |= !r.applied.cal_en;
+      if (r.apply) begin
+        mode_change |= r.applied.mode != applied.mode;
+        disabled |= !r.applied.cal_en;
+      end
       took_what = (took_what == "") ? r.what : {took_what, " + ", r.what};
       entry.write_cycle = r.write_cycle;
-      load_store(r);
+      // a rollback that waits for a mode switch acts in the drain with the load
+      take_request(r);
+      rolled_back |= r.rollback;
+      applied_commit |= r.apply;
       took = 1'b1;
     end
+    entry.rollback = rolled_back;
+    entry.commit_done = applied_commit;
     if (requests.size() != 0 && requests[0].write_cycle < c + 8)
       tb_fail($sformatf(
               "sb: %s written in cycle %0d, within 8 clocks after the guard start at %0d, is not predicted",
@@ -1062,7 +1362,7 @@ class tic_scoreboard;
               ));
 
     foreach (settings[i])
-    if (settings[i].cycle < c + 8 && settings[i].cfg != live.cfg)
+    if (settings[i].cycle < c + 8 && (settings[i].cfg != live.cfg || settings[i].qual != live.qual))
       tb_fail($sformatf(
               "sb: batch settings written in cycle %0d, within 8 clocks of the guard start at %0d, are not predicted",
               settings[i].cycle,
@@ -1076,8 +1376,9 @@ class tic_scoreboard;
               ));
 
     // UPDATE OF THE BATCH THAT ENDED
+    // A host rollback drops the update, and the state and the run stay as they were.
     entry.host = took;
-    if (update_ready && !mode_change && !disabled) begin
+    if (update_ready && !mode_change && !disabled && !rolled_back) begin
       cal_update(entry, c);
     end else if (update_ready) begin
       // the update is dropped, its divisions may still report an overflow
@@ -1100,6 +1401,7 @@ class tic_scoreboard;
     if (!disabled && !mode_change) begin
       batch_index++;
       batch_cfg = live.cfg;
+      batch_qual = live.qual;
       guard_at = c;
       accum_at = c + GUARD_CLOCKS;
       last_at = accum_at + (1 << int'(batch_cfg.depth_log2)) - 1;
@@ -1113,7 +1415,9 @@ class tic_scoreboard;
       entry.accum_first = accum_at + ((seg_mode == MODE_8WAY) ? 1 : 0);
       entry.mode_change = mode_change;
       if (!took) entry.write_cycle = c;
-      if (!took) entry.what = $sformatf("update of batch %0d", entry.batch);
+      if (!took && entry.rollback)
+        entry.what = $sformatf("update of batch %0d replaced by an automatic rollback", entry.batch);
+      else if (!took) entry.what = $sformatf("update of batch %0d", entry.batch);
       else if (entry.update)
         entry.what = $sformatf("%s with the update of batch %0d", took_what, entry.batch);
       else entry.what = took_what;
@@ -1153,8 +1457,9 @@ class tic_scoreboard;
     record.stats = update_stats;
     record.skew = update_skew;
     record.host = entry.host;
+    record.qual_rejected = update_rejected;
     update = tic_ref_cal_pkg::ref_cal_update(store, applied, update_cfg, update_stats, update_skew,
-                                             3'b000);
+                                             update_rejected);
     clamps = tic_ref_cal_pkg::ref_cal_clamp_count(store, update, applied);
     store = tic_ref_cal_pkg::ref_cal_apply(store, update, applied);
     if (corrupt_next_update) begin
@@ -1162,6 +1467,16 @@ class tic_scoreboard;
       corrupt_next_update = 1'b0;
     end
     log_event(EV_CLAMP, c, c + GUARD_CLOCKS, clamps);
+
+    // LAST-GOOD AND AUTOMATIC ROLLBACK
+    record.rolled_back = 1'b0;
+    if (!update.rejected) last_good = batch_copy;
+    else if (applied.rollback_auto) begin
+      rollback_store(applied, c);
+      entry.rollback = 1'b1;
+      record.rolled_back = 1'b1;
+    end
+    record.last_good = last_good;
     log_event(EV_DIV_OVF, c, c + GUARD_CLOCKS, longint'(update.gain_ovf || update.skew_ovf));
     // with the skew result not ok the skew divisions may or may not run
     if (!update_skew.ok) begin
@@ -1184,9 +1499,10 @@ class tic_scoreboard;
     record.state = fsm.state;
     update_log.push_back(record);
     $display(
-        "[%0d] sb: update of batch %0d at guard %0d, converged %0d, rejected %0d, state %s, slips %0d, skipped %0d, clamps %0d, host commit %0d",
-        last_cycle, update_batch, c, update.converged, update.rejected, fsm.state.name(),
-        update_skew.slips, update_skew.skipped, clamps, entry.host);
+        "[%0d] sb: update of batch %0d at guard %0d, converged %0d, rejected %0d (qual %b), rollback %0d, state %s, slips %0d, skipped %0d, clamps %0d, host commit %0d",
+        last_cycle, update_batch, c, update.converged, update.rejected, update_rejected,
+        record.rolled_back, fsm.state.name(), update_skew.slips, update_skew.skipped, clamps,
+        entry.host);
   endfunction
 
   // end of test, checks the open segment up to its last beat

@@ -75,6 +75,9 @@ class tic_stream_monitor;
                        vif.coef_bank_sel ? vif.coef_bank_b : vif.coef_bank_a);
       swap_cycle_valid = (vif.coef_swap === 1'b1) && (vif.rst_n === 1'b1);
       if (vif.guard_start === 1'b1) sb.design_guard(k);
+      if (vif.rst_n === 1'b1)
+        sb.design_framer(k, vif.framer_abort === 1'b1, vif.framer_hold === 1'b1,
+                         vif.framer_last === 1'b1);
 
       sb.sample(k, clock_in, vif.osc_phase, vif.tvalid === 1'b1, vif.tdata, vif.tuser);
       vif.stream_8way = sb.seg_open && sb.seg_mode == tic_pkg::MODE_8WAY;

@@ -52,6 +52,9 @@ module tic_tb;
   assign dut_if.coef_bank_a = u_dut.u_coef.bank_a_o;
   assign dut_if.coef_bank_b = u_dut.u_coef.bank_b_o;
   assign dut_if.guard_start = u_dut.u_ingest.guard_start_o;
+  assign dut_if.framer_abort = u_dut.u_ingest.abort_i;
+  assign dut_if.framer_hold = u_dut.u_ingest.hold_i;
+  assign dut_if.framer_last = u_dut.u_ingest.beat_o.side.valid && u_dut.u_ingest.beat_o.side.batch_last;
 
   // PORT PROTOCOL
   bit started;  // resets have been driven

@@ -2,6 +2,7 @@ package tic_tb_pkg;
 
   import tic_pkg::*;
   import tic_reg_pkg::*;
+  import tic_qual_pkg::*;
   import tic_ref_pkg::*;
 
   // ERROR COUNT

@@ -115,6 +115,12 @@ class tic_cal_steps;
       CNT_SLIP: return tic_scoreboard::EV_SLIP;
       CNT_SWAP: return tic_scoreboard::EV_SWAP;
       CNT_CLAMP: return tic_scoreboard::EV_CLAMP;
+      CNT_ROLLBACK: return tic_scoreboard::EV_ROLLBACK;
+      CNT_IMPULSE: return tic_scoreboard::EV_IMPULSE;
+      CNT_ABORT_CLIP, CNT_ABORT_IMPULSE, CNT_ABORT_INTERF, CNT_ABORT_INVALID, CNT_ABORT_SLIP,
+          CNT_ABORT_TONE, CNT_ABORT_POWER:
+      return tic_scoreboard::event_e'(int'(tic_scoreboard::EV_ABORT_CLIP) + int'(index) -
+                                      int'(CNT_ABORT_CLIP));
       default: $fatal(1, "counter %s has no model event", index.name());
     endcase
     return tic_scoreboard::EV_COUNT;
@@ -188,13 +194,10 @@ class tic_cal_steps;
     compare_counter(CNT_SLIP, counts[CNT_SLIP], cycles[CNT_SLIP], what);
     compare_counter(CNT_SWAP, counts[CNT_SWAP], cycles[CNT_SWAP], what);
     compare_counter(CNT_CLAMP, counts[CNT_CLAMP], cycles[CNT_CLAMP], what);
-    for (int i = CNT_ABORT_CLIP; i <= CNT_ABORT_POWER; i++) begin
-      counter_e index = counter_e'(i);
-      tb_check(counts[i] == 0, $sformatf(
-               "%s: counter %s = %0d, expected 0", what, index.name(), counts[i]));
-    end
-    tb_check(counts[CNT_ROLLBACK] == 0, $sformatf(
-             "%s: counter CNT_ROLLBACK = %0d, expected 0", what, counts[CNT_ROLLBACK]));
+    for (int i = CNT_ABORT_CLIP; i <= CNT_ABORT_POWER; i++)
+      compare_counter(counter_e'(i), counts[i], cycles[i], what);
+    compare_counter(CNT_IMPULSE, counts[CNT_IMPULSE], cycles[CNT_IMPULSE], what);
+    compare_counter(CNT_ROLLBACK, counts[CNT_ROLLBACK], cycles[CNT_ROLLBACK], what);
 
     // INTERRUPTS
     compare_irq(irq, irq_cycle, IRQ_CONVERGED, tic_scoreboard::EV_CONVERGED, what);
@@ -202,8 +205,8 @@ class tic_cal_steps;
     compare_irq(irq, irq_cycle, IRQ_SLIP, tic_scoreboard::EV_SLIP, what);
     compare_irq(irq, irq_cycle, IRQ_CLAMP, tic_scoreboard::EV_CLAMP, what);
     compare_irq(irq, irq_cycle, IRQ_DIV_OVF, tic_scoreboard::EV_DIV_OVF, what);
-    tb_check(!irq[IRQ_ABORT] && !irq[IRQ_ROLLBACK], $sformatf(
-             "%s: IRQ_STATUS 0x%03h has ABORT or ROLLBACK set", what, irq));
+    compare_irq(irq, irq_cycle, IRQ_ABORT, tic_scoreboard::EV_ABORT, what);
+    compare_irq(irq, irq_cycle, IRQ_ROLLBACK, tic_scoreboard::EV_ROLLBACK, what);
   endtask
 
 endclass

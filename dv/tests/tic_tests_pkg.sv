@@ -4,6 +4,7 @@ package tic_tests_pkg;
   import tic_reg_pkg::*;
   import tic_ref_pkg::*;
   import tic_src_pkg::*;
+  import tic_qual_pkg::*;
   import tic_tb_pkg::*;
 
   // SHARED STEPS
@@ -93,6 +94,13 @@ package tic_tests_pkg;
   `include "test_cal_slew.svh"
   `include "test_cal_stage_ctrl.svh"
   `include "test_cal_slip.svh"
+  `include "test_cal_rollback.svh"
+  `include "test_cal_rollback_auto.svh"
+  `include "test_cal_track_rule.svh"
+  `include "test_cal_hold.svh"
+  `include "test_cal_rollback_abort.svh"
+  `include "test_cal_offset_track.svh"
+  `include "test_cal_commit_held.svh"
   `include "test_converge.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
@@ -125,6 +133,13 @@ package tic_tests_pkg;
       "cal_slew": test_cal_slew(env);
       "cal_stage_ctrl": test_cal_stage_ctrl(env);
       "cal_slip": test_cal_slip(env);
+      "cal_rollback": test_cal_rollback(env);
+      "cal_rollback_auto": test_cal_rollback_auto(env);
+      "cal_track_rule": test_cal_track_rule(env);
+      "cal_hold": test_cal_hold(env);
+      "cal_rollback_abort": test_cal_rollback_abort(env);
+      "cal_offset_track": test_cal_offset_track(env);
+      "cal_commit_held": test_cal_commit_held(env);
       "converge": test_converge(env);
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);

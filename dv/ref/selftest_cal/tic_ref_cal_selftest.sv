@@ -4,6 +4,7 @@ module tic_ref_cal_selftest;
   import tic_reg_pkg::*;
   import tic_ref_pkg::*;
   import tic_src_pkg::*;
+  import tic_qual_pkg::*;
   import tic_ref_cal_pkg::*;
 
   localparam longint INTERVAL = 300;  // phase LSB per 16-way sample in the hand cases
@@ -567,6 +568,205 @@ module tic_ref_cal_selftest;
     check(fsm.state == CAL_OFF && events == '0, "off ignores updates");
   endtask
 
+
+  // ABORTS IN THE STATE MACHINE
+  task automatic test_fsm_abort();
+    tic_ref_cal_fsm  fsm = new();
+    ref_cal_events_t events;
+    events = fsm.abort();
+    check(fsm.state == CAL_OFF && events == '0, "off ignores an abort");
+    fsm.restart();
+    events = fsm.update(1, 0);
+    events = fsm.abort();
+    check(fsm.state == CAL_HOLD && events.entered_hold && fsm.run == 0, "abort in acquire holds");
+    events = fsm.abort();
+    check(fsm.state == CAL_HOLD && events == '0, "a second abort enters hold once");
+    events = fsm.update(1, 0);
+    check(fsm.state == CAL_ACQUIRE && !events.entered_track, "abort hold returns to acquire");
+    events = fsm.update(1, 0);
+    check(fsm.state == CAL_TRACK && events.entered_track, "two converged updates after the hold");
+    events = fsm.abort();
+    events = fsm.update(0, 0);
+    check(fsm.state == CAL_TRACK && events.entered_track, "abort hold returns to track");
+  endtask
+
+  // ROLLBACK
+  task automatic test_rollback();
+    applied_t applied = default_applied(MODE_16WAY);
+    store_t store = ref_neutral_store();
+    store_t last_good = ref_neutral_store();
+    store_t result;
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      store[m].gain = gain_t'(65536 + 100 * m);
+      store[m].offset = offset_t'(-50 * m);
+      store[m].skew = skew_t'(30 * m);
+      last_good[m].gain = gain_t'(65536 - 2000 * m);
+      last_good[m].offset = offset_t'(7 * m);
+      last_good[m].skew = skew_t'(-3000 * m);
+    end
+    applied.stages = '{skew: STAGE_AUTO, offset: STAGE_OVERRIDE, gain: STAGE_FREEZE};
+    applied.bounds.gain_min = gain_t'(65536 - 10000);
+    applied.bounds.skew_min = skew_t'(-20000);
+    result = ref_rollback(store, last_good, applied);
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      check_eq(result[m].gain, store[m].gain, $sformatf("frozen gain of channel %0d kept", m));
+      check_eq(result[m].offset, store[m].offset, $sformatf("override offset of channel %0d kept", m));
+      check_eq(result[m].skew, (-3000 * m < -20000) ? -20000 : -3000 * m, $sformatf(
+               "automatic skew of channel %0d restored and clamped", m));
+    end
+    // skews of channels 7 to 15 lie below the bound
+    check_eq(ref_rollback_clamp_count(store, last_good, applied), 9, "rollback clamp count");
+    applied.stages = '{skew: STAGE_BYPASS, offset: STAGE_AUTO, gain: STAGE_AUTO};
+    result = ref_rollback(store, last_good, applied);
+    check_eq(result[5].gain, 65536 - 10000, "automatic gain clamped to its bound");
+    check_eq(result[5].offset, 35, "automatic offset restored");
+    check_eq(result[5].skew, store[5].skew, "bypassed skew kept");
+  endtask
+
+  // BATCH-END REJECTS
+  task automatic test_spread();
+    qual_cfg_t cfg = '0;
+    chan_sums_t highpass, offset, interval;
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      highpass[m] = 1000000;
+      offset[m] = 0;
+      interval[m] = 5000;
+    end
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+          "every limit off");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 1) == 3'b100,
+          "a slip rejects the skew part with the limits off");
+
+    // gain: (max - min) 256 C > GAIN sum, at the edge of GAIN = 1
+    cfg.spread_gain = 8'd1;
+    highpass[3] = 1000000 + 3907;
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+          "gain spread below the limit");
+    highpass[3] = 1000000 + 3908;
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 3'b001,
+          "gain spread above the limit");
+    highpass[3] = 1000000;
+
+    // offset: max - min > OFFSET 16 2^k
+    cfg.spread_offset = 8'd2;
+    offset[0] = 2 * 16 * 4096;
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval, 0) == 0,
+          "offset spread at the limit");
+    offset[0] = 2 * 16 * 4096 + 1;
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval, 0) ==
+              3'b010, "offset spread above the limit");
+
+    // offset in track: (max - min) 16 > OFFSET_TRACK 2^k, only in track
+    cfg.spread_offset = 8'd0;
+    cfg.spread_offset_track = 8'd64;
+    offset[0] = 4 * 4096;
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+          "offset track spread at the limit");
+    offset[0] = 4 * 4096 + 1;
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) ==
+              3'b010, "offset track spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_HOLD, highpass, offset, interval, 0) == 0,
+          "offset track limit off outside track");
+
+    // 8-way mode looks only at the even channels
+    offset[0] = 0;
+    offset[5] = 1000000;
+    check(ref_spread_reject(MODE_8WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+          "odd channel ignored in 8-way mode");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) ==
+              3'b010, "odd channel counted in 16-way mode");
+    offset[5] = 0;
+
+    // skew
+    cfg.spread_skew = 8'd4;
+    interval[15] = 5000 + 78;
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+          "skew spread below the limit");
+    interval[15] = 5000 + 79;
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) ==
+              3'b100, "skew spread above the limit");
+  endtask
+
+  // SAMPLE AND SUB-BLOCK CAUSES
+  task automatic test_qual_check();
+    tic_ref_qual_check qual = new();
+    qual_cfg_t cfg = '0;
+    ref_qual_beat_t result;
+    lanes_t g;
+    int blocks = 0;
+
+    // impulses on |x - x_prev| > 2 THRESH, none on the first beat
+    cfg.impulse_thresh = 16'd100;
+    cfg.impulse_limit = 16'd3;
+    g = all_lanes(0);
+    g[4] = 500;
+    result = qual.push_beat(MODE_16WAY, cfg, g, '0, '0, '0, 1'b0, 1'b1, 1'b1);
+    check(result.impulse == '0, "no impulse without a predecessor");
+    g[4] = 300;
+    g[6] = 201;
+    result = qual.push_beat(MODE_16WAY, cfg, g, '0, '0, '0, 1'b0, 1'b0, 1'b1);
+    check(result.impulse == 16'h0040 && result.causes == '0, "impulse above 2 THRESH only");
+    g[4] = 0;
+    g[6] = 0;
+    result = qual.push_beat(MODE_16WAY, cfg, g, '0, '0, '0, 1'b0, 1'b0, 1'b1);
+    check(result.impulses == 2 && result.causes[CAUSE_IMPULSE], "the third impulse reaches the limit");
+
+    // 8-way predecessor: lane j + 8 follows lane j of its own beat
+    qual.restart();
+    g = all_lanes(0);
+    g[8] = 1000;
+    result = qual.push_beat(MODE_8WAY, cfg, g, '0, '0, '0, 1'b0, 1'b0, 1'b0);
+    check(result.impulse == 16'h0100, "8-way lane 8 against lane 0");
+
+    // sample causes and clip count
+    qual.restart();
+    cfg = '0;
+    cfg.clip_limit = 16'd2;
+    result = qual.push_beat(MODE_16WAY, cfg, all_lanes(10), 16'h0001, 16'h0002, 16'h0004, 1'b0,
+                            1'b1, 1'b1);
+    check(result.causes == cause_mask_t'((1 << CAUSE_INTERF) | (1 << CAUSE_INVALID)),
+          "interference and invalid, one clip below the limit");
+    result = qual.push_beat(MODE_16WAY, cfg, all_lanes(10), 16'h0100, '0, '0, 1'b0, 1'b0, 1'b1);
+    check(result.causes == cause_mask_t'(1 << CAUSE_CLIP), "second clip reaches the limit");
+    result = qual.push_beat(MODE_16WAY, cfg, all_lanes(10), 16'h0100, '0, '0, 1'b0, 1'b0, 1'b0);
+    check(result.causes == '0, "clips outside the accumulation do not count");
+
+    // tone at fs/16 is constant per channel and fails the tone test, a moving signal passes
+    qual.restart();
+    cfg = '0;
+    cfg.tone_fraction = 4'd1;
+    cfg.tone_shift = 4'd4;
+    for (int b = 0; b < SUBBLOCK_SAMPLES; b++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) g[lane] = sample_t'(100 * (lane - 8));
+      result = qual.push_beat(MODE_16WAY, cfg, g, '0, '0, '0, b == 0, 1'b0, 1'b0);
+      if (result.block_done) blocks++;
+    end
+    check(blocks == 1 && result.block_done && result.causes[CAUSE_TONE], "constant channels fail");
+    for (int b = 0; b < SUBBLOCK_SAMPLES; b++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++)
+      g[lane] = sample_t'((b % 2 == 0) ? 1000 + lane : -1000 - lane);
+      result = qual.push_beat(MODE_16WAY, cfg, g, '0, '0, '0, 1'b0, 1'b0, 1'b0);
+    end
+    check(result.block_done && !result.block_failed, "alternating channels pass");
+
+    // power floor over the active channels, 8-way sub-blocks of 128 beats
+    qual.restart();
+    cfg = '0;
+    cfg.power_floor = 24'd100;
+    blocks = 0;
+    for (int b = 0; b < SUBBLOCK_SAMPLES / 2; b++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) g[lane] = sample_t'((b % 2 == 0) ? 10 : -10);
+      result = qual.push_beat(MODE_8WAY, cfg, g, '0, '0, '0, b == 0, 1'b0, 1'b0);
+      if (result.block_done) blocks++;
+    end
+    check(blocks == 1 && result.block_done && !result.causes[CAUSE_POWER], "power at the floor");
+    for (int b = 0; b < SUBBLOCK_SAMPLES / 2; b++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) g[lane] = sample_t'((b % 2 == 0) ? 9 : -9);
+      result = qual.push_beat(MODE_8WAY, cfg, g, '0, '0, '0, 1'b0, 1'b0, 1'b0);
+    end
+    check(result.block_done && result.causes[CAUSE_POWER], "power below the floor");
+  endtask
+
   // END TO END
   // Converter with random mismatch, ingest and gocorr into the loop, from reset. Only the active
   // channels are compared.
@@ -681,6 +881,10 @@ module tic_ref_cal_selftest;
     test_steps();
     test_update();
     test_fsm();
+    test_fsm_abort();
+    test_rollback();
+    test_spread();
+    test_qual_check();
     // Gain and offset halve at mu = 1/2, so seven updates leave at most 1/128 of the largest
     // initial spread (6 % and 2 % of full scale), and skew is one batch's estimate, within a
     // few times the 6e-5 Ts rms of the float model's worst channel.
