@@ -323,7 +323,12 @@ package tic_ref_cal_pkg;
       previous_valid = phase_vec.valid;
       have_previous  = 1;
 
+      // an aborted batch with a slip counts in the run of slipped batches
       if (abort) begin
+        if (accumulating) begin
+          if (acc.slips != 0 && slip_last_batch) reference = 0;
+          slip_last_batch = acc.slips != 0;
+        end
         accumulating = 0;
         return 0;
       end
@@ -334,7 +339,8 @@ package tic_ref_cal_pkg;
       acc.ok = (acc.slips == 0) && (acc.accepted != 0);
       acc.mode = phase_vec.mode;
       if (acc.slips != 0 && slip_last_batch) reference = 0;
-      else if (acc.skipped == 0 && acc.slips == 0 && acc.accepted != 0)
+      else if (acc.skipped == 0 && acc.slips == 0 && acc.accepted != 0 &&
+               acc.total / acc.accepted != 0)
         reference = (acc.total / acc.accepted) / ((phase_vec.mode == MODE_8WAY) ? 2 : 1);
       slip_last_batch = acc.slips != 0;
       result = acc;

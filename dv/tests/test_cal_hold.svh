@@ -32,11 +32,11 @@ class tic_hold_steps;
     cal.check_state(what);
   endtask
 
-  task automatic after_hold(string what, cal_state_e expected);
+  task automatic after_hold(string what, cal_state_e expected, bit converged = 1'b1);
     cal_record_t record;
     cal.wait_updates(1);
     record = cal.last();
-    tb_check(!record.update.rejected && record.update.converged, $sformatf(
+    tb_check(!record.update.rejected && (record.update.converged || !converged), $sformatf(
              "%s: model update rejected or not converged, stimulus is weak", what));
     tb_check(env.sb.state() == expected, $sformatf(
              "%s: model state %s, the rule gives %s", what, env.sb.state().name(), expected.name()));
@@ -55,8 +55,10 @@ task automatic test_cal_hold(tic_env env);
   tb_watchdog_cycles = 140000;
   cal.setup(DEPTH, 0.6, 0.0005, 0.0, 0.0002);
   env.release_core("core release with calibration");
-  cal.wait_updates(1);
-  tb_check(env.sb.state() == CAL_ACQUIRE, "model not in acquire after the first update");
+  // the first update from reset is not converged, the second starts the run
+  cal.wait_updates(2);
+  tb_check(env.sb.state() == CAL_ACQUIRE && cal.last().update.converged,
+           "model not in acquire with a run of one, stimulus is wrong");
 
   // INTERFERENCE IN ACQUIRE
   // in the batch in progress, before its update could make a second converged one

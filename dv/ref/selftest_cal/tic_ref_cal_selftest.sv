@@ -304,6 +304,23 @@ module tic_ref_cal_selftest;
           "abort wins over batch_last");
     void'(est.push_clock(phases(MODE_8WAY, base, late, 1'b1, 1'b1), 1'b0, 1'b0, 1'b0, result));
     check_eq(est.reference_interval(), 0, "a mode change clears the reference");
+
+    // an aborted batch with a slip counts in the run of slipped batches
+    est = new();
+    closed = run_batch(est, MODE_16WAY, base, late, 2, result);
+    check_eq(est.reference_interval(), INTERVAL, "reference before the slipped batches");
+    late[4] = 200;
+    void'(est.push_clock(phases(MODE_16WAY, base, late), 1'b1, 1'b0, 1'b0, result));
+    base += INTERVAL * NUM_CHANNELS;
+    late[4] = 0;
+    check_eq(est.slips_so_far(), 1, "slip before the abort");
+    void'(est.push_clock(phases(MODE_16WAY, base, late), 1'b1, 1'b0, 1'b1, result));
+    base += INTERVAL * NUM_CHANNELS;
+    check_eq(est.reference_interval(), INTERVAL, "one aborted slipped batch keeps the reference");
+    late[4] = 200;
+    closed = run_batch(est, MODE_16WAY, base, late, 2, result);
+    check(closed && result.slips != 0, "second batch slips");
+    check_eq(est.reference_interval(), 0, "the second slipped batch in a row clears the reference");
   endtask
 
   task automatic test_sequencer();
