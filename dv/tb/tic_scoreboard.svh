@@ -199,6 +199,7 @@ class tic_scoreboard;
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
   bit skew_abort_due;
+  bit guard_first_due;  // the next beat is the first of a guard and restarts the sub-block
   bit update_rejected_ready;
   bit [2:0] update_rejected;
   int unsigned abort_scan;  // design aborts checked up to this cycle
@@ -1023,7 +1024,7 @@ class tic_scoreboard;
     tic_ref_cal_pkg::ref_skew_result_t skew_result;
     tic_ref_cal_pkg::ref_stats_t batch_stats;
     tic_ref_cal_pkg::ref_qual_beat_t qual_beat;
-    bit guard, accum, last, first_beat, guard_first;
+    bit guard, accum, last, first_beat;
     bit stats_closed, skew_closed;
     longint slips_before, slips_now;
     int unsigned first_beat_clock;
@@ -1039,7 +1040,6 @@ class tic_scoreboard;
     if (held) take_idle_requests(probe);
 
     // BATCH FRAMING
-    guard_first = 1'b0;
     if (sched_wait_origin && guard_seen(c)) begin
       if (origin_after_hold) check_hold_origin(c);
       else if (origin_after_gap && c != segment_first_clock)
@@ -1061,10 +1061,10 @@ class tic_scoreboard;
       batch_origin = c;
       cal_schedule = 1'b1;
       guard_start(c);
-      guard_first = 1'b1;
+      guard_first_due = 1'b1;
     end else if (sched_on && c == last_at + 1) begin
       guard_start(c);
-      guard_first = 1'b1;
+      guard_first_due = 1'b1;
     end else if (guard_seen(c)) begin
       tb_fail($sformatf("sb: the framer starts a guard at input cycle %0d, not expected", c));
     end
@@ -1100,7 +1100,8 @@ class tic_scoreboard;
     if (beat_done) begin
       qual_cfg_t cfg = (fsm.state == CAL_OFF || held || !sched_on) ? live.qual : batch_qual;
       qual_beat = qual_check.push_beat(seg_mode, cfg, g, flags.clip, flags.invalid, flags.interf,
-                                       guard_first, first_beat, accum && beat_done);
+                                       guard_first_due, first_beat, accum && beat_done);
+      guard_first_due = 1'b0;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
       if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
     end
@@ -1230,7 +1231,10 @@ class tic_scoreboard;
     outcome = fsm.abort();
     log_event(EV_HOLD, q - 2, q + 24, longint'(outcome.entered_hold));
     if (fsm.state != prior_state) log_state(q - 2, q + 24, fsm.state);
-    if (prior_state == CAL_TRACK) begin
+    // An update taken at the guard start may not have swapped yet, so the design can still be
+    // in the state before it.
+    if (prior_state == CAL_TRACK ||
+        (pending.size() != 0 && pending[$].update && pending[$].state_before == CAL_TRACK)) begin
       unfit_valid = 1'b1;
       unfit_from = q - INGEST_LATENCY;
       unfit_seq = swaps_expected;

@@ -13,6 +13,32 @@ task automatic test_cal_valid_drop(tic_env env);
 
   // one clock low in the middle, in the last guard clock and in the last accumulated clock
   drop_at = '{GUARD_CLOCKS + 1500, GUARD_CLOCKS - 1, GUARD_CLOCKS + (1 << DEPTH) - 1};
+
+  // With qualification connected invalid input aborts the batch, so the drop must count no
+  // slip, abort once and let the loop return to track.
+  if (tic_scoreboard::qual_connected) begin
+    foreach (drop_at[i]) begin
+      string what = $sformatf("valid drop at batch offset %0d", drop_at[i]);
+      int unsigned aborts = env.sb.aborts_seen;
+      int unsigned at = env.sb.next_guard(env.vif.cycle) + drop_at[i];
+      env.drv.drop_valid(at, 1);
+      while (env.sb.aborts_seen == aborts && env.vif.cycle < at + 2 * GUARD_CLOCKS)
+        env.vif.wait_cycles(1);
+      tb_check(env.sb.aborts_seen == aborts + 1, $sformatf("%s: model took no abort", what));
+      for (int k = 0; k < 4 && (env.sb.state() != CAL_TRACK || env.sb.held); k++)
+        cal.wait_updates(1);
+      tb_check(env.sb.state() == CAL_TRACK, $sformatf("%s: model did not return to track", what));
+      cal.check_store(what);
+      cal.check_counter(CNT_SLIP, what);
+      cal.check_counter(CNT_ABORT_INVALID, what);
+      tb_check(env.sb.events[tic_scoreboard::EV_SLIP].size() == 0, $sformatf(
+               "%s: model counted a slip", what));
+      cal.check_state(what);
+    end
+    cal.check_final("valid drop end");
+    return;
+  end
+
   foreach (drop_at[i]) begin
     string what = $sformatf("valid drop at batch offset %0d", drop_at[i]);
     cal_record_t record;
