@@ -208,6 +208,8 @@ class tic_scoreboard;
   bit last_probe[int unsigned];  // batch_last on u_ingest.beat_o
   cause_mask_t abort_claim[int unsigned];  // the model's cause of each design abort
   int unsigned aborts_seen;
+  int unsigned last_update_guard;  // input cycle at which the model took the last update
+  bit last_update_rolled_back;
   int unsigned rollbacks_modelled;
 
   // EXPECTED EVENTS
@@ -1121,8 +1123,6 @@ class tic_scoreboard;
     skew_abort_due = 1'b0;
     slips_now = (skew_closed ? skew_result.slips : skew_est.slips_so_far()) - slips_before;
     if (slips_now > 0) log_event(EV_SLIP, c, c + 16, slips_now);
-    // the first slip of a batch is a cause of its own, counted but not aborting
-    if (qual_connected && slips_before == 0 && slips_now > 0) log_event(EV_ABORT_SLIP, c, c + 24);
 
     // GAIN AND OFFSET STATISTICS
     stats_closed = 1'b0;
@@ -1258,9 +1258,11 @@ class tic_scoreboard;
     hold_from = q;
 
     // ROLLBACK
-    if (applied.rollback_auto) begin
+    // The abort's rollback waits for an update that is still running, and a rejected update's own
+    // rollback serves it.
+    if (applied.rollback_auto && !(running_update(q) && last_update_rolled_back)) begin
       commit_t entry = blank_commit();
-      entry.write_cycle = q;
+      entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
       rollback_store(applied, q);
@@ -1287,6 +1289,13 @@ class tic_scoreboard;
     entry.bank = ref_build_bank(store, applied);
     set_fitness(entry);
     push_swap(entry);
+  endfunction
+
+  localparam int UPDATE_SWAP_CLOCKS = 177;
+
+  // an update taken at a guard start may not have swapped by cycle q
+  protected function bit running_update(int unsigned q);
+    return updates_done != 0 && q < last_update_guard + INGEST_LATENCY + UPDATE_SWAP_CLOCKS;
   endfunction
 
   // the first guard after a hold, against the bound after the last disturbed beat
@@ -1481,6 +1490,8 @@ class tic_scoreboard;
       record.rolled_back = 1'b1;
     end
     record.last_good = last_good;
+    last_update_guard = c;
+    last_update_rolled_back = record.rolled_back;
     log_event(EV_DIV_OVF, c, c + GUARD_CLOCKS, longint'(update.gain_ovf || update.skew_ovf));
     // with the skew result not ok the skew divisions may or may not run
     if (!update_skew.ok) begin
