@@ -540,10 +540,9 @@ package tic_ref_cal_pkg;
   endfunction
 
   // bit 0 gain, 1 offset, 2 skew
-  function automatic bit [2:0] ref_spread_reject(mode_e mode, qual_cfg_t cfg, int depth_log2,
-                                                 cal_state_e state, chan_sums_t highpass,
-                                                 chan_sums_t offset, chan_sums_t interval,
-                                                 bit slip);
+  function automatic bit [2:0] ref_spread_reject(
+      mode_e mode, qual_cfg_t cfg, int depth_log2, cal_state_e state, chan_sums_t highpass,
+      chan_sums_t offset, chan_sums_t interval, bit slip);
     bit [2:0] rejected = '0;
     longint count = ref_active_count(mode);
     longint total;
@@ -554,8 +553,7 @@ package tic_ref_cal_pkg;
       rejected[PART_GAIN] = 1;
 
     spread = ref_spread(mode, offset, total);
-    if (cfg.spread_offset != 0 &&
-        spread > (longint'(cfg.spread_offset) * 16) <<< depth_log2)
+    if (cfg.spread_offset != 0 && spread > (longint'(cfg.spread_offset) * 16) <<< depth_log2)
       rejected[PART_OFFSET] = 1;
     if (state == CAL_TRACK && cfg.spread_offset_track != 0 &&
         spread * 16 > longint'(cfg.spread_offset_track) <<< depth_log2)
@@ -698,8 +696,7 @@ package tic_ref_cal_pkg;
         impulse_count += result.impulses;
         if (clip_count > 65535) clip_count = 65535;
         if (impulse_count > 65535) impulse_count = 65535;
-        if (cfg.clip_limit != 0 && clip_count >= cfg.clip_limit &&
-            clips_before < cfg.clip_limit)
+        if (cfg.clip_limit != 0 && clip_count >= cfg.clip_limit && clips_before < cfg.clip_limit)
           result.causes[CAUSE_CLIP] = 1;
         if (cfg.impulse_limit != 0 && impulse_count >= cfg.impulse_limit &&
             impulses_before < cfg.impulse_limit)

@@ -177,9 +177,13 @@ class tic_env;
   endfunction
 
   function qual_cfg_t qual_settings();
-    return qual_cfg_from_words(image[ADDR_QUAL_CLIP], image[ADDR_QUAL_IMPULSE],
-                               image[ADDR_QUAL_TONE], image[ADDR_QUAL_FLOOR],
-                               image[ADDR_QUAL_SPREAD]);
+    return qual_cfg_from_words(
+        image[ADDR_QUAL_CLIP],
+        image[ADDR_QUAL_IMPULSE],
+        image[ADDR_QUAL_TONE],
+        image[ADDR_QUAL_FLOOR],
+        image[ADDR_QUAL_SPREAD]
+    );
   endfunction
 
   function store_t ovr_values();

@@ -46,7 +46,7 @@ class tic_scoreboard;
     batch_cfg_t  cfg;
     logic [15:0] nominal_min;
     logic [15:0] nominal_max;
-    qual_cfg_t qual;
+    qual_cfg_t   qual;
   } settings_t;
 
   typedef struct {
@@ -355,8 +355,8 @@ class tic_scoreboard;
   endfunction
 
   // COMMAND.APPLY written in write_cycle, with the settings and override values it will take
-  function void host_commit(applied_t requested, store_t ovr, int unsigned write_cycle,
-                            string what, bit apply = 1'b1, bit rollback = 1'b0);
+  function void host_commit(applied_t requested, store_t ovr, int unsigned write_cycle, string what,
+                            bit apply = 1'b1, bit rollback = 1'b0);
     request_t r;
     r.applied = requested;
     r.ovr = ovr;
@@ -1101,8 +1101,17 @@ class tic_scoreboard;
     qual_beat.impulse = '0;
     if (beat_done) begin
       qual_cfg_t cfg = (fsm.state == CAL_OFF || held || !sched_on) ? live.qual : batch_qual;
-      qual_beat = qual_check.push_beat(seg_mode, cfg, g, flags.clip, flags.invalid, flags.interf,
-                                       guard_first_due, first_beat, accum && beat_done);
+      qual_beat = qual_check.push_beat(
+          seg_mode,
+          cfg,
+          g,
+          flags.clip,
+          flags.invalid,
+          flags.interf,
+          guard_first_due,
+          first_beat,
+          accum && beat_done
+      );
       guard_first_due = 1'b0;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
       if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
@@ -1236,8 +1245,8 @@ class tic_scoreboard;
     if (prior_state == CAL_TRACK ||
         (pending.size() != 0 && pending[$].update && pending[$].state_before == CAL_TRACK)) begin
       unfit_valid = 1'b1;
-      unfit_from = q - INGEST_LATENCY;
-      unfit_seq = swaps_expected;
+      unfit_from  = q - INGEST_LATENCY;
+      unfit_seq   = swaps_expected;
     end
 
     // FRAMER
@@ -1429,7 +1438,9 @@ class tic_scoreboard;
       entry.mode_change = mode_change;
       if (!took) entry.write_cycle = c;
       if (!took && entry.rollback)
-        entry.what = $sformatf("update of batch %0d replaced by an automatic rollback", entry.batch);
+        entry.what = $sformatf(
+            "update of batch %0d replaced by an automatic rollback", entry.batch
+        );
       else if (!took) entry.what = $sformatf("update of batch %0d", entry.batch);
       else if (entry.update)
         entry.what = $sformatf("%s with the update of batch %0d", took_what, entry.batch);

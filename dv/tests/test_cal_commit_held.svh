@@ -29,9 +29,11 @@ task automatic test_cal_commit_held(tic_env env);
   randomize_ovr(env, 16);
   env.commit("offset override while held", 1'b0);
   start = env.vif.cycle;
-  do env.apb.read(ADDR_STATUS, status); while (status[3] && env.vif.cycle < start + COMMIT_IDLE_CLOCKS + 16);
-  tb_check(!status[3], $sformatf("COMMIT_PENDING still set %0d clocks after a commit while held",
-                                 env.vif.cycle - start));
+  do
+    env.apb.read(ADDR_STATUS, status);
+  while (status[3] && env.vif.cycle < start + COMMIT_IDLE_CLOCKS + 16);
+  tb_check(!status[3], $sformatf(
+           "COMMIT_PENDING still set %0d clocks after a commit while held", env.vif.cycle - start));
   env.wait_swaps_seen(2000);
   cal.check_store("commit while held");
 
@@ -39,7 +41,8 @@ task automatic test_cal_commit_held(tic_env env);
   env.vif.wait_cycles(300);
   epoch = int'(status[15:8]);
   env.rollback("rollback while held", 1'b0, write_cycle);
-  do env.apb.read(ADDR_STATUS, status);
+  do
+    env.apb.read(ADDR_STATUS, status);
   while (int'(status[15:8]) == epoch && env.vif.cycle < write_cycle + COMMIT_IDLE_CLOCKS + 16);
   tb_check(int'(status[15:8]) == (epoch + 1) % 256, $sformatf(
            "epoch %0d %0d clocks after a rollback while held, expected %0d",

@@ -21,14 +21,14 @@ class tic_hold_steps;
     int unsigned aborts = env.sb.aborts_seen;
     while (env.sb.aborts_seen == aborts) begin
       if (env.vif.cycle > at + 4 * GUARD_CLOCKS) begin
-        tb_fail($sformatf("%s: no abort within %0d clocks of input cycle %0d", what,
-                          4 * GUARD_CLOCKS, at));
+        tb_fail($sformatf(
+                "%s: no abort within %0d clocks of input cycle %0d", what, 4 * GUARD_CLOCKS, at));
         return;
       end
       env.vif.wait_cycles(1);
     end
-    tb_check(env.sb.state() == CAL_HOLD, $sformatf("%s: model state %s after the abort", what,
-                                                   env.sb.state().name()));
+    tb_check(env.sb.state() == CAL_HOLD, $sformatf(
+             "%s: model state %s after the abort", what, env.sb.state().name()));
     cal.check_state(what);
   endtask
 
@@ -39,7 +39,8 @@ class tic_hold_steps;
     tb_check(!record.update.rejected && (record.update.converged || !converged), $sformatf(
              "%s: model update rejected or not converged, stimulus is weak", what));
     tb_check(env.sb.state() == expected, $sformatf(
-             "%s: model state %s, the rule gives %s", what, env.sb.state().name(), expected.name()));
+             "%s: model state %s, the rule gives %s", what, env.sb.state().name(), expected.name()
+             ));
     cal.check_state(what);
     cal.check_store(what);
   endtask
@@ -48,9 +49,9 @@ endclass
 
 task automatic test_cal_hold(tic_env env);
   localparam int DEPTH = 12;
-  tic_cal_steps cal = new(env);
+  tic_cal_steps  cal = new(env);
   tic_hold_steps steps = new(env, cal);
-  int unsigned at;
+  int unsigned   at;
 
   tb_watchdog_cycles = 140000;
   cal.setup(DEPTH, 0.6, 0.0005, 0.0, 0.0002);

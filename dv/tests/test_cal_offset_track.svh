@@ -39,17 +39,18 @@ task automatic test_cal_offset_track(tic_env env);
   record = cal.last();
   tb_check(record.qual_rejected == 3'b010, $sformatf(
            "model rejects %b in the first whole batch with the tone, expected the offset part",
-           record.qual_rejected));
+           record.qual_rejected
+           ));
   tb_check(record.store_after != record.store_before, "model changed nothing, stimulus is weak");
   cal.read_live(live);
   cal.compare_store(live, "batch with the weak tone");
   foreach (live[m])
-  tb_check(live[m].offset == record.store_before[m].offset, $sformatf(
-           "channel %0d learned the tone as offset %0d from %0d",
-           m,
-           int'(live[m].offset),
-           int'(record.store_before[m].offset)
-           ));
+    tb_check(live[m].offset == record.store_before[m].offset, $sformatf(
+             "channel %0d learned the tone as offset %0d from %0d",
+             m,
+             int'(live[m].offset),
+             int'(record.store_before[m].offset)
+             ));
   tb_check(env.sb.state() == CAL_HOLD, "model did not enter hold");
   cal.check_state("weak tone");
   cal.check_final("weak tone");

@@ -28,8 +28,8 @@ class tic_rollback_steps;
     restored = env.sb.model_store();
     tb_check(env.sb.rollbacks_modelled == rollbacks + 1, $sformatf(
              "%s: model took %0d rollbacks", what, env.sb.rollbacks_modelled - rollbacks));
-    tb_check(restored != prior, $sformatf("%s: the rollback changes no store value, stimulus is weak",
-                                        what));
+    tb_check(restored != prior, $sformatf(
+             "%s: the rollback changes no store value, stimulus is weak", what));
     env.wait_swaps_seen(3000);
     cal.check_store(what);
     cal.check_state(what);
@@ -92,8 +92,8 @@ task automatic test_cal_rollback(tic_env env);
   env.wait_swaps_seen(6000);
   steps.host("rollback after a bound change");
   foreach (steps.restored[m])
-  tb_check(steps.restored[m] == ref_clamp_param(steps.restored[m], narrow), $sformatf(
-           "channel %0d restored outside the bounds in force", m));
+    tb_check(steps.restored[m] == ref_clamp_param(steps.restored[m], narrow), $sformatf(
+             "channel %0d restored outside the bounds in force", m));
   tb_check(env.sb.last_good != ref_apply_commit(env.sb.last_good, env.applied, env.ovr_values()),
            "last-good lies inside the new bounds, stimulus is weak");
   steps.accepted("batch after the bound rollback");
@@ -118,8 +118,8 @@ task automatic test_cal_rollback(tic_env env);
   steps.host("rollback with an offset override", 1'b1);
   model = env.ovr_values();
   foreach (steps.restored[m])
-  tb_check(steps.restored[m].offset == ref_clamp_offset(model[m].offset, env.applied.bounds),
-           $sformatf("channel %0d offset is not the override value", m));
+    tb_check(steps.restored[m].offset == ref_clamp_offset(model[m].offset, env.applied.bounds),
+             $sformatf("channel %0d offset is not the override value", m));
   steps.accepted("batch after the combined write");
   cal.check_final("rollback end");
 endtask

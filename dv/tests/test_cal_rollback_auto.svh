@@ -24,7 +24,8 @@ task automatic test_cal_rollback_auto(tic_env env);
   env.wait_swaps_seen(6000);
   cal.wait_updates(1);
   record = cal.last();
-  tb_check(!record.update.rejected && cal_moved(record, 2), "model skew did not move, stimulus is weak");
+  tb_check(!record.update.rejected && cal_moved(record, 2),
+           "model skew did not move, stimulus is weak");
   cal.read_live(held);
   cal.compare_store(held, "before the slip");
 
@@ -46,17 +47,20 @@ task automatic test_cal_rollback_auto(tic_env env);
   cal.read_live(live);
   cal.compare_store(live, "automatic rollback");
   foreach (live[m]) begin
-    tb_check(live[m].gain == held[m].gain, $sformatf(
-             "channel %0d frozen gain moved from %0d to %0d", m, int'(held[m].gain), int'(live[m].gain)));
+    tb_check(
+        live[m].gain == held[m].gain, $sformatf(
+        "channel %0d frozen gain moved from %0d to %0d", m, int'(held[m].gain), int'(live[m].gain)
+        ));
     tb_check(live[m].offset == held[m].offset, $sformatf(
              "channel %0d override offset moved from %0d to %0d",
              m,
              int'(held[m].offset),
              int'(live[m].offset)
              ));
-    tb_check(live[m].skew == record.last_good[m].skew, $sformatf(
-             "channel %0d skew %0d, last-good %0d", m, int'(live[m].skew),
-             int'(record.last_good[m].skew)));
+    tb_check(
+        live[m].skew == record.last_good[m].skew, $sformatf(
+        "channel %0d skew %0d, last-good %0d", m, int'(live[m].skew), int'(record.last_good[m].skew)
+        ));
   end
   cal.check_state("after the rollback");
   cal.check_final("after the rollback");

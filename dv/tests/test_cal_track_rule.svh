@@ -1,7 +1,7 @@
 // Track only after two converged updates in a row: from reset, after a hold entered from
 // acquire, and after a switch to 8-way mode and back to 16-way mode.
-task automatic track_rule_update(tic_env env, tic_cal_steps cal, string what,
-                                 cal_state_e expected, bit converged = 1'b1);
+task automatic track_rule_update(tic_env env, tic_cal_steps cal, string what, cal_state_e expected,
+                                 bit converged = 1'b1);
   cal_record_t record;
   cal.wait_updates(1);
   record = cal.last();
@@ -15,7 +15,7 @@ endtask
 task automatic test_cal_track_rule(tic_env env);
   localparam int DEPTH = 12;
   tic_cal_steps cal = new(env);
-  int unsigned slip_at;
+  int unsigned  slip_at;
 
   tb_watchdog_cycles = 140000;
   // errors small enough that every update passes CONV

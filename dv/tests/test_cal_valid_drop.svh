@@ -23,10 +23,10 @@ task automatic test_cal_valid_drop(tic_env env);
       int unsigned at = env.sb.next_guard(env.vif.cycle) + drop_at[i];
       env.drv.drop_valid(at, 1);
       while (env.sb.aborts_seen == aborts && env.vif.cycle < at + 2 * GUARD_CLOCKS)
-        env.vif.wait_cycles(1);
+      env.vif.wait_cycles(1);
       tb_check(env.sb.aborts_seen == aborts + 1, $sformatf("%s: model took no abort", what));
       for (int k = 0; k < 4 && (env.sb.state() != CAL_TRACK || env.sb.held); k++)
-        cal.wait_updates(1);
+      cal.wait_updates(1);
       tb_check(env.sb.state() == CAL_TRACK, $sformatf("%s: model did not return to track", what));
       cal.check_store(what);
       cal.check_counter(CNT_SLIP, what);

@@ -318,7 +318,7 @@ module tic_ref_cal_selftest;
     base += INTERVAL * NUM_CHANNELS;
     check_eq(est.reference_interval(), INTERVAL, "one aborted slipped batch keeps the reference");
     late[4] = 200;
-    closed = run_batch(est, MODE_16WAY, base, late, 2, result);
+    closed  = run_batch(est, MODE_16WAY, base, late, 2, result);
     check(closed && result.slips != 0, "second batch slips");
     check_eq(est.reference_interval(), 0, "the second slipped batch in a row clears the reference");
   endtask
@@ -610,9 +610,9 @@ module tic_ref_cal_selftest;
   // ROLLBACK
   task automatic test_rollback();
     applied_t applied = default_applied(MODE_16WAY);
-    store_t store = ref_neutral_store();
-    store_t last_good = ref_neutral_store();
-    store_t result;
+    store_t   store = ref_neutral_store();
+    store_t   last_good = ref_neutral_store();
+    store_t   result;
     for (int m = 0; m < NUM_CHANNELS; m++) begin
       store[m].gain = gain_t'(65536 + 100 * m);
       store[m].offset = offset_t'(-50 * m);
@@ -627,7 +627,8 @@ module tic_ref_cal_selftest;
     result = ref_rollback(store, last_good, applied);
     for (int m = 0; m < NUM_CHANNELS; m++) begin
       check_eq(result[m].gain, store[m].gain, $sformatf("frozen gain of channel %0d kept", m));
-      check_eq(result[m].offset, store[m].offset, $sformatf("override offset of channel %0d kept", m));
+      check_eq(result[m].offset, store[m].offset, $sformatf("override offset of channel %0d kept", m
+               ));
       check_eq(result[m].skew, (-3000 * m < -20000) ? -20000 : -3000 * m, $sformatf(
                "automatic skew of channel %0d restored and clamped", m));
     end
@@ -646,13 +647,13 @@ module tic_ref_cal_selftest;
     chan_sums_t highpass, offset, interval;
     for (int m = 0; m < NUM_CHANNELS; m++) begin
       highpass[m] = 1000000;
-      offset[m] = 0;
+      offset[m]   = 0;
       interval[m] = 5000;
     end
     check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
           "every limit off");
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 1) == 3'b100,
-          "a slip rejects the skew part with the limits off");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 1
+          ) == 3'b100, "a slip rejects the skew part with the limits off");
 
     // gain: (max - min) 256 C > GAIN sum, at the edge of GAIN = 1
     cfg.spread_gain = 8'd1;
@@ -660,8 +661,8 @@ module tic_ref_cal_selftest;
     check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
           "gain spread below the limit");
     highpass[3] = 1000000 + 3908;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 3'b001,
-          "gain spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0
+          ) == 3'b001, "gain spread above the limit");
     highpass[3] = 1000000;
 
     // offset: max - min > OFFSET 16 2^k
@@ -670,8 +671,8 @@ module tic_ref_cal_selftest;
     check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval, 0) == 0,
           "offset spread at the limit");
     offset[0] = 2 * 16 * 4096 + 1;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval, 0) ==
-              3'b010, "offset spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval, 0
+          ) == 3'b010, "offset spread above the limit");
 
     // offset in track: (max - min) 16 > OFFSET_TRACK 2^k, only in track
     cfg.spread_offset = 8'd0;
@@ -680,8 +681,8 @@ module tic_ref_cal_selftest;
     check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
           "offset track spread at the limit");
     offset[0] = 4 * 4096 + 1;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) ==
-              3'b010, "offset track spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0
+          ) == 3'b010, "offset track spread above the limit");
     check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_HOLD, highpass, offset, interval, 0) == 0,
           "offset track limit off outside track");
 
@@ -690,8 +691,8 @@ module tic_ref_cal_selftest;
     offset[5] = 1000000;
     check(ref_spread_reject(MODE_8WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
           "odd channel ignored in 8-way mode");
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) ==
-              3'b010, "odd channel counted in 16-way mode");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0
+          ) == 3'b010, "odd channel counted in 16-way mode");
     offset[5] = 0;
 
     // skew
@@ -700,8 +701,8 @@ module tic_ref_cal_selftest;
     check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
           "skew spread below the limit");
     interval[15] = 5000 + 79;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) ==
-              3'b100, "skew spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0
+          ) == 3'b100, "skew spread above the limit");
   endtask
 
   // SAMPLE AND SUB-BLOCK CAUSES
@@ -719,14 +720,15 @@ module tic_ref_cal_selftest;
     g[4] = 500;
     result = qual.push_beat(MODE_16WAY, cfg, g, '0, '0, '0, 1'b0, 1'b1, 1'b1);
     check(result.impulse == '0, "no impulse without a predecessor");
-    g[4] = 300;
-    g[6] = 201;
+    g[4]   = 300;
+    g[6]   = 201;
     result = qual.push_beat(MODE_16WAY, cfg, g, '0, '0, '0, 1'b0, 1'b0, 1'b1);
     check(result.impulse == 16'h0040 && result.causes == '0, "impulse above 2 THRESH only");
-    g[4] = 0;
-    g[6] = 0;
+    g[4]   = 0;
+    g[6]   = 0;
     result = qual.push_beat(MODE_16WAY, cfg, g, '0, '0, '0, 1'b0, 1'b0, 1'b1);
-    check(result.impulses == 2 && result.causes[CAUSE_IMPULSE], "the third impulse reaches the limit");
+    check(result.impulses == 2 && result.causes[CAUSE_IMPULSE],
+          "the third impulse reaches the limit");
 
     // 8-way predecessor: lane j + 8 follows lane j of its own beat
     qual.restart();
