@@ -766,6 +766,7 @@ class tic_scoreboard;
     if (c.rollback) log_event(EV_ROLLBACK, lo, hi);
     if (c.update) begin
       log_event(EV_REJECT, lo, hi, longint'(c.rejected));
+      log_event(EV_ABORT, lo, hi, longint'(c.rejected));
       log_event(EV_CONVERGED, lo, hi, longint'(c.entered_track));
       log_event(EV_HOLD, lo, hi, longint'(c.entered_hold));
     end
