@@ -158,6 +158,27 @@ Top-level tests
        worst spur of the window may be at most 1.5 dB above the float loop
        model's for the same draw, and the SNDR must be within 1.0 dB of it.
 
+Qualification and rollback in the scoreboard
+---------------------------------------------
+
+The scoreboard's model forms the impulse flags, the abort causes, the clip and
+impulse counts of a batch and the tone and power tests of every sub-block from
+the gocorr output that it predicts, and the batch-end rejects from its own
+statistics. The time at which a hold ends depends on sub-block boundaries that
+the specification bounds but does not fix, so the model follows the framer's
+``abort_i`` and ``hold_i`` and checks them instead of predicting them:
+
+* every cause of the model while calibration is on must meet an abort within
+  34 clocks or a hold in force, and every abort must have such a cause,
+* the first guard after a hold must start at least one sub-block and at most
+  ``GOCORR_LATENCY + 523`` clocks after the last disturbed beat, with the
+  hold low,
+* a batch counts as aborted only when the framer does not show its last beat.
+
+Last-good, the batch copy, host and automatic rollbacks, commits while held
+and the state machine's abort rule are modelled exactly, and every swap they
+cause is compared with u_coef and the output stream like any other.
+
 Planned tests
 -------------
 

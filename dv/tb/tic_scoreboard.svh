@@ -186,9 +186,9 @@ class tic_scoreboard;
   int unsigned segment_first_clock;
 
   // QUALIFICATION AND ROLLBACK MODEL
-  // Set once tic_qual drives the framer, core control and the counters. Until then the model
-  // expects no abort, hold, qualification reject or CNT_ABORT_* and CNT_IMPULSE step.
-  static bit qual_connected = 1'b0;
+  // Cleared, the model expects no abort, hold, qualification reject or CNT_ABORT_* and
+  // CNT_IMPULSE step, as before tic_qual drove the framer and core control.
+  static bit qual_connected = 1'b1;
   tic_ref_cal_pkg::tic_ref_qual_check qual_check;
   qual_cfg_t batch_qual;  // latched at the guard start
   store_t last_good;
@@ -208,6 +208,7 @@ class tic_scoreboard;
   bit last_probe[int unsigned];  // batch_last on u_ingest.beat_o
   cause_mask_t abort_claim[int unsigned];  // the model's cause of each design abort
   int unsigned aborts_seen;
+  cal_state_e abort_origin;  // state before the last abort
   int unsigned last_update_guard;  // input cycle at which the model took the last update
   bit last_update_rolled_back;
   int unsigned rollbacks_modelled;
@@ -564,6 +565,9 @@ class tic_scoreboard;
     end
     bank = bank_of_epoch[epoch];
     coef_ok = beat_fitness(epoch, cycle, at);
+    // an abort from track makes the beats stamped from the clock after it unfit, and the model
+    // takes the abort only a few beats later
+    if (coef_ok == 1 && abort_near(at)) coef_ok = -1;
 
     beat = input_beat(at);
 
@@ -578,6 +582,12 @@ class tic_scoreboard;
     impulse = cal_clock(at, 1'b1, ref_gocorr_beat(beat.x, bank), beat);
     push_slot(1'b1, beat, bank, coef_ok, impulse);
     check_ready();
+  endfunction
+
+  protected function bit abort_near(int unsigned at);
+    for (int unsigned q = at; q <= at + 2 * INGEST_LATENCY + 2; q++)
+    if (abort_probe.exists(q)) return 1'b1;
+    return 1'b0;
   endfunction
 
   // beat whose last input clock is at, with the 8-way pairing
@@ -1228,6 +1238,7 @@ class tic_scoreboard;
     cal_state_e prior_state = fsm.state;
     cause_mask_t causes = abort_claim.exists(q) ? abort_claim[q] : '0;
     aborts_seen++;
+    abort_origin = prior_state;
     if (!abort_claim.exists(q))
       tb_fail($sformatf("sb: the design aborts in cycle %0d, the model has no cause before it", q));
     if (held) tb_fail($sformatf("sb: the design aborts in cycle %0d while a hold is in force", q));

@@ -9,7 +9,6 @@ task automatic test_cal_rollback_abort(tic_env env);
   store_t live;
   int unsigned at;
   int unsigned rollbacks;
-  cal_state_e origin;
 
   tb_watchdog_cycles = 100000;
   cal.setup(DEPTH, 0.6, 0.01, 0.002, 0.03);
@@ -33,7 +32,6 @@ task automatic test_cal_rollback_abort(tic_env env);
 
   // ABORTED BATCH
   rollbacks = env.sb.rollbacks_modelled;
-  origin = env.sb.state();
   at = steps.next_accum(2000);
   env.drv.pulse_interf(at, 2);
   steps.wait_abort("interference with automatic rollback", at);
@@ -54,6 +52,6 @@ task automatic test_cal_rollback_abort(tic_env env);
   cal.check_final("after the abort");
 
   // RECOVERY
-  steps.after_hold("update after the rollback", origin, 1'b0);
+  steps.after_hold("update after the rollback", env.sb.abort_origin, 1'b0);
   cal.check_final("rollback after abort end");
 endtask
