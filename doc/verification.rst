@@ -56,8 +56,9 @@ Top-level tests
        gives no slip, and four skew updates match the model
    * - ``cal_valid_drop``
      - ``adc_valid`` low for one clock in mid-batch, in the last guard clock
-       and in the last accumulated clock skips differences without a slip,
-       and the loop stays in track
+       and in the last accumulated clock aborts once, counts in
+       ``CNT_ABORT_INVALID`` and not in ``CNT_SLIP``, and the loop returns to
+       track
    * - ``cal_mu_midbatch``
      - ``MU`` written in the middle of a batch is used from the next batch on,
        and the update of the batch in progress keeps the old value
