@@ -20,6 +20,7 @@ package tic_ref_cal_pkg;
   localparam int ACCUM_LIMIT_LOG2 = 18;  // samples per channel
   localparam longint PHASE_SPAN = longint'(1) <<< PHASE_W;
   localparam int GAIN_EST_SHIFT = 2;  // E is twice the relative error with one more fraction bit
+  localparam int SLIP_WINDOW_SHIFT = 2;  // half width of the slip window, R' / 4
 
   typedef longint chan_sums_t[NUM_CHANNELS];
 
@@ -189,7 +190,7 @@ package tic_ref_cal_pkg;
     bit pass = 1;
     if (reference != 0) begin
       longint centre = scale * reference;
-      longint reach = centre >>> 2;
+      longint reach = centre >>> SLIP_WINDOW_SHIFT;
       pass = diff >= centre - reach && diff <= centre + reach;
     end
     if (nominal_max != 0) pass = pass && diff >= scale * nominal_min && diff <= scale * nominal_max;
