@@ -55,6 +55,9 @@ The calibration state is off, acquire, track or hold, and it is read in
   That update counts in the new run like any other, so a return to acquire
   needs one more converged update to reach track.
 * Track stays in track on an update that is not converged.
+* Only updates move the state and the run. The idle periods of a duty cycle
+  give no update, so they neither extend nor end the run (see "Duty cycle"
+  below).
 
 An update's outcome takes effect in the clock after the swap that carries it,
 so the state, the convergence run and the ``CONVERGED``, ``HOLD`` and
@@ -96,10 +99,10 @@ rejected.
 
 We form the highpass ``h = (x - x_prev) / 2`` of each channel's own sequence
 inside tic_qual instead of reading it from tic_gain_est. The highpass, the
-impulse detector and the sub-block tests are never clock gated. A later
-estimator duty cycle gates only the batch accumulators and the update logic, so
-the qualified bit and the abort causes stay valid for every sample in every
-batch period. The predecessor of a sample follows tic_gain_est (lane j of the
+impulse detector and the sub-block tests are never clock gated. The
+estimator duty cycle (see "Duty cycle" below) gates only the estimators and
+the update logic, so the qualified bit and the abort causes stay valid for
+every sample in every batch period. The predecessor of a sample follows tic_gain_est (lane j of the
 previous valid beat, and in 8-way mode lane j + 8 of the previous beat for
 lane j and lane j of the same beat for lane j + 8). A sample whose predecessor
 is unknown, after a bubble or a mode change, gets a difference of 0.
@@ -362,6 +365,88 @@ The following rules bind the parts that are not built yet.
 * An aborted batch rolls back like a batch with a rejected part when
   ``ROLLBACK_AUTO`` is applied, and that rollback follows the same 128-clock
   rule.
+
+Duty cycle
+----------
+
+``BATCH.DUTY`` (D, 0 to 15) runs the estimators on one batch period in every
+D + 1. The framer frames every period the same way, a guard followed by N
+samples per channel, and marks each period active or idle. Only an active
+period carries ``batch_first`` and ``batch_last``, so only an active batch
+is accumulated, counts in ``CNT_BATCH`` and gives an update. An idle period
+shows its guard beats and no other marker. tic_qual starts its sub-blocks at
+every guard start and counts samples from there, so it checks every sample of
+both kinds of period.
+
+Which periods are active
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The framer counts the idle periods that reached their last sample since the
+last active batch reached its last beat. The rules below decide at each guard
+start, with the DUTY latched at that guard start.
+
+* A period is active when the count is at least DUTY. With D = 0 every period
+  is active, and a DUTY written during a run of idle periods applies from the
+  next guard start.
+* The first period after calibration is enabled, after a core reset and after
+  a drain is active.
+* An active period that ends before its last beat (by an abort, a hold or a
+  stop) makes the next period active, however long the hold lasts.
+* An update with a rejected part (``rejected_o`` of tic_lms not zero with
+  ``update_done_o``) asks for a retry. The update ends in the guard of the
+  next period, so a retry turns that period active when it is idle, before
+  its first accumulated beat. A retry that arrives while the framer is
+  stopped, or in the accumulation of an idle period, makes the next period
+  active. A retry during an active period changes nothing.
+* An idle period that ends early (abort, hold) is not counted, so the framer
+  starts again with a guard and the count it had. This also means the first
+  active batch after a disturbance that hit only idle periods can be up to D
+  periods after the hold ends.
+
+An active batch is therefore retried in the next batch period after an abort
+or a rejection, and never D periods later. Qualification runs in idle periods
+as in active ones, so a disturbance raises its abort and hold and counts in
+``CNT_ABORT_*`` even when no batch is accumulating.
+
+Settings, commits and states
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every period latches the batch settings at its first guard beat, idle or
+active. The depth sets the length of the period, so an idle period is
+``256 + N`` clocks like an active one, and the ``QUAL_*`` thresholds serve
+tic_qual in both. An active batch and its update use the settings latched at
+its own guard start. A retry that turns an idle period active uses the
+settings that period latched.
+
+Every guard start is a commit point, idle or active. At the guard start after
+an idle period no update is pending, so the build follows the load at once. A
+host commit therefore waits at most one batch period whatever D is.
+
+The state machine sees only updates. Two converged updates in a row reach
+track even when they are D + 1 periods apart, and a hold ends with the update
+of the retried batch in the next period. ``STATUS`` and the convergence run
+keep their values through idle periods.
+
+Clock gating
+~~~~~~~~~~~~
+
+tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms run on one
+clock from a tic_clock_gate in tic_top. The framer's enable opens in the
+clock in which the guard of an active period starts, or in which a retry
+turns an idle guard active. It stays open while the period runs and for 256
+clocks after it ends, whether by its last beat, an abort or a stop. That tail
+covers the update, which is done at most 112 clocks after the last beat, and
+lets every estimator see the guard or the abort that closes its window, so no
+valid pulse is left high while the clock stands. The gate also opens in any
+clock with a reference clear or an update clear from core control.
+``test_mode_i`` forces it open.
+
+The gated units hold their state while the clock is stopped, and the gate
+opens at least 140 clocks before the first accumulated beat of a batch, which
+refills every pipeline and predecessor register from the guard. Gating therefore changes no result, and the core
+behaves the same with ``test_mode_i`` high. tic_qual, tic_coef, core control,
+the framer and the correction path are never gated. With D = 0 the gate stays
+open for as long as calibration runs.
 
 Resets
 ------

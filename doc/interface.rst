@@ -529,7 +529,8 @@ above W-1.
      - ``BATCH``
      - RW
      - 0x0000000E
-     - 4:0 ``DEPTH`` (12 to 18), 11:8 ``DUTY``
+     - 4:0 ``DEPTH`` (12 to 18), 11:8 ``DUTY`` (idle batch periods after
+       each active one, see ``doc/calibration.rst``)
    * - 0x014
      - ``MU``
      - RW

@@ -80,6 +80,10 @@ Correction path
      - in
      - logic
      - pulse, abandon the batch in progress
+   * - ``retry_i``
+     - in
+     - logic
+     - pulse, the update of the last active batch had a rejected part
    * - ``beat_o``
      - out
      - ``beat_t``
@@ -96,10 +100,22 @@ Correction path
      - out
      - ``batch_cfg_t``
      - settings of the batch on ``beat_o``
+   * - ``est_en_o``
+     - out
+     - logic
+     - clock enable of the estimators and the update path
    * - ``clip_count_o``
      - out
      - 5 bits
      - clipped samples captured this clock
+
+The framer frames idle periods of the duty cycle like active ones but leaves
+out their ``batch_first`` and ``batch_last``. ``guard_start_o`` pulses for
+every period. ``est_en_o`` is registered with ``beat_o`` and is high from the
+first guard beat of an active period (or from the clock after a ``retry_i``
+that turned its guard active) until 255 clocks after the clock that shows the
+period's last beat or in which the period was abandoned. The rules are in
+"Duty cycle" of ``doc/calibration.rst``.
 
 .. list-table:: tic_gocorr
    :header-rows: 1
@@ -497,6 +513,11 @@ tic_top connects them as follows.
   Its stage controls are the applied ones, and ``reject_i`` is tied to 0.
 * The two divider requesters are each gated by their own valid and merged
   by an OR. A collision is asserted never to happen.
+* tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms share one
+  tic_clock_gate. Its enable is ingest's ``est_en_o`` or'ed with core
+  control's ``ref_clear_o`` and ``update_clear_o``, and ``test_mode_i``
+  forces it open. ``retry_i`` of ingest is ``update_done_o`` of tic_lms with
+  ``rejected_o`` not zero.
 
 .. list-table:: tic_div (latency 27, one request per clock)
    :header-rows: 1

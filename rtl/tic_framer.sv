@@ -12,16 +12,23 @@ module tic_framer
     input  logic       hold_i,
     input  logic       abort_i,
     input  batch_cfg_t batch_cfg_i,
+    input  logic       retry_i,        // the update of the last active batch had a rejected part
     output beat_t      beat_o,
     output logic       guard_start_o,
-    output batch_cfg_t batch_cfg_o
+    output batch_cfg_t batch_cfg_o,
+    output logic       est_en_o        // clock enable of the estimators and the update path
 );
 
   localparam int COUNT_W = DEPTH_LOG2_MAX;
   localparam int GUARD_BEATS_16WAY = GUARD_CLOCKS;
   localparam int GUARD_BEATS_8WAY = GUARD_CLOCKS / 2;
+  localparam int DUTY_W = 4;
+  localparam int LINGER_CLOCKS = GUARD_CLOCKS;  // enable kept after an active period ends
+  localparam int LINGER_W = $clog2(LINGER_CLOCKS + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [DUTY_W-1:0] duty_t;
+  typedef logic [LINGER_W-1:0] linger_t;
 
   typedef enum logic [1:0] {
     FRAME_IDLE  = 2'd0,
@@ -48,6 +55,15 @@ module tic_framer
   logic mark_first;
   logic mark_last;
   logic [DEPTH_LOG2_W-1:0] accum_log2;
+  logic active_q;
+  logic active_d;
+  logic due_q;  // the next period must be active
+  logic due_d;
+  duty_t idle_run_q;  // idle periods completed since the last active batch
+  duty_t idle_run_d;
+  linger_t linger_q;
+  linger_t linger_d;
+  logic est_en_q;
 
   // CONTROL
   assign stop = !cal_en_i || hold_i || drain_i;
@@ -116,6 +132,45 @@ module tic_framer
     end
   end
 
+  // DUTY CYCLE
+  // A period is active when DUTY idle periods have passed since the last active batch, or when
+  // one is due. A stop, a restart and an abandoned active batch make one due, and a retry
+  // during an idle guard turns that period active before its first accumulated beat.
+  always_comb begin
+    active_d = active_q;
+    due_d = due_q || !cal_en_i || drain_i;
+    idle_run_d = idle_run_q;
+
+    if (state_q != FRAME_IDLE && state_now == FRAME_IDLE && active_q) begin
+      due_d = 1'b1;
+    end
+
+    if (start) begin
+      active_d = due_d || retry_i || (idle_run_q >= batch_cfg_i.duty);
+      due_d = 1'b0;
+    end else if (retry_i) begin
+      if (state_now == FRAME_GUARD) begin
+        active_d = 1'b1;
+      end else if (!(state_now == FRAME_ACCUM && active_q)) begin
+        due_d = 1'b1;
+      end
+    end
+
+    if (mark_last) begin
+      idle_run_d = active_d ? '0 : idle_run_q + duty_t'(1);
+    end
+  end
+
+  // ESTIMATOR CLOCK ENABLE
+  // The enable opens with the guard of an active period and stays open for a guard length after
+  // the period ends, which covers the update and lets every unit see the next guard or abort.
+  always_comb begin
+    linger_d = (linger_q != '0) ? linger_q - linger_t'(1) : '0;
+    if (active_d && state_d != FRAME_IDLE) begin
+      linger_d = linger_t'(LINGER_CLOCKS);
+    end
+  end
+
   // OUTPUT BEAT
   always_comb begin
     beat_d = beat_i;
@@ -126,8 +181,8 @@ module tic_framer
       beat_d.side.interf = '0;
     end
     beat_d.side.guard = mark_guard;
-    beat_d.side.batch_first = mark_first;
-    beat_d.side.batch_last = mark_last;
+    beat_d.side.batch_first = mark_first && active_d;
+    beat_d.side.batch_last = mark_last && active_d;
   end
 
   // REGISTERS
@@ -139,12 +194,22 @@ module tic_framer
       batch_cfg_q <= '0;
       beat_q <= '0;
       guard_start_q <= 1'b0;
+      active_q <= 1'b0;
+      due_q <= 1'b1;
+      idle_run_q <= '0;
+      linger_q <= '0;
+      est_en_q <= 1'b0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
       accum_last_q <= accum_last_d;
       beat_q <= beat_d;
       guard_start_q <= start;
+      active_q <= active_d;
+      due_q <= due_d;
+      idle_run_q <= idle_run_d;
+      linger_q <= linger_d;
+      est_en_q <= linger_d != '0;
       if (start) begin
         batch_cfg_q <= batch_cfg_i;
       end
@@ -154,6 +219,7 @@ module tic_framer
   assign beat_o = beat_q;
   assign guard_start_o = guard_start_q;
   assign batch_cfg_o = batch_cfg_q;
+  assign est_en_o = est_en_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -211,6 +277,9 @@ module tic_framer
               (beat_o.side.guard && !prev_slot_guard_q) |-> guard_start_o)
   `TIC_ASSERT(guard_count, clk_i, rst_ni,
               (state_q == FRAME_GUARD) |-> (count_q < count_t'(GUARD_BEATS_16WAY)))
+  `TIC_ASSERT(idle_run_in_range, clk_i, rst_ni, (mark_last && !active_d) |-> idle_run_q != '1)
+  `TIC_ASSERT(active_batch_enabled, clk_i, rst_ni,
+              (beat_o.side.batch_first || beat_o.side.batch_last) |-> est_en_o)
   `TIC_ASSERT(state_known, clk_i, rst_ni, state_q inside {FRAME_IDLE, FRAME_GUARD, FRAME_ACCUM})
 
   // SAMPLE PASS-THROUGH

@@ -336,6 +336,18 @@ module tic_gain_est
     end
   end
 
+  // The clock may be gated through a reset, so a sample before the reset must not serve as the
+  // previous value of the first edge after it.
+  logic live_q;  // a clock edge has passed since reset
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   `TIC_ASSERT_INIT(addends_fit_low_part, LOW_W > DIFF_SQ_W && LOW_W > SAMPLE_SQ_W + 1)
   `TIC_ASSERT_INIT(sums_hold_largest_batch, DEPTH_LOG2_MAX + SAMPLE_SQ_LOG2 < POWER_W)
   `TIC_ASSERT(no_accumulator_overflow, clk_i, rst_ni, top_overflow == '0)
@@ -343,8 +355,8 @@ module tic_gain_est
   `TIC_ASSERT(batch_has_predecessor, clk_i, rst_ni, add_ctrl_q.accum |-> add_ctrl_q.prev_ok)
   `TIC_ASSERT(no_impulse_in_bubble, clk_i, rst_ni, !square_ctrl_q.valid |-> impulse_o == '0)
   `TIC_ASSERT(sums_pulse, clk_i, rst_ni, sums_valid_o |=> !sums_valid_o)
-  `TIC_ASSERT(sums_hold_between_pulses, clk_i, rst_ni, !sums_valid_o |-> $stable(highpass_sum_o)
-                                                       && $stable(broadband_sum_o))
+  `TIC_ASSERT(sums_hold_between_pulses, clk_i, rst_ni,
+              live_q && !sums_valid_o |-> $stable(highpass_sum_o) && $stable(broadband_sum_o))
   `TIC_ASSERT(odd_channels_idle_in_8way, clk_i, rst_ni,
               add_ctrl_q.valid && add_ctrl_q.mode == MODE_8WAY |-> odd_busy == '0)
   /* verilator lint_on SYNCASYNCNET */

@@ -19,10 +19,12 @@ module tic_ingest
     input  batch_cfg_t                    batch_cfg_i,
     input  logic                          hold_i,
     input  logic                          abort_i,
+    input  logic                          retry_i,
     output beat_t                         beat_o,
     output phase_vec_t                    phase_o,        // same delay as beat_o
     output logic                          guard_start_o,
     output batch_cfg_t                    batch_cfg_o,
+    output logic                          est_en_o,
     output logic       [     COUNT_W-1:0] clip_count_o    // same delay as beat_o
 );
 
@@ -187,9 +189,11 @@ module tic_ingest
       .hold_i       (hold_i),
       .abort_i      (abort_i),
       .batch_cfg_i  (batch_cfg_i),
+      .retry_i      (retry_i),
       .beat_o       (beat_o),
       .guard_start_o(guard_start_o),
-      .batch_cfg_o  (batch_cfg_o)
+      .batch_cfg_o  (batch_cfg_o),
+      .est_en_o     (est_en_o)
   );
 
   // CLIP COUNT

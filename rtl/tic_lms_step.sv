@@ -142,10 +142,25 @@ module tic_lms_step
   // CHECKS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
+  localparam int LEAK_STAGE = 4;  // clock edges from error_i to leak_biased_q
+
+  // The stages have no reset and the clock may be gated from power-up, so the width check
+  // waits until the first input has reached the stage it checks.
+  logic [2:0] primed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      primed_q <= '0;
+    end else if (primed_q != 3'(LEAK_STAGE)) begin
+      primed_q <= primed_q + 3'(1);
+    end
+  end
+
   `TIC_ASSERT_INIT(shift_covers_error, (1 << SHIFT_W) > BIASED_W)
   `TIC_ASSERT_INIT(sum_holds_neutral, $clog2(NEUTRAL + 1) < SUM_W - 1)
-  `TIC_ASSERT(leak_sum_fits, clk_i, rst_ni,
-              leak_biased_q[LEAK_SUM_W-1] == leak_biased_q[LEAK_SUM_W-2])
+  `TIC_ASSERT(
+      leak_sum_fits, clk_i, rst_ni,
+      primed_q == 3'(LEAK_STAGE) |-> leak_biased_q[LEAK_SUM_W-1] == leak_biased_q[LEAK_SUM_W-2])
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -8,9 +8,7 @@ module tic_top
     input logic clk_i,
     input logic rst_ni,
     input logic presetn_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // no clock gate in the design yet
     input logic test_mode_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // CONVERTER
     input logic                            adc_valid_i,
@@ -106,6 +104,9 @@ module tic_top
   logic update_live;
   logic update_clear;
   logic ref_clear;
+  logic batch_retry;
+  logic est_en;
+  logic est_clk;
 
   logic gain_sums_valid;
   logic [NUM_CHANNELS-1:0][POWER_W-1:0] highpass_sum;
@@ -190,12 +191,26 @@ module tic_top
       .batch_cfg_i  (batch_cfg),
       .hold_i       (1'b0),
       .abort_i      (1'b0),
+      .retry_i      (batch_retry),
       .beat_o       (ingest_beat),
       .phase_o      (phase),
       .guard_start_o(guard_start),
       .batch_cfg_o  (batch_cfg_framed),
+      .est_en_o     (est_en),
       .clip_count_o (clip_count)
   );
+
+  // ESTIMATOR CLOCK
+  // The gate also opens for the clears of core control, which can arrive between active batches.
+  tic_clock_gate u_est_gate (
+      .clk_i      (clk_i),
+      .en_i       (est_en || ref_clear || update_clear),
+      .test_mode_i(test_mode_i),
+      .clk_o      (est_clk)
+  );
+
+  // A batch whose update has a rejected part is framed again in the next period.
+  assign batch_retry = update_done && (update_rejected != '0);
 
   // GAIN AND OFFSET
   tic_gocorr u_gocorr (
@@ -326,7 +341,7 @@ module tic_top
   // ESTIMATORS
   // Impulses matter only to qualification, which is not built, so the threshold is tied off.
   tic_gain_est u_gain_est (
-      .clk_i           (clk_i),
+      .clk_i           (est_clk),
       .rst_ni          (core_rst_n),
       .beat_i          (gocorr_beat),
       .impulse_thresh_i('0),
@@ -337,7 +352,7 @@ module tic_top
   );
 
   tic_off_est u_off_est (
-      .clk_i       (clk_i),
+      .clk_i       (est_clk),
       .rst_ni      (core_rst_n),
       .beat_i      (gocorr_beat),
       .sums_valid_o(offset_sums_valid),
@@ -347,7 +362,7 @@ module tic_top
   tic_skew_est #(
       .DIV_KIND(SKEW_KIND)
   ) u_skew_est (
-      .clk_i            (clk_i),
+      .clk_i            (est_clk),
       .rst_ni           (core_rst_n),
       .phase_i          (skew_phase_q),
       .accum_i          (skew_accum),
@@ -384,7 +399,7 @@ module tic_top
   end
 
   tic_div u_div (
-      .clk_i      (clk_i),
+      .clk_i      (est_clk),
       .rst_ni     (core_rst_n),
       .req_valid_i(div_req_valid),
       .req_num_i  (div_req_num),
@@ -405,7 +420,7 @@ module tic_top
       .SKEW_KIND(SKEW_KIND),
       .GAIN_KIND(GAIN_KIND)
   ) u_lms (
-      .clk_i          (clk_i),
+      .clk_i          (est_clk),
       .rst_ni         (core_rst_n),
       .clear_i        (update_clear),
       .mode_i         (update_mode_q),

@@ -19,6 +19,7 @@ module tb_ingest;
     bit         cal_en;
     bit         hold;
     bit         abort;
+    bit         retry;
     batch_cfg_t cfg;
   } cycle_rec_t;
 
@@ -44,10 +45,12 @@ module tb_ingest;
   batch_cfg_t batch_cfg;
   logic hold;
   logic abort;
+  logic retry;
   beat_t beat;
   phase_vec_t phase_vec;
   logic guard_start;
   batch_cfg_t batch_cfg_out;
+  logic est_en;
   logic [COUNT_W-1:0] clip_count;
 
   tic_ingest dut (
@@ -64,10 +67,12 @@ module tb_ingest;
       .batch_cfg_i  (batch_cfg),
       .hold_i       (hold),
       .abort_i      (abort),
+      .retry_i      (retry),
       .beat_o       (beat),
       .phase_o      (phase_vec),
       .guard_start_o(guard_start),
       .batch_cfg_o  (batch_cfg_out),
+      .est_en_o     (est_en),
       .clip_count_o (clip_count)
   );
 
@@ -81,6 +86,9 @@ module tb_ingest;
   bit knob_cal_en;
   bit knob_hold;
   bit knob_abort;  // one clock, cleared after use
+  bit knob_retry;  // one clock, cleared after use
+  int knob_duty;  // requested DUTY, or -1 for a new random value every clock
+  int knob_retry_permille;
   int knob_depth;
   int knob_invalid_permille;
   int knob_ovr_permille;
@@ -106,6 +114,13 @@ module tb_ingest;
   int frame_pos;  // slot beats since the batch started, -1 when idle
   batch_cfg_t frame_cfg;
 
+  // duty cycle, from the rules of the calibration document
+  bit period_active;  // the period in progress (or the last one) is an active batch
+  bit active_due;  // the next period starts active
+  int idle_run;  // idle periods completed since the last active batch
+  int linger;  // clocks left of the estimator enable
+  bit expect_est_en;
+
   // COVERAGE
   int cover_last[2][DEPTH_LOG2_MAX+1];
   int cover_abort_guard[2];
@@ -117,6 +132,13 @@ module tb_ingest;
   int cover_clip_samples;
   int cover_continuity[2];
   int cover_latch_change;
+  int cover_active_periods;
+  int cover_idle_periods;
+  int cover_retry_guard;
+  int cover_retry_due;
+  int cover_abandoned_active;
+  int cover_gate_closed;
+  int cover_duty_max;
 
   // tag continuity across consecutive valid beats
   bit chain_known;
@@ -124,6 +146,7 @@ module tb_ingest;
   mode_e chain_mode;
   int chain_cycle;
   int tag_check_from;
+  bit est_en_prev;
 
   function automatic int slot_of(int at);
     return at % HISTORY;
@@ -150,6 +173,7 @@ module tb_ingest;
     r.cal_en = 1'b0;
     r.hold = 1'b0;
     r.abort = 1'b0;
+    r.retry = 1'b0;
     r.cfg = '0;
     return r;
   endfunction
@@ -185,8 +209,9 @@ module tb_ingest;
     r.cal_en = knob_cal_en;
     r.hold = knob_hold;
     r.abort = knob_abort;
+    r.retry = knob_retry || ($urandom_range(999) < knob_retry_permille);
     r.cfg.depth_log2 = DEPTH_LOG2_W'(knob_depth);
-    r.cfg.duty = 4'($urandom);
+    r.cfg.duty = (knob_duty < 0) ? 4'($urandom) : 4'(knob_duty);
     r.cfg.mu_gain = 4'($urandom);
     r.cfg.mu_offset = 4'($urandom);
     r.cfg.mu_skew = 4'($urandom);
@@ -208,6 +233,7 @@ module tb_ingest;
     cal_en = r.cal_en;
     hold = r.hold;
     abort = r.abort;
+    retry = r.retry;
     batch_cfg = r.cfg;
   endfunction
 
@@ -311,37 +337,71 @@ module tb_ingest;
     bit is_8way;
     bit stop;
 
+    bit start;
+
     expect_guard_start = 1'b0;
     is_8way = (e.beat.side.mode == MODE_8WAY);
     stop = !control.cal_en || control.hold || e.drain;
+    guard_beats = is_8way ? GUARD_CLOCKS / 2 : GUARD_CLOCKS;
 
+    // an abandoned active batch is framed again at once, and a restart begins active
     if ((stop || control.abort) && frame_pos >= 0) begin
-      guard_beats = is_8way ? GUARD_CLOCKS / 2 : GUARD_CLOCKS;
       if (frame_pos < guard_beats && control.abort && !stop) cover_abort_guard[is_8way]++;
       if (frame_pos >= guard_beats && control.abort && !stop) cover_abort_accum[is_8way]++;
       if (frame_pos >= guard_beats && control.hold) cover_hold_accum[is_8way]++;
+      if (period_active) begin
+        active_due = 1'b1;
+        cover_abandoned_active++;
+      end
     end
     if (stop || control.abort) frame_pos = -1;
+    if (!control.cal_en || e.drain) active_due = 1'b1;
 
-    if (stop || !e.beat.side.slot || !e.beat.side.valid) return;
-
-    if (frame_pos < 0) begin
+    start = !stop && e.beat.side.slot && e.beat.side.valid && frame_pos < 0;
+    if (start) begin
       frame_pos = 0;
       frame_cfg = control.cfg;
       expect_guard_start = 1'b1;
       cover_guard_start[is_8way]++;
+      period_active = active_due || control.retry || idle_run >= int'(frame_cfg.duty);
+      active_due = 1'b0;
+      if (frame_cfg.duty == 4'd15 && idle_run == 15) cover_duty_max++;
+    end else if (control.retry) begin
+      // a retry turns an idle period active while it is still in its guard
+      if (frame_pos >= 0 && frame_pos < guard_beats) begin
+        if (!period_active) cover_retry_guard++;
+        period_active = 1'b1;
+      end else if (!(frame_pos >= guard_beats && period_active)) begin
+        active_due = 1'b1;
+        cover_retry_due++;
+      end
     end
 
-    guard_beats = is_8way ? GUARD_CLOCKS / 2 : GUARD_CLOCKS;
-    accum_beats = (1 << frame_cfg.depth_log2) / (is_8way ? 2 : 1);
+    if (!stop && e.beat.side.slot && e.beat.side.valid) begin
+      accum_beats = (1 << frame_cfg.depth_log2) / (is_8way ? 2 : 1);
+      expect_beat.side.guard = (frame_pos < guard_beats);
+      expect_beat.side.batch_first = period_active && (frame_pos == guard_beats);
+      expect_beat.side.batch_last = period_active && (frame_pos == guard_beats + accum_beats - 1);
+      if (expect_beat.side.batch_last) cover_last[is_8way][frame_cfg.depth_log2]++;
 
-    expect_beat.side.guard = (frame_pos < guard_beats);
-    expect_beat.side.batch_first = (frame_pos == guard_beats);
-    expect_beat.side.batch_last = (frame_pos == guard_beats + accum_beats - 1);
-    if (expect_beat.side.batch_last) cover_last[is_8way][frame_cfg.depth_log2]++;
+      frame_pos++;
+      if (frame_pos == guard_beats + accum_beats) begin
+        frame_pos = -1;
+        if (period_active) begin
+          idle_run = 0;
+          cover_active_periods++;
+        end else begin
+          idle_run++;
+          cover_idle_periods++;
+        end
+      end
+    end
 
-    frame_pos++;
-    if (frame_pos == guard_beats + accum_beats) frame_pos = -1;
+    // ESTIMATOR ENABLE
+    // open while an active period runs and for one guard length after it ends
+    if (period_active && frame_pos >= 0) linger = GUARD_CLOCKS;
+    else if (linger > 0) linger--;
+    expect_est_en = linger > 0;
   endfunction
 
   // CHECK
@@ -420,6 +480,11 @@ module tb_ingest;
     if (framer_reset) begin
       frame_pos = -1;
       frame_cfg = '0;
+      period_active = 1'b0;
+      active_due = 1'b1;
+      idle_run = 0;
+      linger = 0;
+      expect_est_en = 1'b0;
     end else begin
       e = live ? stage_exp[slot_of(cycle-3)] : empty_stage();
       expect_beat = e.beat;
@@ -449,6 +514,11 @@ module tb_ingest;
     if (batch_cfg_out !== frame_cfg) begin
       report("batch_cfg", $sformatf("got %h expected %h", batch_cfg_out, frame_cfg));
     end
+    if (est_en !== expect_est_en) begin
+      report("est_en", $sformatf("got %b expected %b", est_en, expect_est_en));
+    end
+    if (!framer_reset && !expect_est_en && cycle > 1 && est_en_prev) cover_gate_closed++;
+    est_en_prev = est_en;
 
     if (beat.side.valid && beat.side.interf != '0) cover_interf_beats++;
     if (beat.side.valid && beat.side.invalid != '0) cover_invalid_beats++;
@@ -472,6 +542,12 @@ module tb_ingest;
 
   task automatic run(input int clocks);
     repeat (clocks) @(posedge clk);
+  endtask
+
+  task automatic pulse_retry();
+    knob_retry = 1'b1;
+    run(1);
+    knob_retry = 1'b0;
   endtask
 
   task automatic pulse_abort();
@@ -535,6 +611,8 @@ module tb_ingest;
                  $urandom_range(7, 1));
         4: if ($urandom_range(9) == 0) do_reset($urandom_range(5, 1));
         5: knob_depth = $urandom_range(13, DEPTH_LOG2_MIN);
+        6: knob_duty = ($urandom_range(1) == 0) ? -1 : $urandom_range(3);
+        7: pulse_retry();
         default: run($urandom_range(400, 1));
       endcase
     end
@@ -561,6 +639,9 @@ module tb_ingest;
     knob_cal_en = 1'b1;
     knob_hold = 1'b0;
     knob_abort = 1'b0;
+    knob_retry = 1'b0;
+    knob_duty = 0;
+    knob_retry_permille = 0;
     knob_depth = 12;
     knob_random_codes = 1'b0;
     noise(2);
@@ -575,7 +656,9 @@ module tb_ingest;
     cal_en = 1'b0;
     hold = 1'b0;
     abort = 1'b0;
+    retry = 1'b0;
     batch_cfg = '0;
+    est_en_prev = 1'b0;
 
     // 16-way, depth 12
     $display("16-way depth 12");
@@ -667,6 +750,35 @@ module tb_ingest;
     knob_random_codes = 1'b0;
     tag_check_from = cycle + 5;
 
+    // duty cycle, retries in every part of a period, aborts and holds between active batches
+    $display("duty cycle");
+    noise(1);
+    knob_depth = 12;
+    foreach (cover_last[mode_index]) begin
+      do_drain(3, (mode_index == 0) ? MODE_16WAY : MODE_8WAY, 3);
+      knob_duty = 2;
+      run_batches(7, 0);
+      for (int step = 0; step < 24; step++) begin
+        run(700);
+        pulse_retry();
+      end
+      pulse_abort();
+      run(3000);
+      knob_hold = 1'b1;
+      run(500);
+      knob_hold = 1'b0;
+      run(9000);
+      pulse_abort();
+      run(100);
+      knob_retry_permille = 2;
+      knob_duty = 1;
+      run_batches(8, 0);
+      knob_retry_permille = 0;
+    end
+    knob_duty = 15;
+    run_batches(17, 0);
+    knob_duty = 0;
+
     $display("random control");
     noise(3);
     stress(300000);
@@ -687,6 +799,11 @@ module tb_ingest;
         cover_latch_change == 0) begin
       report("coverage", "flags or latch not exercised");
     end
+    if (cover_active_periods == 0 || cover_idle_periods == 0 || cover_retry_guard == 0 ||
+        cover_retry_due == 0 || cover_abandoned_active == 0 || cover_gate_closed == 0 ||
+        cover_duty_max == 0) begin
+      report("coverage", "duty cycle cases not exercised");
+    end
 
     $display("batches 16-way: depth 12 %0d, 13 %0d, 18 %0d", cover_last[0][12], cover_last[0][13],
              cover_last[0][18]);
@@ -698,6 +815,10 @@ module tb_ingest;
     $display("continuous beats %0d/%0d, interfered beats %0d, invalid beats %0d, clips %0d",
              cover_continuity[0], cover_continuity[1], cover_interf_beats, cover_invalid_beats,
              cover_clip_samples);
+    $display("periods active %0d, idle %0d, retries in guard %0d, retries due %0d",
+             cover_active_periods, cover_idle_periods, cover_retry_guard, cover_retry_due);
+    $display("abandoned active %0d, gate closings %0d, idle runs of 15 %0d",
+             cover_abandoned_active, cover_gate_closed, cover_duty_max);
     $display("%0d clocks, %0d errors", cycle, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");

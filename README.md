@@ -119,8 +119,9 @@ uninitialized variables start from random values drawn from the test's seed.
   testbenches, not at the top level.
 - tic_capture is built and passes its own testbench but is not instantiated
   in tic_top. The `CAP_*` registers are plain storage and `CAP_DATA` reads 0.
-- The estimator duty cycle (`BATCH.DUTY`) is not built, and `test_mode_i`
-  has no clock gate to drive yet.
+- The estimator duty cycle (`BATCH.DUTY`) is built and checked in the ingest
+  unit testbench, but the top-level reference model does not model idle
+  periods, so no top-level test runs with `DUTY` above 0.
 - Mode switches while tracking are exercised only by cal_states (one 16-to-8
   switch while calibrating); the 8-to-16 switch with odd channels converging
   again is not tested at the top level.
