@@ -63,7 +63,7 @@ accumulated nor measured.
 * The skew target follows tic_skew_est (``doc/units.rst``) in integer
   arithmetic. Differences from the predecessor are taken modulo 2^16, and
   with a reference R held a clock with a difference outside
-  ``R +- floor(R/4)`` slips. The reference is the mean interval of the last
+  ``R +- floor(R/2)`` slips. The reference is the mean interval of the last
   batch with no slipped clock, two batches in a row with a slip clear it, and
   without one every difference passes (``NOMINAL`` is off at reset). A batch
   with a slip gives no skew update. Otherwise the mean-removed position error
@@ -146,13 +146,13 @@ channel. No clock slipped.
 ``scripts/calibration_model.py --jitter-sweep`` repeats the estimate over 24
 batches of the alternating pattern with other accumulated jitters. The
 windowed estimate here is formed from the accepted clocks even when some
-slipped, which tic_skew_est would reject, to show the bias. Without
-the slip window the estimate would still be within budget at 12 LSB
-(3.1e-4 Ts rms), but the window is much tighter. Alternating +-0.1 Ts skews
-give differences of 1.2 Ts against a window edge at 1.25 Ts, which leaves
-15 LSB. From 3 LSB of accumulated jitter clocks start to slip, and their
-rejection biases the estimate. We therefore chose 1.5 LSB, and the jitter of
-the oscillator is set by the slip window rather than by the estimate budget.
+slipped, which tic_skew_est would reject, to show the bias. Alternating
++-0.1 Ts skews give differences of 1.2 Ts against a window edge at 1.5 Ts,
+which leaves 90 LSB, so no clock slipped up to 12 LSB of accumulated jitter
+and the estimate stays within budget there (3.1e-4 Ts rms). With the earlier
+window of a quarter interval the edge was at 1.25 Ts, clocks started to slip
+from 3 LSB, and their rejection biased the estimate to 4.3e-3 Ts rms at
+12 LSB. The oscillator model keeps 1.5 LSB.
 
 .. list-table:: Skew estimate error against accumulated jitter (capture jitter 1 LSB)
    :header-rows: 1
@@ -176,17 +176,95 @@ the oscillator is set by the slip window rather than by the estimate budget.
      - 9.3e-5
      - 9.3e-5
      - 1.2e-4
-     - 35
+     - 0
    * - 6.0
      - 1.9e-4
-     - 3.0e-4
-     - 3.4e-4
-     - 45,566
+     - 1.9e-4
+     - 2.2e-4
+     - 0
    * - 12.0
      - 3.1e-4
-     - 4.3e-3
-     - 4.8e-3
-     - 331,188
+     - 3.1e-4
+     - 3.7e-4
+     - 0
+
+Slip window
+~~~~~~~~~~~
+
+``--window-study`` compares the window of a quarter interval with that of
+half an interval, which tic_skew_est uses. It runs the split corner of
+``skew_limit`` (+-0.15 Ts, 0.9 of Nyquist) over six draws in each mode, the
+default sweep with the reset values, and a jump of the oscillator phase by a
+fraction of the interval at a random clock and channel of the second batch,
+60 trials per size over the five default skew draws, after a first batch that
+forms the reference.
+
+.. list-table:: Split corner, six draws of 12 batches
+   :header-rows: 1
+
+   * - Mode, window
+     - Batches with slips
+     - Worst spur at 131,072 (dBc)
+     - Skew estimate error, worst channel (Ts rms)
+   * - 16-way, quarter
+     - 48 of 72
+     - -53.3
+     - 6.3e-5
+   * - 16-way, half
+     - 0 of 72
+     - -53.3
+     - 6.1e-5
+   * - 8-way, quarter
+     - 0 of 72
+     - -75.5
+     - 5.2e-5
+   * - 8-way, half
+     - 0 of 72
+     - -75.5
+     - 5.2e-5
+
+The default sweep gives the same figures with both windows: no slipped
+clock, -67.5 dBc and 5.6e-5 Ts rms in 16-way mode, -77.8 dBc and 5.3e-5 Ts
+rms in 8-way mode.
+
+.. list-table:: Phase jumps detected out of 60, and the worst target error of an undetected one (Ts)
+   :header-rows: 1
+
+   * - Jump (intervals)
+     - Quarter, 2^12
+     - Half, 2^12
+     - Quarter, 2^14
+     - Half, 2^14
+   * - 0.1
+     - 8, 4.0e-4
+     - 0, 3.3e-4
+     - 10, 1.7e-4
+     - 0, 2.1e-4
+   * - 0.3
+     - 48, 3.0e-4
+     - 4, 3.7e-4
+     - 51, 1.7e-4
+     - 11, 1.8e-4
+   * - 0.5
+     - 60
+     - 28, 3.1e-4
+     - 60
+     - 32, 1.4e-4
+   * - 0.7
+     - 60
+     - 54, 3.1e-4
+     - 60
+     - 52, 1.3e-4
+   * - 0.8 and more
+     - 60
+     - 60
+     - 60
+     - 60
+
+A jump that passes the window moves one interval sum by less than an
+interval, so the estimate of that batch stays within the 5e-4 Ts budget. The
+undetected errors above are of the size of the jitter error of one batch at
+that depth.
 
 Results
 -------

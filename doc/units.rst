@@ -690,8 +690,9 @@ has one of three outcomes.
 * Accepted otherwise. Each active channel adds its difference to its 48-bit
   sum, so every channel ends the batch with the same count.
 
-With a reference R held, a difference passes within ``R' +- floor(R'/4)``,
-edges included, where R' is R in 16-way mode and 2R in 8-way mode. Without a
+With a reference R held, a difference passes within ``R' +- floor(R'/2)``,
+edges included, where R' is R in 16-way mode and 2R in 8-way mode (see "Slip
+window" in ``doc/calibration.rst``). Without a
 reference it passes within the ``NOMINAL`` range, doubled in 8-way mode, and
 with a ``NOMINAL`` maximum of 0 every difference passes. ``NOMINAL`` is not
 checked while a reference is held.

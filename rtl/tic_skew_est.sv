@@ -4,7 +4,7 @@
 module tic_skew_est
   import tic_pkg::*;
 #(
-    parameter int WINDOW_SHIFT = 2,  // half window is the reference >> WINDOW_SHIFT
+    parameter int WINDOW_SHIFT = 1,  // half window is the reference >> WINDOW_SHIFT
     parameter int SLIP_RUN_LIMIT = 2,  // slipped batches in a row that drop the reference
     parameter logic [1:0] DIV_KIND = 2'd1,  // divider tag kind of a skew request
     localparam int SUM_W = 48,

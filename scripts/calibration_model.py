@@ -58,6 +58,7 @@ CAPTURE_JITTER = 1.0  # white jitter of each captured phase, LSB rms
 DRIFT = 1e-4  # relative frequency random walk per batch period, rms
 PHASE_BITS = 16
 SKEW_BUDGET = 5e-4  # Ts rms per channel from one default batch
+WINDOW_SHIFT = 1  # the slip window is the reference +- (reference >> WINDOW_SHIFT)
 
 # MU SCHEDULES
 # Shifts (gain, offset, skew) by update index, the last entry repeating.
@@ -167,22 +168,24 @@ def phase_words(skew, clocks, rng, period_jitter=PERIOD_JITTER, capture_jitter=C
 
 class SkewEstimator:
 
-    def __init__(self, channels):
+    def __init__(self, channels, window_shift=WINDOW_SHIFT, batch=BATCH):
         self.channels = channels
         self.spacing = CHANNELS // channels  # 16-way periods between active channels
+        self.window_shift = window_shift
+        self.batch_length = batch
         self.reference = 0  # per 16-way sample, 0 for none
         self.slipped_before = False
 
     def accumulate(self, words, first):
         # interval sums of the accepted clocks, slipped clocks and accepted differences
-        block = words[first - 1:first + BATCH]
+        block = words[first - 1:first + self.batch_length]
         predecessor = np.concatenate([block[:-1, -1:], block[1:, :-1]], axis=1)
         difference = (block[1:] - predecessor) & (2**PHASE_BITS - 1)
-        slipped = np.zeros(BATCH, dtype=bool)
+        slipped = np.zeros(self.batch_length, dtype=bool)
         if self.reference:
             centre = self.reference * self.spacing
-            low, high = centre - (centre >> 2), centre + (centre >> 2)
-            slipped = ((difference < low) | (difference > high)).any(axis=1)
+            reach = centre >> self.window_shift
+            slipped = ((difference < centre - reach) | (difference > centre + reach)).any(axis=1)
         return difference[~slipped].sum(axis=0), int(slipped.sum()), int((~slipped).sum()) * self.channels
 
     def batch(self, words, first):
@@ -212,8 +215,8 @@ class SkewEstimator:
         return None if overflow else quotient
 
 
-def skew_targets(words, channels):
-    estimator = SkewEstimator(channels)
+def skew_targets(words, channels, window_shift=WINDOW_SHIFT):
+    estimator = SkewEstimator(channels, window_shift)
     targets, slips = [], []
     for period in range(PERIODS):
         target, slip_count = estimator.batch(words, period * PERIOD + GUARD)
@@ -353,6 +356,102 @@ def jitter_sweep(rng, trials=24):
               f"{slip_total:7d}")
 
 
+# SLIP WINDOW STUDY
+# Compares the half window of R/4 with that of R/2 on the split corner, on the default sweep and
+# against a jump of the oscillator phase. A jump moves every phase word from one channel of one
+# clock on, so exactly one difference carries it.
+
+WINDOW_SHIFTS = {"R/4": 2, "R/2": 1}
+CORNER = {"pattern": "split", "skew": cascade.CORNER_SKEW, "tone": cascade.CORNER_TONE}
+CORNER_DRAWS = 6
+JUMPS = [0.1, 0.2, 0.3, 0.4, 0.5, 0.6, 0.7, 0.8, 1.0, 1.5, 3.0, 10.0]  # of the interval
+JUMP_TRIALS = 60
+JUMP_DEPTHS = [12, 14]
+
+
+def corner_case(rng, filters, channels, shifts):
+    active = active_channels(channels)
+    clocks = PERIODS * PERIOD + MARGIN // channels
+    tone = window_bin(CORNER["tone"], channels)
+    freq = tone / (POINTS * (CHANNELS // channels))
+    mismatch = draws(rng, channels)[CORNER["pattern"]]
+    mismatch["skew"][active] = cascade.patterns(channels, CORNER["skew"], rng)[CORNER["pattern"]]
+    x = converter(mismatch, freq, clocks, rng)[:, active]
+    words = phase_words(mismatch["skew"], clocks, rng)[:, active]
+    result = {}
+    for name, shift in shifts.items():
+        targets, slips = skew_targets(words, channels, shift)
+        _, required, _ = run_loop(x, targets, SCHEDULES[CHECKED], tone, filters)
+        result[name] = {"slipped": sum(count > 0 for count in slips), "required": required,
+                        "errors": target_errors(targets, mismatch["skew"][active])}
+    return result
+
+
+def jump_case(rng, skew, fraction, depth, shift):
+    # Returns whether the batch with the jump slipped, and its target error on the worst channel.
+    batch = 1 << depth
+    clocks = 2 * (GUARD + batch) + 1
+    resolution = RESOLUTION * (1 + rng.uniform(-RESOLUTION_SPREAD, RESOLUTION_SPREAD))
+    words = phase_words(skew, clocks, rng, resolution=resolution)
+    clock = GUARD + batch + GUARD + int(rng.integers(1, batch))
+    channel = int(rng.integers(0, CHANNELS))
+    size = int(round(fraction * resolution)) * (1 if rng.integers(0, 2) else -1)
+    words[clock, channel:] += size
+    words[clock + 1:] += size
+    words &= 2**PHASE_BITS - 1
+    estimator = SkewEstimator(CHANNELS, shift, batch)
+    estimator.batch(words, GUARD)
+    sums, slips, _ = estimator.accumulate(words, 2 * GUARD + batch)
+    error = target_errors([estimator.target(sums)], skew)[0]
+    return slips > 0, float(np.abs(error).max())
+
+
+def window_study(rng, filters):
+    print("slip window: half width R/4 against R/2")
+
+    print(f"\n{CORNER['pattern']} skews of +-{CORNER['skew']} Ts, tone at {CORNER['tone']} of "
+          f"Nyquist, {CORNER_DRAWS} draws of {PERIODS} batches per mode")
+    print(f"{'mode':7s} {'window':6s} {'slipped':>8s} {'worst 131072':>13s} {'skew error':>11s}")
+    for mode, channels in MODES.items():
+        cases = [corner_case(rng, filters, channels, WINDOW_SHIFTS) for _ in range(CORNER_DRAWS)]
+        for name in WINDOW_SHIFTS:
+            slipped = sum(case[name]["slipped"] for case in cases)
+            worst = max(case[name]["required"] for case in cases)
+            errors = [e for case in cases for e in case[name]["errors"]]
+            error = estimate_error(errors)[1] if errors else float("nan")
+            print(f"{mode:7s} {name:6s} {slipped:4d}/{PERIODS * CORNER_DRAWS:<3d} {worst:13.1f} "
+                  f"{error:11.2e}")
+
+    print("\ndefault sweep, reset values")
+    print(f"{'mode':7s} {'window':6s} {'slipped clocks':>15s} {'worst 131072':>13s} {'skew error':>11s}")
+    for mode, channels in MODES.items():
+        for name, shift in WINDOW_SHIFTS.items():
+            rows, errors, slip_total = sweep(np.random.default_rng(SEED), filters, mode, [CHECKED],
+                                             shift)
+            print(f"{mode:7s} {name:6s} {slip_total:15d} {max(row['required'] for row in rows):13.1f} "
+                  f"{estimate_error(errors)[1]:11.2e}")
+
+    print(f"\nphase jump of a fraction of the interval in the second batch, 16-way, {JUMP_TRIALS} "
+          f"trials per size over the default skew draws: batches detected, and the worst target "
+          f"error (Ts) of an undetected jump")
+    skews = list(cascade.patterns(CHANNELS, SKEW_SPREAD, rng).values())[:len(DRAWS)]
+    header = " ".join(f"{name + ' 2^' + str(depth):>22s}" for depth in JUMP_DEPTHS
+                      for name in WINDOW_SHIFTS)
+    print(f"{'jump':>6s} {header}")
+    for fraction in JUMPS:
+        cells = []
+        for depth in JUMP_DEPTHS:
+            for shift in WINDOW_SHIFTS.values():
+                caught, missed = 0, [0.0]
+                for trial in range(JUMP_TRIALS):
+                    slipped, error = jump_case(rng, skews[trial % len(skews)], fraction, depth, shift)
+                    caught += slipped
+                    if not slipped:
+                        missed.append(error)
+                cells.append(f"{caught:3d}/{JUMP_TRIALS:<3d} {max(missed):9.1e}")
+        print(f"{fraction:6.1f} " + " ".join(f"{cell:>22s}" for cell in cells))
+
+
 # CONVERTER PARAMETER FILE
 # One case from a file of "key values" lines that a top-level test writes with the converter
 # model's own draw, so that the RTL output can be held to this model. The optional key
@@ -419,7 +518,7 @@ def params_case(path, report):
 
 # SWEEP
 
-def sweep(rng, filters, mode, schedules):
+def sweep(rng, filters, mode, schedules, window_shift=WINDOW_SHIFT):
     channels = MODES[mode]
     active = active_channels(channels)
     clocks = PERIODS * PERIOD + MARGIN // channels
@@ -430,7 +529,7 @@ def sweep(rng, filters, mode, schedules):
             freq = tone / (POINTS * (CHANNELS // channels))
             x = converter(mismatch, freq, clocks, rng)[:, active]
             words = phase_words(mismatch["skew"], clocks, rng)[:, active]
-            targets, slips = skew_targets(words, channels)
+            targets, slips = skew_targets(words, channels, window_shift)
             errors.extend(target_errors(targets, mismatch["skew"][active]))
             slip_total += sum(slips)
             for name in schedules:
@@ -484,6 +583,8 @@ def main():
     parser = argparse.ArgumentParser(description="Float model of the calibration loop from reset.")
     parser.add_argument("--jitter-sweep", action="store_true",
                         help="skew estimate error against oscillator jitter, then stop")
+    parser.add_argument("--window-study", action="store_true",
+                        help="slip window of R/4 against R/2, then stop")
     parser.add_argument("--params", type=Path,
                         help="run only the case of a converter parameter file, then stop")
     parser.add_argument("--report", type=Path, help="with --params, write the figures to this file")
@@ -498,6 +599,9 @@ def main():
     rng = np.random.default_rng(SEED)
     if args.jitter_sweep:
         jitter_sweep(rng)
+        return 0
+    if args.window_study:
+        window_study(rng, cascade.load_package())
         return 0
 
     # The required window must see only accumulated beats of one bank, in either mode.

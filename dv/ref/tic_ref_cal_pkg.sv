@@ -188,7 +188,7 @@ package tic_ref_cal_pkg;
     bit pass = 1;
     if (reference != 0) begin
       longint centre = scale * reference;
-      longint reach = centre >>> 2;
+      longint reach = centre >>> 1;
       pass = diff >= centre - reach && diff <= centre + reach;
     end
     if (nominal_max != 0) pass = pass && diff >= scale * nominal_min && diff <= scale * nominal_max;

@@ -1,7 +1,7 @@
 // SKEW CORNER
-// Split skews of +-0.15 Ts slip against the reference window after the first batch, so the skew
-// part is rejected in most batches and the store keeps the estimates of the accepted ones. The
-// spur is held to the float loop model of the same draw.
+// Split skews of +-0.15 Ts move neighbouring differences by 0.3 of an interval, inside the slip
+// window of half an interval, so every batch updates the skew. The spur is held to the float
+// loop model of the same draw.
 localparam real SKEW_LIMIT_MARGIN_DB = 1.5;
 
 task automatic test_skew_limit(tic_env env);

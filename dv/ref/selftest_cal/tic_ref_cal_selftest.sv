@@ -246,17 +246,17 @@ module tic_ref_cal_selftest;
     check_eq(est.reference_interval(), INTERVAL, "one slip batch keeps the reference");
 
     // window edges
-    late[3] = 75;
+    late[3] = 150;
     closed  = run_batch(est, MODE_16WAY, base, late, 2, result);
-    check(result.slips == 0 && result.accepted == 2 * NUM_CHANNELS, "R + R/4 and R - R/4 pass");
-    check_eq(result.interval[3], 2 * 375, "upper edge");
-    check_eq(result.interval[4], 2 * 225, "lower edge");
-    late[3] = 76;
+    check(result.slips == 0 && result.accepted == 2 * NUM_CHANNELS, "R + R/2 and R - R/2 pass");
+    check_eq(result.interval[3], 2 * 450, "upper edge");
+    check_eq(result.interval[4], 2 * 150, "lower edge");
+    late[3] = 151;
     closed  = run_batch(est, MODE_16WAY, base, late, 2, result);
-    check_eq(result.slips, 2, "R + R/4 + 1 slips");
-    late[3] = -76;
+    check_eq(result.slips, 2, "R + R/2 + 1 slips");
+    late[3] = -151;
     closed  = run_batch(est, MODE_16WAY, base, late, 2, result);
-    check_eq(result.slips, 2, "R - R/4 - 1 slips");
+    check_eq(result.slips, 2, "R - R/2 - 1 slips");
     check_eq(est.reference_interval(), 0, "two slip batches in a row clear the reference");
 
     // no reference, anything goes, and the new mean is taken
@@ -365,10 +365,10 @@ module tic_ref_cal_selftest;
     check_eq(step[3], 0, "odd channels get no step");
 
     // 8-way window is twice the reference
-    late[4] = 150;
+    late[4] = 300;
     void'(run_batch(est, MODE_8WAY, base, late, 2, result));
-    check_eq(result.slips, 0, "8-way edge 2R + 2R/4");
-    late[4] = 151;
+    check_eq(result.slips, 0, "8-way edge 2R + 2R/2");
+    late[4] = 301;
     void'(run_batch(est, MODE_8WAY, base, late, 2, result));
     check_eq(result.slips, 2, "8-way beyond the edge");
   endtask

@@ -8,7 +8,7 @@ module tb_skew_est;
   localparam int SLIP_COUNT_W = DEPTH_LOG2_MAX + 1;
   localparam int DIV_W = 49;
   localparam int DIV_TAG_W = LANE_IDX_W + 2;
-  localparam int WINDOW_SHIFT = 2;
+  localparam int WINDOW_SHIFT = 1;
   localparam int SLIP_RUN_LIMIT = 2;
   localparam logic [1:0] DIV_KIND = 2'd1;
   localparam real PHASE_SPAN = 65536.0;

@@ -126,11 +126,10 @@ uninitialized variables start from random values drawn from the test's seed.
   switch while calibrating); the 8-to-16 switch with odd channels converging
   again is not tested at the top level.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
-  -60 dBc, in the float model and in the RTL. With the split pattern at
-  +-0.15 Ts two neighbouring channels differ by 0.3 Ts, outside the skew
-  estimator's slip window of a quarter interval, so the skew part of many
-  batches is rejected as a slip (8 of 12 in the float model of skew_limit's
-  draw). A wider window has not been evaluated.
+  -60 dBc, in the float model and in the RTL. The skew estimator's slip
+  window is now half an interval, so the split pattern at +-0.15 Ts no longer
+  slips, but the spur of the corner did not change in the float model
+  (-53.3 dBc with either window), so the limit is the cascade's.
 - Timing is shown per unit after synthesis only (`make synth-units`, see
   `doc/timing.rst`). A synthesis of tic_skewcorr as a whole was stopped at
   the memory limit during mapping, and tic_top has not been synthesized,
