@@ -14,7 +14,8 @@ module tic_formal_ingest
     input logic                          cal_en_i,
     input batch_cfg_t                    batch_cfg_i,
     input logic                          hold_i,
-    input logic                          abort_i
+    input logic                          abort_i,
+    input logic                          retry_i
 );
 
   localparam int COUNT_W = $clog2(NUM_CHANNELS + 1);
@@ -51,10 +52,14 @@ module tic_formal_ingest
       .batch_cfg_i  (batch_cfg_i),
       .hold_i       (hold_i),
       .abort_i      (abort_i),
+      .retry_i      (retry_i),
       .beat_o       (beat),
       .phase_o      (phase_vec),
       .guard_start_o(guard_start),
       .batch_cfg_o  (batch_cfg),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .est_en_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .clip_count_o (clip_count)
   );
 
