@@ -20,7 +20,7 @@ package tic_ref_cal_pkg;
   localparam int ACCUM_LIMIT_LOG2 = 18;  // samples per channel
   localparam longint PHASE_SPAN = longint'(1) <<< PHASE_W;
   localparam int GAIN_EST_SHIFT = 2;  // E is twice the relative error with one more fraction bit
-  localparam int SLIP_WINDOW_SHIFT = 2;  // half width of the slip window, R' / 4
+  localparam int SLIP_WINDOW_SHIFT = 1;  // half width of the slip window, R' / 2
 
   typedef longint chan_sums_t[NUM_CHANNELS];
 

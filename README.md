@@ -120,17 +120,17 @@ uninitialized variables start from random values drawn from the test's seed.
 - The top-level reference model does not predict rollbacks yet, so host and
   automatic rollback are tested only in the tic_coef and register file unit
   testbenches, not at the top level.
-- The estimator duty cycle (`BATCH.DUTY`) is not built, and `test_mode_i`
-  has no clock gate to drive yet.
+- The estimator duty cycle (`BATCH.DUTY`) is built and checked in the ingest
+  unit testbench, but the top-level reference model does not model idle
+  periods, so no top-level test runs with `DUTY` above 0.
 - Mode switches while tracking are exercised only by cal_states (one 16-to-8
   switch while calibrating); the 8-to-16 switch with odd channels converging
   again is not tested at the top level.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
-  -60 dBc, in the float model and in the RTL. With the split pattern at
-  +-0.15 Ts two neighbouring channels differ by 0.3 Ts, outside the skew
-  estimator's slip window of a quarter interval, so the skew part of many
-  batches is rejected as a slip (8 of 12 in the float model of skew_limit's
-  draw). A wider window has not been evaluated.
+  -60 dBc, in the float model and in the RTL. The skew estimator's slip
+  window is now half an interval, so the split pattern at +-0.15 Ts no longer
+  slips, but the spur of the corner did not change in the float model
+  (-53.3 dBc with either window), so the limit is the cascade's.
 - tic_top is synthesized whole but timed in blocks (`make synth`, see
   `doc/timing.rst`), because a flat timing run of its 2.14 million cells ran
   out of memory on a shared machine. Paths that cross into tic_skewcorr or
