@@ -214,6 +214,10 @@ package tic_src_pkg;
       length.push_back(duration);
     endfunction
 
+    function void add_bursts(real first, real period, int count, real duration);
+      for (int i = 0; i < count; i++) add_burst(first + real'(i) * period, duration);
+    endfunction
+
     function bit inside_burst(real t);
       foreach (start[i]) if (t >= start[i] && t < start[i] + length[i]) return 1;
       return 0;
@@ -225,13 +229,56 @@ package tic_src_pkg;
 
   endclass
 
-  // rectangular pulses added to a source
+  // scales a source by one factor inside [start, stop) windows and by another elsewhere, so an
+  // interferer can come and go and the input can be switched off
+  class tic_src_gate extends tic_source;
+
+    tic_source base;
+    real factor_in;  // inside a window
+    real factor_out;
+    real start[$];
+    real stop[$];
+
+    function new(tic_source base, real factor_in, real factor_out);
+      this.base = base;
+      this.factor_in = factor_in;
+      this.factor_out = factor_out;
+    endfunction
+
+    function void add_window(real first, real last);
+      start.push_back(first);
+      stop.push_back(last);
+    endfunction
+
+    function bit in_window(real t);
+      foreach (start[i]) if (t >= start[i] && t < stop[i]) return 1;
+      return 0;
+    endfunction
+
+    virtual function real value(real t);
+      real factor = in_window(t) ? factor_in : factor_out;
+      return (factor == 0.0) ? 0.0 : factor * base.value(t);
+    endfunction
+
+  endclass
+
+  // rectangular pulses added to a source, single ones and periodic trains
   class tic_src_impulse extends tic_source;
+
+    typedef struct {
+      real first;
+      real period;
+      int  count;
+      real height;
+      real width;
+      bit  alternate;  // every other pulse negative
+    } train_t;
 
     tic_source base;
     real at[$];
     real height[$];
     real width[$];
+    train_t trains[$];
 
     function new(tic_source base = null);
       this.base = base;
@@ -243,10 +290,33 @@ package tic_src_pkg;
       width.push_back(pulse_width);
     endfunction
 
+    function void add_train(real first, real period, int count, real pulse_height,
+                            real pulse_width = 0.5, bit alternate = 1'b1);
+      train_t train;
+      train.first = first;
+      train.period = period;
+      train.count = count;
+      train.height = pulse_height;
+      train.width = pulse_width;
+      train.alternate = alternate;
+      trains.push_back(train);
+    endfunction
+
+    // A train is evaluated at its nearest pulse only, so a long train costs no more than one
+    // pulse per sample.
+    protected function real train_value(train_t train, real t);
+      longint n = longint'($floor((t - train.first) / train.period + 0.5));
+      real center = train.first + real'(n) * train.period;
+      if (n < 0 || n >= train.count) return 0.0;
+      if (t < center - train.width / 2.0 || t >= center + train.width / 2.0) return 0.0;
+      return (train.alternate && n % 2 == 1) ? -train.height : train.height;
+    endfunction
+
     virtual function real value(real t);
       real total = (base != null) ? base.value(t) : 0.0;
       foreach (at[i])
       if (t >= at[i] - width[i] / 2.0 && t < at[i] + width[i] / 2.0) total += height[i];
+      foreach (trains[i]) total += train_value(trains[i], t);
       return total;
     endfunction
 
@@ -267,6 +337,9 @@ package tic_src_pkg;
     protected real walk[NUM_CHANNELS];  // accumulated jitter at each instant of the clock
     protected longint clock_base;
     protected tic_rng rng;
+    protected longint slip_clock[$];  // phase steps still to come
+    protected int slip_channel[$];
+    protected real slip_step[$];
 
     function new(tic_rng rng, real nominal, real rate_step_rms = 0.0, real jitter_rms = 0.0,
                  real start_phase = 0.0, real walk_rms = 0.0);
@@ -291,6 +364,21 @@ package tic_src_pkg;
       return rate;
     endfunction
 
+    // Steps the phase by step LSB from the instant of channel in a clock on, for every later
+    // capture. Channel 0 moves the whole clock, a later channel splits the clock at that instant.
+    function void add_slip(longint clock, int channel, real step);
+      slip_clock.push_back(clock);
+      slip_channel.push_back(channel);
+      slip_step.push_back(step);
+    endfunction
+
+    protected function real slip_in_clock(int m);
+      real total = 0.0;
+      foreach (slip_clock[i])
+      if (slip_clock[i] == clock_base && slip_channel[i] <= m) total += slip_step[i];
+      return total;
+    endfunction
+
     protected function void draw_walk();
       real total = 0.0;
       foreach (walk[m]) begin
@@ -301,14 +389,22 @@ package tic_src_pkg;
 
     // word captured at instant m + offset of the present clock, in periods from its start
     function phase_t capture(int m, real offset);
-      real phase = phase_base + rate * (real'(m) + offset) + walk[m];
+      real phase = phase_base + rate * (real'(m) + offset) + walk[m] + slip_in_clock(m);
       if (jitter_rms > 0.0) phase += jitter_rms * rng.gauss();
       phase = phase - PHASE_MOD * $floor(phase / PHASE_MOD);
       return phase_t'(longint'($floor(phase)) & 64'hFFFF);
     endfunction
 
     function void next_clock();
-      phase_base += rate * real'(NUM_CHANNELS) + walk[NUM_CHANNELS-1];
+      phase_base += rate * real'(NUM_CHANNELS) + walk[NUM_CHANNELS-1] + slip_in_clock(
+          NUM_CHANNELS - 1
+      );
+      for (int i = slip_clock.size() - 1; i >= 0; i--)
+      if (slip_clock[i] <= clock_base) begin
+        slip_clock.delete(i);
+        slip_channel.delete(i);
+        slip_step.delete(i);
+      end
       phase_base = phase_base - PHASE_MOD * $floor(phase_base / PHASE_MOD);
       rate += rate_step_rms * rng.gauss();
       clock_base++;

@@ -25,6 +25,13 @@ class tic_adc_driver;
   int phase_channel_at[int unsigned];
 
   bit running;
+  int unsigned first_cycle;  // cycle of the converter model's clock 0
+
+  // clipped samples counted in a span of cycles
+  int unsigned count_from;
+  int unsigned count_until;
+  longint clipped_counted;
+  longint samples_counted;
 
   function new(virtual tic_dut_if vif, longint unsigned seed);
     tic_src_pkg::tic_src_tone tone;
@@ -72,9 +79,29 @@ class tic_adc_driver;
     phase_channel_at[at] = channel;
   endfunction
 
+  // DISTURBANCES
+  // converter model time (16-way sample periods) at the first instant of a cycle
+  function real time_of_cycle(int unsigned cycle);
+    if (!running)
+      $fatal(1, "adc driver: time of cycle %0d asked before the clock loop runs", cycle);
+    return real'(NUM_CHANNELS) * (real'(cycle) - real'(first_cycle));
+  endfunction
+
+  // oscillator phase step from the instant of one channel in a cycle on
+  function void osc_slip(int unsigned at, int channel, real step);
+    if (!running || at <= vif.cycle) $fatal(1, "adc driver: slip at cycle %0d is not ahead", at);
+    conv.osc.add_slip(longint'(at) - longint'(first_cycle), channel, step);
+  endfunction
+
+  function void count_clips(int unsigned first, int unsigned last);
+    count_from = first;
+    count_until = last;
+    clipped_counted = 0;
+    samples_counted = 0;
+  endfunction
+
   // CLOCK LOOP
   task automatic run();
-    running = 1'b1;
     forever begin
       int unsigned k;
       tic_pkg::codes_t codes;
@@ -82,6 +109,8 @@ class tic_adc_driver;
       tic_pkg::phases_t phases;
       vif.drive_point();
       k = vif.cycle;
+      if (!running) first_cycle = k;
+      running = 1'b1;
       conv.step(codes, ovr, phases);
       case (kind)
         SRC_RANDOM: begin
@@ -111,6 +140,11 @@ class tic_adc_driver;
         for (int m = 0; m < 16; m++) if (zero_code_at[k][m]) codes[m] = 12'd0;
       if (phase_step_at.exists(k))
         phases[phase_channel_at[k]] = phases[phase_channel_at[k]] + 16'(phase_step_at[k]);
+      if (k >= count_from && k <= count_until)
+        for (int m = 0; m < 16; m++) begin
+          clipped_counted += longint'(ovr[m] || codes[m] == 12'd0 || codes[m] == 12'd4095);
+          samples_counted++;
+        end
       vif.adc_code = codes;
       vif.adc_ovr = ovr;
       vif.osc_phase = phases;
