@@ -42,6 +42,14 @@ TESTS=(
   "converge_8way 783"
   "skew_error 747"
   "skew_limit 751"
+  "interf_tone1 801"
+  "interf_tone3 803"
+  "interf_clip 809"
+  "interf_impulse 811"
+  "interf_off 821"
+  "interf_slip 823"
+  "interf_fs16_reset 827"
+  "interf_duty 829"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -89,8 +89,10 @@ def interleaving_spurs(points, channels, tone):
 
 
 def measure(samples, channels, tone):
-    points = samples.size
-    power = spectrum(samples)
+    return measure_power(spectrum(samples), samples.size, channels, tone)
+
+
+def measure_power(power, points, channels, tone):
     carrier = total_power(power, tone)
     full_scale = FULL_SCALE * np.sin(2 * np.pi * tone * np.arange(points) / points)
     reference = total_power(spectrum(full_scale), tone)
@@ -127,8 +129,14 @@ def main():
     parser.add_argument("--limit", type=float, default=LIMIT_DBC,
                         help=f"fail when a spur is at or above this many dBc (default {LIMIT_DBC})")
     parser.add_argument("--report", type=Path,
-                        help="write the figures of the single input file to this file")
+                        help="write the figures of the single input file, or of the average, "
+                        "to this file")
+    parser.add_argument("--average", action="store_true",
+                        help="measure the mean power spectrum of all input files, which must "
+                        "share points, channels and tone bin")
     args = parser.parse_args()
+    if args.average:
+        return main_average(args)
     if args.report and len(args.files) != 1:
         parser.error("--report takes exactly one input file")
 
@@ -149,6 +157,36 @@ def main():
         if args.report:
             write_report(args.report, figures)
     return 1 if failed else 0
+
+
+# AVERAGE
+# The spur level of a state that changes its coefficients from batch to batch is taken from
+# the mean power spectrum of one window per bank.
+
+def main_average(args):
+    powers, shape = [], None
+    for path in args.files:
+        try:
+            samples, channels, tone, _ = read_window(path)
+        except (OSError, ValueError) as error:
+            print(f"FAIL {path}: unreadable, {error}")
+            return 1
+        if shape is None:
+            shape = (samples.size, channels, tone)
+        elif shape != (samples.size, channels, tone):
+            print(f"FAIL {path}: header differs from the first file")
+            return 1
+        powers.append(spectrum(samples))
+    points, channels, tone = shape
+    figures = measure_power(np.mean(powers, axis=0), points, channels, tone)
+    verdict = "PASS" if figures["worst_dbc"] < args.limit else "FAIL"
+    print(f"{verdict} mean of {len(powers)} windows: tone bin {tone} at "
+          f"{figures['carrier_dbfs']:.2f} dBFS, worst of {figures['spurs']} spurs "
+          f"{figures['worst_dbc']:.1f} dBc ({figures['worst_name']}, bin {figures['worst_bin']}), "
+          f"SNDR {figures['sndr_db']:.2f} dB, limit {args.limit:.1f} dBc")
+    if args.report:
+        write_report(args.report, figures)
+    return 0 if verdict == "PASS" else 1
 
 
 if __name__ == "__main__":

@@ -96,6 +96,9 @@ package tic_tests_pkg;
   `include "test_converge.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
+  `include "test_interf_common.svh"
+  `include "test_interf_fs16_reset.svh"
+  `include "test_interf_duty.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -129,6 +132,14 @@ package tic_tests_pkg;
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);
       "skew_limit": test_skew_limit(env);
+      "interf_tone1": test_interf(env, name, INTERF_TONE, 1);
+      "interf_tone3": test_interf(env, name, INTERF_TONE, 3);
+      "interf_clip": test_interf(env, name, INTERF_CLIP);
+      "interf_impulse": test_interf(env, name, INTERF_IMPULSE);
+      "interf_off": test_interf(env, name, INTERF_OFF);
+      "interf_slip": test_interf(env, name, INTERF_SLIP);
+      "interf_fs16_reset": test_interf_fs16_reset(env);
+      "interf_duty": test_interf_duty(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

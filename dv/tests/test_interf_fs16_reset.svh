@@ -1,0 +1,78 @@
+// TONE AT FS/16 FROM RESET
+// The input is a tone at exactly fs/16 from the core reset for two default batch periods, so
+// every channel sees a constant. Nothing may be learned from it, the state never reaches track,
+// and once the sky tone arrives the loop converges within seven updates.
+localparam int FS16_TONE_CLOCKS = 2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT));
+
+class tic_interf_reset_run extends tic_interf_run;
+
+  function new(tic_env env);
+    super.new(env, "interf_fs16_reset", INTERF_TONE, 1);
+  endfunction
+
+  task automatic run_from_reset();
+    int unsigned arrival;
+    int unsigned stamp;
+    int unsigned bound = (1 << DEPTH_LOG2_DEFAULT) + RECOVERY_FIXED_CLOCKS + GOCORR_LATENCY + 1;
+    int epoch;
+    logic [31:0] status;
+    logic [31:0] count;
+    cal_state_e state;
+    store_t live;
+    real worst;
+    string paths = "";
+
+    setup();
+    arrival = env.vif.cycle + 16 + FS16_TONE_CLOCKS;
+    sky_gate.add_window(-1.0e18, env.drv.time_of_cycle(arrival));
+    interferer.add_window(-1.0e18, env.drv.time_of_cycle(arrival));
+    start_loop();
+    $display("%s: tone at fs/16 up to input clock %0d", name, arrival - 1);
+
+    // NOTHING LEARNED
+    poll_state(arrival - 600, 1'b0);
+    env.apb.read(ADDR_STATUS, status);
+    tb_check(int'(status[15:8]) == 1, $sformatf(
+             "%s: epoch %0d during the tone, only the reset commit may swap", name, status[15:8]));
+    read_live(live);
+    compare_live(ref_neutral_store(), live, 1'b0, "store during the tone");
+    env.read_counter(CNT_ABORT_TONE, count);
+    tb_check(count > 0, $sformatf("%s: CNT_ABORT_TONE is 0 after the tone", name));
+    tb_check(hold_seen, $sformatf("%s: the state never went to hold during the tone", name));
+
+    // FIRST UPDATE AFTER THE SKY ARRIVES
+    last_disturbed = arrival;
+    scan_cycle = arrival + LATENCY;
+    next_epoch(2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp, epoch, "first update");
+    if (epoch < 0) return;
+    read_state(state);
+    recovery_clocks = stamp - last_disturbed;
+    $display("%s: first update swaps %0d clocks after the tone, bound %0d, state %s", name,
+             recovery_clocks, bound, state.name());
+    tb_check(recovery_clocks <= bound, $sformatf(
+             "%s: the first update swaps %0d clocks after the tone, bound %0d",
+             name,
+             recovery_clocks,
+             bound
+             ));
+    tb_check(state == CAL_ACQUIRE, $sformatf(
+             "%s: state %s after the first update, expected acquire", name, state.name()));
+
+    // CONVERGENCE
+    wait_epoch(INTERF_CONVERGE_EPOCH, 8 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp,
+               "seventh update after the tone");
+    window_after(stamp + 16, "converged", SPUR_LIMIT_DBC, worst, epoch, paths);
+    tb_check(epoch == INTERF_CONVERGE_EPOCH, $sformatf(
+             "%s: converged window in epoch %0d, expected %0d", name, epoch, INTERF_CONVERGE_EPOCH
+             ));
+    read_state(state);
+    tb_check(state == CAL_TRACK, $sformatf("%s: state %s after seven updates", name, state.name()));
+  endtask
+
+endclass
+
+task automatic test_interf_fs16_reset(tic_env env);
+  tic_interf_reset_run run = new(env);
+  run.run_from_reset();
+  env.vif.wait_cycles(200);
+endtask
