@@ -66,8 +66,11 @@ into ``doc/calibration.rst``.
      - serious
      - qual aborts at once and the framer restarts after the condition
        clears.
-     - ``dv/unit/ingest`` (abort and hold restart the framer), planned:
-       recovery time per interference scenario
+     - ``dv/unit/ingest`` (abort and hold restart the framer),
+       ``test_interf_tone1``, ``test_interf_tone3``, ``test_interf_clip``,
+       ``test_interf_impulse``, ``test_interf_off`` and ``test_interf_slip``
+       (clocks from the end of each disturbance to the swap that returns the
+       state to track, against ``N + 961``), ``test_interf_fs16_reset``
    * - 6
      - After a 16-to-8 switch every difference looks like a slip, and 8-way
        measurements leave the odd channels inconsistent.
@@ -202,4 +205,5 @@ into ``doc/calibration.rst``.
        leave as qualified.
      - serious
      - Highpass, impulse detector and power checks are never gated.
-     - planned: impulse in an idle period with a duty cycle of 3
+     - ``test_interf_duty`` (64 impulses over eight batch periods with a
+       duty cycle of 3, the qualified bits around each one checked)

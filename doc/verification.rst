@@ -126,6 +126,118 @@ Top-level tests
        worst spur of the window may be at most 1.5 dB above the float loop
        model's for the same draw, and the SNDR must be within 1.0 dB of it.
 
+   * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
+       ``interf_impulse``, ``interf_off``, ``interf_slip``
+     - the interference scenarios of "Interference scenarios" below, each
+       from reset to convergence, a disturbance and the recovery, with the
+       spur degradation and the recovery time measured
+   * - ``interf_fs16_reset``
+     - a tone at exactly fs/16 from reset for two default batch periods. The
+       store stays neutral, only the reset commit swaps, the state never
+       reaches track and ``CNT_ABORT_TONE`` counts. When the sky tone arrives,
+       the first update swaps within the recovery bound, and after seven
+       updates every interleaving spur is below -60 dBc in track.
+   * - ``interf_duty``
+     - impulses at 64 random clocks over eight batch periods with
+       ``BATCH.DUTY = 3`` and ``QUAL_IMPULSE.THRESH = 6000``, no limit. The
+       qualified bits of the 13 beats around each impulse and the beat after
+       it are clear, every other beat is qualified in track, and neither
+       ``ABORT`` nor ``HOLD`` is raised.
+
+Interference scenarios
+----------------------
+
+Each scenario starts from reset with the converter model of ``converge``
+(the mismatch pattern follows the seed) and a sky tone of 0.5 of full scale
+on an odd window bin near 0.39 of Nyquist, which is 0.15 of a channel's own
+rate. The ``QUAL_*`` fields are written before the core reset is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Meaning
+   * - ``QUAL_CLIP.LIMIT``
+     - 16
+     - clipped samples per batch
+   * - ``QUAL_IMPULSE.THRESH``, ``LIMIT``
+     - 9830, 8
+     - ``|h|`` above 0.3 of full scale, the sky's reaches 0.23, and eight
+       impulses per batch
+   * - ``QUAL_TONE.FRACTION``, ``SHIFT``
+     - 1, 4
+     - highpass power below 1/16 of the broadband power, the sky's is 0.21
+   * - ``QUAL_FLOOR.FLOOR``
+     - 65536
+     - mean ``x^2`` below 256 LSB rms, the sky is at 11,585 LSB rms
+   * - ``QUAL_SPREAD`` ``GAIN``, ``OFFSET``, ``SKEW``, ``OFFSET_TRACK``
+     - 64, 64, 128, 32
+     - 25 % of the mean highpass power, 1,024 LSB, 50 % of the mean interval
+       and 2 LSB, above the spreads of the uncorrected converter at its
+       mismatch limits
+
+The loop converges with seven updates at the default depth, and the depth
+is written to 2^12 during the seventh batch. The disturbance and the
+recovery run at 2^12 to keep the run short. At that depth the worst spur of
+a single bank wanders by several dB from one batch to the next, so the spur
+level of a state is the worst interleaving spur of the mean power spectrum
+of one window in each of four banks (``spur_fft.py --average``). The
+converged state takes the banks of the first four updates from 2^12
+batches, so it carries the same estimate noise as the banks after the
+disturbance. Every single window must also be below -60 dBc. The disturbance
+starts 1,200 clocks after the swap of the next update, in the middle of a
+batch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Disturbance
+     - Cause counted
+   * - ``interf_tone1``, ``interf_tone3``
+     - the sky replaced by a tone at exactly fs/16 or 3 fs/16 of 0.5 of full
+       scale for three batch periods
+     - ``CNT_ABORT_TONE``
+   * - ``interf_clip``
+     - five bursts of 256 clocks, 3,360 clocks apart, in which the input is
+       overdriven to 1.5 of full scale, so 5 % of the samples from the first
+       burst to the end of the last are clipped (the driver counts them)
+     - ``CNT_ABORT_CLIP``
+   * - ``interf_impulse``
+     - a train of single-sample pulses of +-0.45 of full scale, every 997
+       samples for three batch periods
+     - ``CNT_ABORT_IMPULSE``, ``CNT_IMPULSE``
+   * - ``interf_off``
+     - the sky switched off for three batch periods, the converter's noise and
+       offsets remain
+     - ``CNT_ABORT_POWER``
+   * - ``interf_slip``
+     - the oscillator phase of every channel steps by half an interval from
+       one clock on, which the skew estimator sees as one slip
+     - ``CNT_SLIP``
+
+Each scenario checks the following.
+
+* Nothing is learned while the disturbance lasts. ``LIVE_*`` read at its end
+  equals ``LIVE_*`` read before it. After a slip only the skews are compared,
+  across the update of the slipped batch, because its gain and offset parts
+  are accepted.
+* The state goes to hold and returns to track, ``HOLD`` and ``ABORT`` (or
+  ``SLIP``) are set, and the counter of the cause is not 0.
+* Recovery. Clocks are counted from the last disturbed input clock, which is
+  the clock after the last disturbed sample because its highpass still reads
+  that sample (the slip clock itself for a slip), to the first beat of the
+  bank whose swap returns the state to track. The bound of "Aborts and
+  holds" in ``doc/calibration.rst`` is ``955 + N`` clocks from the last
+  disturbed beat leaving gocorr, so in input clocks it is ``N + 961`` with
+  the gocorr latency and the clock from the swap to the first beat of the
+  new bank, 5,057 clocks at 2^12.
+* Spurs. Four windows are measured after the disturbance: the bank that it
+  left in force, the recovered bank and the banks of the next two updates.
+  The worst spur of their mean spectrum may be at most 3 dB above the
+  converged state's.
+
 Planned tests
 -------------
 
@@ -141,10 +253,6 @@ These tests belong to parts that are not built yet. Their rules are in
   must keep the host values.
 * A commit while the framer is held off by a disturbance must land within
   128 clocks.
-* An impulse in an idle period with a duty cycle of 3 must clear the
-  qualified bits around it.
-* The interference scenarios (tone at k fs/16, clipping bursts, impulse
-  trains, input off, phase slip) with spur degradation and recovery time.
 
 Formal proofs
 -------------
