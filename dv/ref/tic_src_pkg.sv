@@ -230,19 +230,22 @@ package tic_src_pkg;
   endclass
 
   // scales a source by one factor inside [start, stop) windows and by another elsewhere, so an
-  // interferer can come and go and the input can be switched off
+  // interferer can come and go and the input can be switched off. With a ramp the factor moves
+  // linearly over that time at both edges inside the window.
   class tic_src_gate extends tic_source;
 
     tic_source base;
     real factor_in;  // inside a window
     real factor_out;
+    real ramp;  // sample periods
     real start[$];
     real stop[$];
 
-    function new(tic_source base, real factor_in, real factor_out);
+    function new(tic_source base, real factor_in, real factor_out, real ramp = 0.0);
       this.base = base;
       this.factor_in = factor_in;
       this.factor_out = factor_out;
+      this.ramp = ramp;
     endfunction
 
     function void add_window(real first, real last);
@@ -250,13 +253,18 @@ package tic_src_pkg;
       stop.push_back(last);
     endfunction
 
-    function bit in_window(real t);
-      foreach (start[i]) if (t >= start[i] && t < stop[i]) return 1;
-      return 0;
+    // 1 inside a window away from its edges, 0 outside every window
+    function real weight(real t);
+      foreach (start[i])
+      if (t >= start[i] && t < stop[i]) begin
+        real margin = (t - start[i] < stop[i] - t) ? t - start[i] : stop[i] - t;
+        return (ramp > 0.0 && margin < ramp) ? margin / ramp : 1.0;
+      end
+      return 0.0;
     endfunction
 
     virtual function real value(real t);
-      real factor = in_window(t) ? factor_in : factor_out;
+      real factor = factor_out + (factor_in - factor_out) * weight(t);
       return (factor == 0.0) ? 0.0 : factor * base.value(t);
     endfunction
 

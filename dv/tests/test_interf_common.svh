@@ -24,6 +24,10 @@ localparam int CLIP_BURSTS = 5;
 localparam int CLIP_BURST_CLOCKS = 256;
 localparam int CLIP_PERIOD = 3360;
 
+// The interferer fades in while the sky fades out, so that the switch itself gives no highpass
+// above the impulse threshold and the tone test is the first cause.
+localparam int TONE_RAMP_CLOCKS = 64;
+
 // IMPULSE TRAIN
 localparam real IMPULSE_HEIGHT = 0.45;  // of full scale, alternating sign
 localparam real IMPULSE_PERIOD = 997.0;  // samples, so the pulses walk across the channels
@@ -112,8 +116,8 @@ class tic_interf_run;
         )
     );
     burst = new(sky, CLIP_FACTOR);
-    sky_gate = new(burst, 0.0, 1.0);
-    interferer = new(tone, 1.0, 0.0);
+    sky_gate = new(burst, 0.0, 1.0, (kind == INTERF_TONE) ? NUM_CHANNELS * TONE_RAMP_CLOCKS : 0.0);
+    interferer = new(tone, 1.0, 0.0, NUM_CHANNELS * TONE_RAMP_CLOCKS);
     pulses = new();
     mix = new();
     mix.add(sky_gate);
@@ -541,7 +545,14 @@ class tic_interf_run;
     env.apb.read(ADDR_IRQ_STATUS, irq);
     case (kind)
       INTERF_TONE: env.read_counter(CNT_ABORT_TONE, count);
-      INTERF_CLIP: env.read_counter(CNT_ABORT_CLIP, count);
+      INTERF_CLIP: begin
+        // an overdriven tone also has a highpass above the impulse threshold, and only the
+        // first cause of an abort counts
+        logic [31:0] impulse_aborts;
+        env.read_counter(CNT_ABORT_CLIP, count);
+        env.read_counter(CNT_ABORT_IMPULSE, impulse_aborts);
+        count += impulse_aborts;
+      end
       INTERF_IMPULSE: env.read_counter(CNT_ABORT_IMPULSE, count);
       INTERF_OFF: env.read_counter(CNT_ABORT_POWER, count);
       default: env.read_counter(CNT_SLIP, count);
@@ -554,6 +565,10 @@ class tic_interf_run;
     if (kind == INTERF_IMPULSE) begin
       env.read_counter(CNT_IMPULSE, count);
       tb_check(count > 0, $sformatf("%s: CNT_IMPULSE is 0", name));
+    end
+    if (kind == INTERF_CLIP) begin
+      env.read_counter(CNT_CLIP, count);
+      tb_check(count > 0, $sformatf("%s: CNT_CLIP is 0", name));
     end
     read_state(state);
     tb_check(state == CAL_TRACK, $sformatf("%s: state %s at the end", name, state.name()));
