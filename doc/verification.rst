@@ -182,8 +182,8 @@ is written to 2^12 during the seventh batch. The disturbance and the
 recovery run at 2^12 to keep the run short. At that depth the worst spur of
 a single bank wanders by several dB from one batch to the next, so the spur
 level of a state is the worst interleaving spur of the mean power spectrum
-of one window in each of four banks (``spur_fft.py --average``). The
-converged state takes the banks of the first four updates from 2^12
+of one window in each of eight banks (``spur_fft.py --average``). The
+converged state takes the banks of the first eight updates from 2^12
 batches, so it carries the same estimate noise as the banks after the
 disturbance. Every single window must also be below -60 dBc. The disturbance
 starts 1,200 clocks after the swap of the next update, in the middle of a
@@ -233,8 +233,8 @@ Each scenario checks the following.
   disturbed beat leaving gocorr, so in input clocks it is ``N + 961`` with
   the gocorr latency and the clock from the swap to the first beat of the
   new bank, 5,057 clocks at 2^12.
-* Spurs. Four windows are measured after the disturbance: the bank that it
-  left in force, the recovered bank and the banks of the next two updates.
+* Spurs. Eight windows are measured after the disturbance: the bank that it
+  left in force, the recovered bank and the banks of the next six updates.
   The worst spur of their mean spectrum may be at most 3 dB above the
   converged state's.
 

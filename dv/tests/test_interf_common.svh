@@ -5,7 +5,7 @@
 localparam int INTERF_DEPTH_LOG2 = 12;
 localparam int INTERF_PERIOD = GUARD_CLOCKS + (1 << INTERF_DEPTH_LOG2);
 localparam int INTERF_CONVERGE_EPOCH = 8;  // the reset commit and seven updates
-localparam int INTERF_STATE_BANKS = 4;  // spur windows that give the level of a state
+localparam int INTERF_STATE_BANKS = 8;  // spur windows that give the level of a state
 localparam int INTERF_DISTURB_CLOCKS = 3 * INTERF_PERIOD;
 localparam int INTERF_START_OFFSET = 1200;  // disturbance start after the swap of a batch's guard
 localparam real INTERF_AMPLITUDE = 0.5;  // sky tone and interferer, of full scale
@@ -102,7 +102,7 @@ class tic_interf_run;
   // an odd window bin, every disturbance source in place but idle, and the QUAL_* fields.
   task automatic setup();
     real freq;
-    tb_watchdog_cycles = 260000;
+    tb_watchdog_cycles = 300000;
     tone_bin = tic_src_tone::window_bin(INTERF_SKY_FRACTION);
     freq = tic_src_tone::coherent_freq(tone_bin, WINDOW_POINTS);
     sky = new(INTERF_AMPLITUDE, freq, env.drv.conv.generator().uniform_range(0.0, 2.0 * PI));
@@ -366,7 +366,7 @@ class tic_interf_run;
 
   // CONVERGED STATE
   // Seven updates at the default depth, then the depth goes to 2^12 during the seventh batch.
-  // The windows of the banks of the next four updates, all from 2^12 batches, give the
+  // The windows of the banks of the next eight updates, all from 2^12 batches, give the
   // converged state, and the disturbance starts in the batch after them.
   task automatic converge();
     int unsigned stamp;
@@ -504,7 +504,7 @@ class tic_interf_run;
     tb_check(hold_seen, $sformatf("%s: the state never went to hold", name));
   endtask
 
-  // The bank that the disturbance left in force, the recovered bank and the next two give the
+  // The bank that the disturbance left in force, the recovered bank and the next six give the
   // state after the disturbance, whose mean spectrum may have its worst spur at most
   // INTERF_DEGRADE_DB above the converged state's.
   task automatic check_spurs();
