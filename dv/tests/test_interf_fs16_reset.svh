@@ -15,6 +15,7 @@ class tic_interf_reset_run extends tic_interf_run;
     int unsigned stamp;
     int unsigned bound = (1 << DEPTH_LOG2_DEFAULT) + RECOVERY_FIXED_CLOCKS + GOCORR_LATENCY + 1;
     int epoch;
+    int first_epoch;
     logic [31:0] status;
     logic [31:0] count;
     cal_state_e state;
@@ -30,6 +31,8 @@ class tic_interf_reset_run extends tic_interf_run;
     $display("%s: tone at fs/16 up to input clock %0d", name, arrival - 1);
 
     // NOTHING LEARNED
+    // the state follows the release a few clocks later, through the reset synchronizer
+    env.vif.wait_cycles(64);
     poll_state(arrival - 600, 1'b0);
     env.apb.read(ADDR_STATUS, status);
     tb_check(int'(status[15:8]) == 1, $sformatf(
@@ -59,12 +62,14 @@ class tic_interf_reset_run extends tic_interf_run;
              "%s: state %s after the first update, expected acquire", name, state.name()));
 
     // CONVERGENCE
-    wait_epoch(INTERF_CONVERGE_EPOCH, 8 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp,
+    // counted from the first update after the tone, so that updates learned from the tone do
+    // not count
+    first_epoch = epoch;
+    wait_epoch(first_epoch + 6, 8 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp,
                "seventh update after the tone");
     window_after(stamp + 16, "converged", SPUR_LIMIT_DBC, worst, epoch, paths);
-    tb_check(epoch == INTERF_CONVERGE_EPOCH, $sformatf(
-             "%s: converged window in epoch %0d, expected %0d", name, epoch, INTERF_CONVERGE_EPOCH
-             ));
+    tb_check(epoch == first_epoch + 6, $sformatf(
+             "%s: converged window in epoch %0d, expected %0d", name, epoch, first_epoch + 6));
     read_state(state);
     tb_check(state == CAL_TRACK, $sformatf("%s: state %s after seven updates", name, state.name()));
   endtask
