@@ -172,10 +172,11 @@ rate. The ``QUAL_*`` fields are written before the core reset is released.
      - 65536
      - mean ``x^2`` below 256 LSB rms, the sky is at 11,585 LSB rms
    * - ``QUAL_SPREAD`` ``GAIN``, ``OFFSET``, ``SKEW``, ``OFFSET_TRACK``
-     - 64, 64, 128, 32
-     - 25 % of the mean highpass power, 1,024 LSB, 50 % of the mean interval
-       and 2 LSB, above the spreads of the uncorrected converter at its
-       mismatch limits
+     - 64, 64, 128, 128
+     - 25 % of the mean highpass power, 1,024 LSB and 50 % of the mean
+       interval, above the spreads of the uncorrected converter at its
+       mismatch limits, and 8 LSB in track, well below the 164 LSB of a tone
+       at fs/16 of 0.5 % of full scale
 
 The loop converges with seven updates at the default depth, and the depth
 is written to 2^12 during the seventh batch. The disturbance and the

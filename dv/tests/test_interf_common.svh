@@ -34,7 +34,7 @@ localparam real IMPULSE_PERIOD = 997.0;  // samples, so the pulses walk across t
 
 // QUAL_* FIELDS
 localparam int QUAL_CLIP_LIMIT = 16;
-localparam int QUAL_IMPULSE_THRESH = 9830;  // 0.3 of full scale, the sky's |h| stays below 0.23
+localparam int QUAL_IMPULSE_THRESH = 9830;  // 0.3 of full scale, the sky's |h| reaches 0.23
 localparam int QUAL_IMPULSE_LIMIT = 8;
 localparam int QUAL_TONE_FRACTION = 1;
 localparam int QUAL_TONE_SHIFT = 4;  // highpass power below 1/16 of the broadband power
@@ -42,7 +42,7 @@ localparam int QUAL_POWER_FLOOR = 65536;  // 256 LSB rms
 localparam int QUAL_SPREAD_GAIN = 64;  // 25 %
 localparam int QUAL_SPREAD_OFFSET = 64;  // 1,024 LSB
 localparam int QUAL_SPREAD_SKEW = 128;  // 50 %
-localparam int QUAL_SPREAD_OFFSET_TRACK = 32;  // 2 LSB
+localparam int QUAL_SPREAD_OFFSET_TRACK = 128;  // 8 LSB
 
 typedef enum {
   INTERF_TONE,
