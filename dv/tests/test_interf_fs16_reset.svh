@@ -1,7 +1,7 @@
 // TONE AT FS/16 FROM RESET
 // The input is a tone at exactly fs/16 from the core reset for two default batch periods, so
 // every channel sees a constant. Nothing may be learned from it, the state never reaches track,
-// and once the sky tone arrives the loop converges within seven updates.
+// and once the sky tone arrives the spur target is met after seven updates and track follows.
 localparam int FS16_TONE_CLOCKS = 2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT));
 
 class tic_interf_reset_run extends tic_interf_run;
@@ -70,8 +70,19 @@ class tic_interf_reset_run extends tic_interf_run;
     window_after(stamp + 16, "converged", SPUR_LIMIT_DBC, worst, epoch, paths);
     tb_check(epoch == first_epoch + 6, $sformatf(
              "%s: converged window in epoch %0d, expected %0d", name, epoch, first_epoch + 6));
+
+    // track needs two converged updates in a row, which may take a few more
+    scan_cycle = stamp + LATENCY + 1;
     read_state(state);
-    tb_check(state == CAL_TRACK, $sformatf("%s: state %s after seven updates", name, state.name()));
+    for (int k = 0; k < 3 && state != CAL_TRACK; k++) begin
+      next_epoch(2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp, epoch,
+                 "update after seven");
+      if (epoch < 0) return;
+      scan_cycle = stamp + LATENCY + 1;
+      read_state(state);
+    end
+    tb_check(state == CAL_TRACK, $sformatf(
+             "%s: state %s three updates after the spur window", name, state.name()));
   endtask
 
 endclass
