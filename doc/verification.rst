@@ -135,8 +135,9 @@ Top-level tests
      - a tone at exactly fs/16 from reset for two default batch periods. The
        store stays neutral, only the reset commit swaps, the state never
        reaches track and ``CNT_ABORT_TONE`` counts. When the sky tone arrives,
-       the first update swaps within the recovery bound, and after seven
-       updates every interleaving spur is below -60 dBc in track.
+       the first update swaps within the recovery bound, after seven updates
+       every interleaving spur is below -60 dBc, and track follows within
+       three more updates.
    * - ``interf_duty``
      - impulses at 64 random clocks over eight batch periods with
        ``BATCH.DUTY = 3`` and ``QUAL_IMPULSE.THRESH = 6000``, no limit. The
