@@ -5,8 +5,10 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -330,17 +332,56 @@ def shared_copy(test, rows):
     return copy, held, left
 
 
+# A line that every unit testbench prints only for a failed check. A mutant run is stopped at
+# the first one, because the rest of the run cannot turn it into a pass. The testbenches keep
+# counting after a failure and print their verdict only at the end.
+FAILED_CHECK = re.compile(r"^(ERROR|FAIL|first failing update|%Error|%Fatal)")
+
+
+def watched(command, cwd, env, timeout, stop=None):
+    """Runs command and returns its status and output. The status is None after a time-out,
+    and "stopped" when a line matched stop and the run was ended there."""
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace",
+                               start_new_session=True)
+    ended = threading.Event()
+
+    def end():
+        ended.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, end)
+    timer.start()
+    lines = []
+    stopped = False
+    for line in process.stdout:
+        lines.append(line)
+        if stop and stop.match(line):
+            stopped = True
+            end()
+            break
+    process.stdout.close()
+    process.wait()
+    timer.cancel()
+    if stopped:
+        return "stopped", "".join(lines)
+    if ended.is_set():
+        return None, "".join(lines)
+    return process.returncode, "".join(lines)
+
+
 def shared_step(copy, test, timeout, steps, tag="", mutant=0):
     env = child_env(UNIT_STEPS=steps, UNIT_TAG=tag, UNIT_PLUSARGS=f"+tic_mutant={mutant}")
-    try:
-        result = subprocess.run(["bash", str(copy / test)], cwd=copy, capture_output=True,
-                                text=True, timeout=timeout, env=env)
-    except subprocess.TimeoutExpired:
+    stop = FAILED_CHECK if mutant else None
+    status, text = watched(["bash", str(copy / test)], copy, env, timeout, stop)
+    if status is None:
         return None
     (copy / "build").mkdir(exist_ok=True)
-    (copy / "build" / f"{steps}{'-' + tag if tag else ''}.log").write_text(
-        result.stdout + result.stderr)
-    return result.returncode
+    (copy / "build" / f"{steps}{'-' + tag if tag else ''}.log").write_text(text)
+    return 1 if status == "stopped" else status
 
 
 def prepare_group(test, rows, timeout):
@@ -386,31 +427,48 @@ def prove(row, jobs):
 
 
 def outcomes(rows, args):
-    """Outcome of every row, from the shared builds where they apply."""
+    """Outcome of every row, from the shared builds where they apply. Every step goes to one
+    pool as soon as it can start, so that the runs of a unit whose copy is built do not wait
+    for the builds of the others. Units are built in the order of UNITS, longest first."""
     results = {}
+    order = list(UNITS)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        separate = list(rows)
-        if not args.separate:
-            groups = {}
+        pending = set()
+
+        def start(kind, function, *values):
+            future = pool.submit(function, *values)
+            future.kind = kind
+            pending.add(future)
+
+        if args.separate:
             for row in rows:
+                start("separate", run_one, row, args.timeout)
+        else:
+            groups = {}
+            for row in sorted(rows, key=lambda row: order.index(row["unit"])):
                 groups.setdefault(row["test"], []).append(row)
-            prepared = pool.map(lambda item: (item[0], *prepare_group(*item, args.timeout)),
-                                groups.items())
-            shared = []
-            separate = []
-            for test, copy, held, left in prepared:
-                shared += [(copy, row) for row in held]
-                separate += left
-                if left:
-                    print(f"{test}: {len(left)} rows run on copies of their own")
-            for row, outcome in pool.map(lambda item: run_shared(*item, args.timeout), shared):
+            for test, group in groups.items():
+                start("prepared", lambda *values: (values[0], *prepare_group(*values)), test, group,
+                      args.timeout)
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future.kind == "prepared":
+                    test, copy, held, left = future.result()
+                    if left:
+                        print(f"{test}: {len(left)} rows run on copies of their own")
+                    for row in held:
+                        start("shared", run_shared, copy, row, args.timeout)
+                    for row in left:
+                        start("separate", run_one, row, args.timeout)
+                    continue
+                row, outcome = future.result()
                 expected = row["waiver"].startswith(("eqy ", "waived:"))
-                if outcome.startswith("survived") and not expected:
-                    separate.append(row)
+                if future.kind == "shared" and outcome.startswith("survived") and not expected:
+                    start("separate", run_one, row, args.timeout)
                 else:
                     results[row["id"]] = outcome
-        for row, outcome in pool.map(lambda row: run_one(row, args.timeout), separate):
-            results[row["id"]] = outcome
     return results
 
 

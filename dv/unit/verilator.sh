@@ -10,7 +10,10 @@ UNIT_TAG="${UNIT_TAG:-}"
 # BUILD OPTIONS
 # Flops without a reset and variables without an initial value start from random values,
 # drawn from the run's seed. The C++ is built at -O1 as one file, which takes about half the
-# compile time of the default split build at -Os and costs little run time.
+# compile time of the default split build at -Os and costs little run time. With ccache the
+# Verilator run-time library is compiled once for all unit and mutant builds.
+unit_make_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 VM_PARALLEL_BUILDS=0"
+command -v ccache > /dev/null && unit_make_flags+=" OBJCACHE=ccache"
 UNIT_BUILD_OPTIONS=(
   --binary
   --timing
@@ -18,7 +21,7 @@ UNIT_BUILD_OPTIONS=(
   -j "${JOBS:-4}"
   --x-assign unique
   --x-initial unique
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 VM_PARALLEL_BUILDS=0"
+  -MAKEFLAGS "${unit_make_flags}"
 )
 
 unit_step() {
@@ -45,14 +48,17 @@ unit_log() {
 }
 
 # Usage: unit_sim DIR TOP SEED PLUSARGS... runs DIR/obj/TOP into its log and returns its status.
+# The output is also printed as it comes, so that the mutant runner can stop a run at its first
+# failing check.
 unit_sim() {
   local dir="$1" top="$2" seed="$3"
   shift 3
   local log status=0
+  local -
+  set -o pipefail
   log="$(unit_log "${dir}")"
   # shellcheck disable=SC2086
   "${dir}/obj/${top}" +verilator+seed+"${seed}" +verilator+rand+reset+2 "$@" ${UNIT_PLUSARGS} \
-    > "${log}" 2>&1 || status=$?
-  cat "${log}"
+    2>&1 | tee "${log}" || status=$?
   return "${status}"
 }
