@@ -63,18 +63,43 @@ rm -rf "${BUILD}"
 mkdir -p "${BUILD}/logs"
 cd "${ROOT}"
 build_start=$(date +%s)
-# The generated C++ is large, so it is split into many files and built with -O1 to keep the
-# build short. Flops without a reset and uninitialized variables start random, from the seed.
-if ! verilator --binary --timing --assert -j "${JOBS}" --build-jobs "${JOBS}" \
+
+# The generated C++ is large, so it is split into one group per job and built with -O1 to keep
+# the build short. Flops without a reset and uninitialized variables start random, from the seed.
+verilate() {
+  verilator --cc --exe --main --timing --assert -j "${JOBS}" --output-groups "${JOBS}" \
     --top-module tic_tb --Mdir "${BUILD}/obj" -o tic_tb \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 300 \
     --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     -f rtl/tic_top.f \
     +incdir+dv/tb +incdir+dv/tests \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
-    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
-    > "${BUILD}/build.log" 2>&1; then
+    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv
+}
+
+# Every test task is inlined into the one coroutine of the initial block that calls run_test,
+# and gcc needs minutes to optimize a function that size. Its file is moved to the run-once
+# classes, which are built at -O0.
+demote_initial() {
+  local classes="${BUILD}/obj/Vtic_tb_classes.mk"
+  local file name
+  for file in $(grep -l '^VlCoroutine Vtic_tb___024root___eval_initial__' \
+      "${BUILD}"/obj/Vtic_tb___024root__[0-9]*.cpp); do
+    name=$(basename "${file}" .cpp)
+    grep -q "^  ${name} \\\\$" "${classes}" || continue
+    sed -i -e "/^  ${name} \\\\$/d" \
+      -e "s/^VM_CLASSES_SLOW += \\\\$/&\n  ${name} \\\\/" "${classes}"
+  done
+}
+
+compile() {
+  local cache=()
+  command -v ccache > /dev/null && cache=(OBJCACHE=ccache)
+  make -C "${BUILD}/obj" -f Vtic_tb.mk -j "${JOBS}" "${cache[@]}" \
+    OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+}
+
+if ! { verilate && demote_initial && compile; } > "${BUILD}/build.log" 2>&1; then
   tail -n 40 "${BUILD}/build.log"
   echo "build failed, log in ${BUILD}/build.log"
   echo "0 passed, ${#TESTS[@]} failed"
@@ -101,7 +126,12 @@ run_one() {
 export -f run_one
 export BUILD TIMEOUT
 
-printf '%s\n' "${TESTS[@]}" | xargs -P "${JOBS}" -L 1 bash -c 'run_one "$0" "$1"'
+# Longest runs first, so that the last ones to finish are short
+LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_error cal_states "
+for entry in "${TESTS[@]}"; do
+  read -r name _ <<< "${entry}"
+  [[ ${LONG_TESTS} == *" ${name} "* ]] && echo "0 ${entry}" || echo "1 ${entry}"
+done | sort -s -k1,1 | cut -d' ' -f2- | xargs -P "${JOBS}" -L 1 bash -c 'run_one "$0" "$1"'
 
 # REPORT
 passed=0
