@@ -9,7 +9,9 @@ seed="${1:-1}"
 cd "${root}"
 source dv/unit/verilator.sh
 
+# The run takes a fraction of a second, so the C++ is built at -O0, which compiles faster.
 unit_build "${build}" tb_gocorr \
+  -MAKEFLAGS OPT_FAST=-O0 \
   -Wno-fatal \
   -Irtl \
   dv/unit/gocorr/lint.vlt \

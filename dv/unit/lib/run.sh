@@ -11,7 +11,9 @@ source dv/unit/verilator.sh
 
 status=0
 for unit in rst_sync clock_gate ram_sp; do
+  # Each run takes a fraction of a second, so the C++ is built at -O0, which compiles faster.
   unit_build "${build}/${unit}" "tb_${unit}" \
+    -MAKEFLAGS OPT_FAST=-O0 \
     --timescale 1ns/1ps \
     -Irtl \
     "rtl/lib/tic_${unit}.sv" "dv/unit/lib/tb_${unit}.sv"

@@ -9,7 +9,10 @@ seed="${1:-1}"
 cd "${root}"
 source dv/unit/verilator.sh
 
+# Loops left rolled keep the testbench's initial block, with its tasks inlined at every call,
+# to a third of the C++.
 unit_build "${build}" tb_qual \
+  --unroll-count 4 \
   --timescale 1ns/1ps \
   -Irtl \
   rtl/tic_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_batch_window.sv rtl/tic_qual_flags.sv \

@@ -9,7 +9,10 @@ seed="${1:-1}"
 cd "${root}"
 source dv/unit/verilator.sh
 
+# The run takes a fraction of a second, so the C++ is built at -O0, which compiles four times
+# faster.
 unit_build "${build}" tb_regs \
+  -MAKEFLAGS OPT_FAST=-O0 \
   -Wno-fatal \
   --timescale 1ns/1ps \
   -Irtl \
