@@ -52,7 +52,15 @@ run_one() {
 export -f run_one
 export LOGS
 
-printf '%s\n' "${CHECKS[@]}" | xargs -P "${JOBS}" -I{} bash -c 'run_one "$1"' _ {}
+# The longest checks start first, in this order, so that the last ones to finish are short.
+LONG_CHECKS=(qual coef skew_est skewcorr loop_model regs ref_model capture ref_cal_model)
+for entry in "${CHECKS[@]}"; do
+  rank=${#LONG_CHECKS[@]}
+  for index in "${!LONG_CHECKS[@]}"; do
+    [[ ${entry%%|*} == "${LONG_CHECKS[index]}" ]] && rank=${index}
+  done
+  printf '%02d %s\n' "${rank}" "${entry}"
+done | sort -s -k1,1n | cut -d' ' -f2- | xargs -P "${JOBS}" -I{} bash -c 'run_one "$1"' _ {}
 
 passed=0
 failed=0

@@ -17,25 +17,25 @@ WORK = ROOT / "build" / "mutants"
 MAX_WAIVED = 2
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
-# unit: (control files, datapath files, test)
+# unit: (control files, datapath files, test), longest build and runs first
 UNITS = {
-    "ingest": ([], ["rtl/tic_ingest.sv", "rtl/lib/tic_sync2.sv"], "dv/unit/ingest/run.sh"),
-    "framer": (["rtl/tic_framer.sv"], [], "dv/unit/ingest/run.sh"),
-    "gocorr": ([], ["rtl/tic_gocorr.sv"], "dv/unit/gocorr/run.sh"),
+    "qual": (["rtl/tic_qual.sv", "rtl/tic_qual_flags.sv", "rtl/tic_qual_reject.sv"],
+             ["rtl/tic_qual_power.sv", "rtl/tic_qual_spread.sv"], "dv/unit/qual/run.sh"),
     "coef": (["rtl/tic_coef.sv"], ["rtl/tic_coef_builder.sv"], "dv/unit/coef/run.sh"),
+    "skew_est": (["rtl/tic_skew_est_seq.sv"], ["rtl/tic_skew_est.sv"], "dv/unit/skew_est/run.sh"),
     "skewcorr": ([], ["rtl/tic_skewcorr.sv", "rtl/tic_skew_filter.sv", "rtl/tic_skew_stage.sv",
                       "rtl/tic_skew_tree.sv", "rtl/tic_skew_window.sv", "rtl/tic_skew_line.sv"],
                  "dv/unit/skewcorr/run.sh"),
     "regs": (["rtl/tic_reg_file.sv", "rtl/tic_core_ctrl.sv"], [], "dv/unit/regs/run.sh"),
-    "qual": (["rtl/tic_qual.sv", "rtl/tic_qual_flags.sv", "rtl/tic_qual_reject.sv"],
-             ["rtl/tic_qual_power.sv", "rtl/tic_qual_spread.sv"], "dv/unit/qual/run.sh"),
-    "lib": (["rtl/lib/tic_rst_sync.sv"], ["rtl/lib/tic_ram_sp.sv"], "dv/unit/lib/run.sh"),
-    "div": ([], ["rtl/tic_div.sv"], "dv/unit/div/run.sh"),
+    "capture": (["rtl/tic_capture.sv"], [], "dv/unit/capture/run.sh"),
+    "lms": (["rtl/tic_lms.sv"], ["rtl/tic_lms_step.sv"], "dv/unit/lms/run.sh"),
+    "ingest": ([], ["rtl/tic_ingest.sv", "rtl/lib/tic_sync2.sv"], "dv/unit/ingest/run.sh"),
+    "framer": (["rtl/tic_framer.sv"], [], "dv/unit/ingest/run.sh"),
     "gain_est": (["rtl/tic_batch_window.sv"], ["rtl/tic_gain_est.sv"], "dv/unit/gain_est/run.sh"),
     "off_est": ([], ["rtl/tic_off_est.sv"], "dv/unit/off_est/run.sh"),
-    "skew_est": (["rtl/tic_skew_est_seq.sv"], ["rtl/tic_skew_est.sv"], "dv/unit/skew_est/run.sh"),
-    "lms": (["rtl/tic_lms.sv"], ["rtl/tic_lms_step.sv"], "dv/unit/lms/run.sh"),
-    "capture": (["rtl/tic_capture.sv"], [], "dv/unit/capture/run.sh"),
+    "div": ([], ["rtl/tic_div.sv"], "dv/unit/div/run.sh"),
+    "gocorr": ([], ["rtl/tic_gocorr.sv"], "dv/unit/gocorr/run.sh"),
+    "lib": (["rtl/lib/tic_rst_sync.sv"], ["rtl/lib/tic_ram_sp.sv"], "dv/unit/lib/run.sh"),
 }
 
 # Fixed operator list, old text and its replacement.
