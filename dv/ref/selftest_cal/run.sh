@@ -10,7 +10,9 @@ seed="${1:-1}"
 
 source "${root}/dv/unit/verilator.sh"
 
+# The run takes seconds, so the C++ is built at -O0, which halves the build.
 unit_build "${build}" tic_ref_cal_selftest \
+  -MAKEFLAGS OPT_FAST=-O0 \
   -Wno-fatal -Wno-lint -Wno-style \
   "${root}/rtl/tic_pkg.sv" "${root}/rtl/tic_reg_pkg.sv" "${root}/rtl/tic_filter_pkg.sv" \
   "${root}/dv/ref/tic_ref_pkg.sv" "${root}/dv/ref/tic_src_pkg.sv" "${cal_pkg}" \
