@@ -16,7 +16,9 @@ if unit_step lint; then
   slang -q -Irtl "${rtl[@]}" --top tic_capture -Wunassigned-variable -Wundriven-net -Werror
 fi
 
+# The run takes seconds, so the C++ is built at -O0, which halves the build.
 unit_build "${build}" tb_capture \
+  -MAKEFLAGS OPT_FAST=-O0 \
   -Wno-fatal \
   -Irtl \
   dv/unit/capture/lint.vlt \
