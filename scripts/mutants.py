@@ -301,8 +301,9 @@ def switched(old, new, select):
                 inner = f"{old_parts[0]}; ({select}) ? ({new_parts[1].strip()}) : " \
                         f"({old_parts[1].strip()});{old_parts[2]}"
             return f"{old_header.group(0)}{inner}){old[old_end:]}{comment}"
-    if old.endswith(";") and new.endswith(";") and not DECLARATION.match(old) and \
-            not DECLARATION.match(new):
+    # A line that starts with a parenthesis ends a statement begun on an earlier line.
+    if old.endswith(";") and new.endswith(";") and re.match(r"[A-Za-z_]", old) and \
+            not DECLARATION.match(old) and not DECLARATION.match(new):
         return f"if ({select}) begin {new} end else begin {old} end{comment}"
     return None
 
