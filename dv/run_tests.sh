@@ -4,7 +4,9 @@ set -u
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 BUILD="${BUILD:-${ROOT}/build/tb}"
 JOBS="${JOBS:-8}"
+# Limit of one test run in CPU seconds, and a wall-clock limit well above it
 TIMEOUT="${TIMEOUT:-600}"
+WALL_TIMEOUT="${WALL_TIMEOUT:-3600}"
 
 # TESTS AND SEEDS
 TESTS=(
@@ -116,15 +118,19 @@ run_one() {
   # calibration runs from reset need about 135,000 clocks, and tests write files under +OUT
   local cycles=()
   [[ " converge converge_8way skew_error skew_limit " == *" ${name} "* ]] && cycles=(+MAX_CYCLES=300000)
-  # design assertions must not stop the run, they are counted from the log
-  timeout "${TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
-    +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100000 +OUT="${BUILD}/out" "${cycles[@]}" \
-    > "${log}" 2>&1
+  # Design assertions must not stop the run, they are counted from the log. The run is limited
+  # in CPU time rather than wall-clock time, so that a loaded machine does not fail a test.
+  (
+    ulimit -t "${TIMEOUT}"
+    exec timeout "${WALL_TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
+      +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100000 \
+      +OUT="${BUILD}/out" "${cycles[@]}"
+  ) > "${log}" 2>&1
   status=$?
   echo "${name} ${status} $(( $(date +%s) - start ))" > "${BUILD}/logs/${name}_${seed}.result"
 }
 export -f run_one
-export BUILD TIMEOUT
+export BUILD TIMEOUT WALL_TIMEOUT
 
 # Longest runs first, so that the last ones to finish are short
 LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_error cal_states "
@@ -158,7 +164,8 @@ for entry in "${TESTS[@]}"; do
   else
     failed=$((failed + 1))
     why="exit ${status}"
-    [[ ${status} -eq 124 ]] && why="timeout"
+    [[ ${status} -eq 124 ]] && why="wall-clock timeout"
+    [[ ${status} -eq 152 || ${status} -eq 137 ]] && why="CPU time limit"
     [[ ${design_asserts} -gt 0 ]] && why="${why}, ${design_asserts} design assertion failures"
     first=$(grep -v "u_dut\|ignored due" "${log}" | grep -m1 -E '%Error|%Fatal' | cut -c1-150)
     printf 'FAIL   %-12s seed %-4s %4s s   %s %s\n' "${name}" "${seed}" "${seconds}" "${why}" "${first}"
