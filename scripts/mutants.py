@@ -518,7 +518,9 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int,
                             default=int(os.environ.get("JOBS") or len(os.sched_getaffinity(0))))
-    run_parser.add_argument("--timeout", type=int, default=900)
+    # A time-out fails the row, so the limit is set for a loaded machine with two cores, on which
+    # a separate copy of tic_qual takes about 25 minutes to build.
+    run_parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per step")
     run_parser.add_argument("--separate", action="store_true",
                             help="build every mutant on a copy of its own")
     run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
