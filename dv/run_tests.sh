@@ -4,7 +4,9 @@ set -u
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 BUILD="${BUILD:-${ROOT}/build/tb}"
 JOBS="${JOBS:-8}"
+# Limit of one test run in CPU seconds, and a wall-clock limit well above it
 TIMEOUT="${TIMEOUT:-600}"
+WALL_TIMEOUT="${WALL_TIMEOUT:-3600}"
 
 # TESTS AND SEEDS
 TESTS=(
@@ -78,18 +80,43 @@ rm -rf "${BUILD}"
 mkdir -p "${BUILD}/logs"
 cd "${ROOT}"
 build_start=$(date +%s)
-# The generated C++ is large, so it is split into many files and built with -O1 to keep the
-# build short. Flops without a reset and uninitialized variables start random, from the seed.
-if ! verilator --binary --timing --assert -j "${JOBS}" --build-jobs "${JOBS}" \
+
+# The generated C++ is large, so it is split into one group per job and built with -O1 to keep
+# the build short. Flops without a reset and uninitialized variables start random, from the seed.
+verilate() {
+  verilator --cc --exe --main --timing --assert -j "${JOBS}" --output-groups "${JOBS}" \
     --top-module tic_tb --Mdir "${BUILD}/obj" -o tic_tb \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 300 \
     --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     -f rtl/tic_top.f \
     +incdir+dv/tb +incdir+dv/tests \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
-    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
-    > "${BUILD}/build.log" 2>&1; then
+    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv
+}
+
+# Every test task is inlined into the one coroutine of the initial block that calls run_test,
+# and gcc needs minutes to optimize a function that size. Its file is moved to the run-once
+# classes, which are built at -O0.
+demote_initial() {
+  local classes="${BUILD}/obj/Vtic_tb_classes.mk"
+  local file name
+  for file in $(grep -l '^VlCoroutine Vtic_tb___024root___eval_initial__' \
+      "${BUILD}"/obj/Vtic_tb___024root__[0-9]*.cpp); do
+    name=$(basename "${file}" .cpp)
+    grep -q "^  ${name} \\\\$" "${classes}" || continue
+    sed -i -e "/^  ${name} \\\\$/d" \
+      -e "s/^VM_CLASSES_SLOW += \\\\$/&\n  ${name} \\\\/" "${classes}"
+  done
+}
+
+compile() {
+  local cache=()
+  command -v ccache > /dev/null && cache=(OBJCACHE=ccache)
+  make -C "${BUILD}/obj" -f Vtic_tb.mk -j "${JOBS}" "${cache[@]}" \
+    OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+}
+
+if ! { verilate && demote_initial && compile; } > "${BUILD}/build.log" 2>&1; then
   tail -n 40 "${BUILD}/build.log"
   echo "build failed, log in ${BUILD}/build.log"
   echo "0 passed, ${#TESTS[@]} failed"
@@ -106,17 +133,26 @@ run_one() {
   # calibration runs from reset need about 135,000 clocks, and tests write files under +OUT
   local cycles=()
   [[ " converge converge_8way skew_error skew_limit " == *" ${name} "* ]] && cycles=(+MAX_CYCLES=300000)
-  # design assertions must not stop the run, they are counted from the log
-  timeout "${TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
-    +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100000 +OUT="${BUILD}/out" "${cycles[@]}" \
-    > "${log}" 2>&1
+  # Design assertions must not stop the run, they are counted from the log. The run is limited
+  # in CPU time rather than wall-clock time, so that a loaded machine does not fail a test.
+  (
+    ulimit -t "${TIMEOUT}"
+    exec timeout "${WALL_TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
+      +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100000 \
+      +OUT="${BUILD}/out" "${cycles[@]}"
+  ) > "${log}" 2>&1
   status=$?
   echo "${name} ${status} $(( $(date +%s) - start ))" > "${BUILD}/logs/${name}_${seed}.result"
 }
 export -f run_one
-export BUILD TIMEOUT
+export BUILD TIMEOUT WALL_TIMEOUT
 
-printf '%s\n' "${TESTS[@]}" | xargs -P "${JOBS}" -L 1 bash -c 'run_one "$0" "$1"'
+# Longest runs first, so that the last ones to finish are short
+LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_error cal_states "
+for entry in "${TESTS[@]}"; do
+  read -r name _ <<< "${entry}"
+  [[ ${LONG_TESTS} == *" ${name} "* ]] && echo "0 ${entry}" || echo "1 ${entry}"
+done | sort -s -k1,1 | cut -d' ' -f2- | xargs -P "${JOBS}" -L 1 bash -c 'run_one "$0" "$1"'
 
 # REPORT
 passed=0
@@ -143,7 +179,8 @@ for entry in "${TESTS[@]}"; do
   else
     failed=$((failed + 1))
     why="exit ${status}"
-    [[ ${status} -eq 124 ]] && why="timeout"
+    [[ ${status} -eq 124 ]] && why="wall-clock timeout"
+    [[ ${status} -eq 152 || ${status} -eq 137 ]] && why="CPU time limit"
     [[ ${design_asserts} -gt 0 ]] && why="${why}, ${design_asserts} design assertion failures"
     first=$(grep -v "u_dut\|ignored due" "${log}" | grep -m1 -E '%Error|%Fatal' | cut -c1-150)
     printf 'FAIL   %-12s seed %-4s %4s s   %s %s\n' "${name}" "${seed}" "${seconds}" "${why}" "${first}"
