@@ -42,6 +42,8 @@ TESTS=(
   "converge_8way 783"
   "skew_error 747"
   "skew_limit 751"
+  "cal_phase_wrap_8way 409"
+  "cal_mu_midbatch_8way 419"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

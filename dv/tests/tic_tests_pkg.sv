@@ -96,6 +96,8 @@ package tic_tests_pkg;
   `include "test_converge.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
+  `include "test_cal_phase_wrap_8way.svh"
+  `include "test_cal_mu_midbatch_8way.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -129,6 +131,8 @@ package tic_tests_pkg;
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);
       "skew_limit": test_skew_limit(env);
+      "cal_phase_wrap_8way": test_cal_phase_wrap_8way(env);
+      "cal_mu_midbatch_8way": test_cal_mu_midbatch_8way(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
