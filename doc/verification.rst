@@ -125,6 +125,37 @@ Top-level tests
      - split skews of +-0.15 Ts and a tone at 0.9 of Nyquist from reset. The
        worst spur of the window may be at most 1.5 dB above the float loop
        model's for the same draw, and the SNDR must be within 1.0 dB of it.
+   * - ``cal_phase_wrap_8way``, ``cal_mu_midbatch_8way``
+     - ``cal_phase_wrap`` and ``cal_mu_midbatch`` in 8-way mode from reset,
+       with wraps between every pair of active channels, and the odd channels
+       scrambled and sampling far from their place
+   * - ``irq``
+     - every interrupt source that the core raises, each with its enable and
+       ``irq_o``, and each bit against the model's events since its last
+       clear. ``irq_o`` against the OR of status and enables for every
+       single enable. A W1C and a counter write in the clock of a slip
+       (found from ``irq_o``) and one clock later. A read in the first clock
+       after each reset, and the interrupt state over both resets
+   * - ``capture``
+     - host trigger with its enable, every word of both buffers against the
+       driven input beats and the output beats of the same slots, ``BUSY``,
+       ``DONE``, ``SOURCE``, ``CAPTURE_DONE`` and ``irq_o``, a missed trigger,
+       and a raw read during the fill that waits for the new capture's word
+   * - ``capture_8way``
+     - the same contents in 8-way mode, and reads during a fill that take
+       the next clock without a slot, old words before the fill reaches them
+   * - ``capture_history``
+     - one record per swap with the model's bank and the epoch over more than
+       one lap of the ring, ``HIST_NEXT``, ``HIST_FULL``, reads near a swap
+       that wait at most four clocks, and no record with ``HISTORY`` clear
+   * - ``capture_reset``
+     - a core reset under a waiting ``CAP_DATA`` read, PSLVERR without wait
+       states in reset, ``CAP_CTRL`` and ``CAP_ADDR`` kept, ``CAP_STATUS``
+       cleared, and a capture after the release
+   * - ``capture_slip``
+     - with calibration running and only ``CAP_CTRL.SLIP`` set, a host trigger
+       starts nothing and a phase glitch in an accumulated clock starts a
+       capture with ``SOURCE`` slip, word 0 within 16 clocks of the glitch
 
 Planned tests
 -------------

@@ -44,6 +44,12 @@ TESTS=(
   "skew_limit 751"
   "cal_phase_wrap_8way 409"
   "cal_mu_midbatch_8way 419"
+  "irq 421"
+  "capture 431"
+  "capture_8way 433"
+  "capture_history 439"
+  "capture_reset 443"
+  "capture_slip 457"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
@@ -65,6 +71,9 @@ rm -rf "${BUILD}"
 mkdir -p "${BUILD}/logs"
 cd "${ROOT}"
 build_start=$(date +%s)
+# the capture tests read tic_capture_pkg, which the design list may not name yet
+extra=()
+grep -q tic_capture_pkg rtl/tic_top.f || extra=(rtl/tic_capture_pkg.sv)
 # The generated C++ is large, so it is split into many files and built with -O1 to keep the
 # build short. Flops without a reset and uninitialized variables start random, from the seed.
 if ! verilator --binary --timing --assert -j "${JOBS}" --build-jobs "${JOBS}" \
@@ -72,7 +81,7 @@ if ! verilator --binary --timing --assert -j "${JOBS}" --build-jobs "${JOBS}" \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 300 \
     --x-assign unique --x-initial unique \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    -f rtl/tic_top.f \
+    -f rtl/tic_top.f "${extra[@]}" \
     +incdir+dv/tb +incdir+dv/tests \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
     dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \

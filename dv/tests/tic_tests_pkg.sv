@@ -5,6 +5,7 @@ package tic_tests_pkg;
   import tic_ref_pkg::*;
   import tic_src_pkg::*;
   import tic_tb_pkg::*;
+  import tic_capture_pkg::*;
 
   // SHARED STEPS
   // calibration off, every stage in override with random values, core released
@@ -98,6 +99,8 @@ package tic_tests_pkg;
   `include "test_skew_limit.svh"
   `include "test_cal_phase_wrap_8way.svh"
   `include "test_cal_mu_midbatch_8way.svh"
+  `include "test_irq.svh"
+  `include "test_capture.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -133,6 +136,12 @@ package tic_tests_pkg;
       "skew_limit": test_skew_limit(env);
       "cal_phase_wrap_8way": test_cal_phase_wrap_8way(env);
       "cal_mu_midbatch_8way": test_cal_mu_midbatch_8way(env);
+      "irq": test_irq(env);
+      "capture": test_capture(env);
+      "capture_8way": test_capture_8way(env);
+      "capture_history": test_capture_history(env);
+      "capture_reset": test_capture_reset(env);
+      "capture_slip": test_capture_slip(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -1,0 +1,584 @@
+// CAPTURE AT THE TOP
+// Expected raw words are the converted input beats that the testbench drove, expected corrected
+// words are the output beats of the same slots, which the scoreboard matches to the model, and
+// expected history records are the model's banks. Input codes are random, so every beat is
+// distinct and word 0 can be found among the beats that follow the trigger.
+localparam int CAP_TRIGGER_REACH = 16;  // clocks from a trigger to word 0, not specified
+localparam int CAP_READ_WAIT_MAX = 600;
+localparam logic [31:0] CAP_HOST = 32'h1;
+localparam logic [31:0] CAP_ABORT = 32'h2;
+localparam logic [31:0] CAP_SLIP = 32'h4;
+localparam logic [31:0] CAP_HISTORY = 32'h8;
+
+typedef logic [CAP_WORD_W-1:0] cap_word_t;
+
+// one capture as the testbench expects it
+typedef struct {
+  int unsigned trigger;  // cycle that completed the trigger write, or the glitched input clock
+  int unsigned first;  // last input clock of the slot of word 0
+  cap_word_t raw[CAP_WORDS];
+  cap_word_t corrected[CAP_WORDS];
+} cap_expect_t;
+
+class tic_capture_steps;
+
+  tic_env env;
+  string name;
+  int fast_waits;  // wait states of a read that meets no write
+
+  // INPUT AND OUTPUT SNAPSHOT
+  logic [191:0] code_at[int unsigned];
+  logic [255:0] tdata_at[int unsigned];
+  bit tvalid_at[int unsigned];
+
+  function new(tic_env env, string name);
+    this.env = env;
+    this.name = name;
+    fast_waits = -1;
+  endfunction
+
+  // copies the monitor's history of a span before it is dropped
+  function void snapshot(int unsigned first, int unsigned last);
+    code_at.delete();
+    tdata_at.delete();
+    tvalid_at.delete();
+    for (int unsigned k = first; k <= last; k++) begin
+      if (!env.mon.tvalid_at.exists(k)) continue;
+      code_at[k]   = env.mon.code_at[k];
+      tdata_at[k]  = env.mon.tdata_at[k];
+      tvalid_at[k] = env.mon.tvalid_at[k];
+    end
+  endfunction
+
+  // converted beat of the slot whose last input clock is c, as in "Sample stream"
+  function cap_word_t raw_beat(int unsigned c, mode_e mode);
+    cap_word_t word;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int channel = (mode == MODE_8WAY) ? 2 * (lane % 8) : lane;
+      int unsigned at = (mode == MODE_8WAY && lane < 8) ? c - 1 : c;
+      int code = code_at.exists(at) ? int'(code_at[at][channel*CODE_W+:CODE_W]) : CODE_MID;
+      word[lane*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'((code - CODE_MID) * 16);
+    end
+    return word;
+  endfunction
+
+  // REGISTER ACCESS
+  task automatic set_ctrl(logic [31:0] value);
+    env.apb.write(ADDR_CAP_CTRL, value);
+  endtask
+
+  task automatic trigger(output int unsigned cycle);
+    env.apb.write(ADDR_COMMIT, 32'h1 << COMMIT_CAPTURE);
+    cycle = env.apb.last_end_cycle;
+  endtask
+
+  task automatic status(output cap_status_t value);
+    logic [31:0] data;
+    env.apb.read(ADDR_CAP_STATUS, data);
+    value = cap_status_t'(data[$bits(cap_status_t)-1:0]);
+  endtask
+
+  // one slice, with its wait states
+  task automatic read_slice(cap_ram_e ram, int word, int slice, output logic [31:0] data,
+                            output int waits, input bit expect_err = 1'b0);
+    cap_sel_t sel;
+    int unsigned start;
+    bit err;
+    sel.ram = ram;
+    sel.word = CAP_ADDR_W'(word);
+    sel.slice = CAP_SLICE_IDX_W'(slice);
+    env.apb.write(ADDR_CAP_ADDR, 32'(sel));
+    start = env.apb.last_end_cycle;
+    env.apb.try_read(ADDR_CAP_DATA, data, err);
+    // a transfer takes a setup and an access clock when it has no wait states
+    waits = int'(env.apb.last_end_cycle - start) - 2;
+    if (err != expect_err)
+      tb_fail($sformatf(
+              "%s: CAP_DATA read of RAM %0d word %0d slice %0d, pslverr %0d, expected %0d",
+              name,
+              ram,
+              word,
+              slice,
+              err,
+              expect_err
+              ));
+  endtask
+
+  task automatic read_word(cap_ram_e ram, int word, output cap_word_t value);
+    for (int slice = 0; slice < CAP_SLICES; slice++) begin
+      logic [31:0] data;
+      int waits;
+      read_slice(ram, word, slice, data, waits);
+      value[slice*CAP_SLICE_W+:CAP_SLICE_W] = data;
+    end
+  endtask
+
+  // the read time of an idle buffer, from the empty selection
+  task automatic measure_fast_read();
+    logic [31:0] data;
+    int waits;
+    read_slice(CAP_RAM_NONE, 17, 3, data, waits);
+    tb_check(data == 32'h0, $sformatf("%s: CAP_ADDR.RAM = 3 reads 0x%08h", name, data));
+    fast_waits = waits;
+    $display("%s: a CAP_DATA read without a collision takes %0d wait states", name, waits);
+  endtask
+
+  // CAPTURE
+  // Waits until a capture that started near a trigger has ended and keeps the stream of the
+  // span, then finds word 0 among the slots after the trigger.
+  task automatic finish_capture(int unsigned trigger_cycle, mode_e mode, output cap_expect_t cap,
+                                input string what);
+    int step = (mode == MODE_8WAY) ? 2 : 1;
+    int unsigned last = trigger_cycle + CAP_TRIGGER_REACH + CAP_WORDS * step + LATENCY + 8;
+    cap_word_t word0;
+    int found = 0;
+    cap.trigger = trigger_cycle;
+    cap.first = 0;
+    while (env.vif.cycle <= last + 2) env.vif.wait_cycles(1);
+    snapshot(trigger_cycle - 4, last + 1);
+    read_word(CAP_RAM_RAW, 0, word0);
+    for (int unsigned c = trigger_cycle; c <= trigger_cycle + CAP_TRIGGER_REACH; c++) begin
+      int unsigned out = c + LATENCY;
+      if (!tvalid_at.exists(out) || !tvalid_at[out]) continue;
+      if (raw_beat(c, mode) == word0) begin
+        cap.first = c;
+        found++;
+      end
+    end
+    if (found != 1) begin
+      tb_fail($sformatf(
+              "%s: %s, raw word 0 matches %0d slots within %0d clocks of the trigger in cycle %0d",
+              name,
+              what,
+              found,
+              CAP_TRIGGER_REACH,
+              trigger_cycle
+              ));
+      cap.first = trigger_cycle;
+    end
+    $display("%s: %s, word 0 is the slot of input clock %0d, %0d clocks after the trigger", name,
+             what, cap.first, cap.first - trigger_cycle);
+    for (int a = 0; a < CAP_WORDS; a++) begin
+      int unsigned c = cap.first + a * step;
+      cap.raw[a] = raw_beat(c, mode);
+      if (!tvalid_at.exists(c + LATENCY) || !tvalid_at[c+LATENCY])
+        tb_fail($sformatf("%s: %s, slot of word %0d has no output beat", name, what, a));
+      cap.corrected[a] = tdata_at.exists(c + LATENCY) ? tdata_at[c+LATENCY] : 'x;
+    end
+  endtask
+
+  task automatic check_words(cap_expect_t cap, int words[$], string what);
+    foreach (words[i]) begin
+      cap_word_t raw, corrected;
+      read_word(CAP_RAM_RAW, words[i], raw);
+      read_word(CAP_RAM_CORR, words[i], corrected);
+      tb_check(raw === cap.raw[words[i]], $sformatf(
+               "%s: %s, raw word %0d is %h, expected %h",
+               name,
+               what,
+               words[i],
+               raw,
+               cap.raw[words[i]]
+               ));
+      tb_check(corrected === cap.corrected[words[i]], $sformatf(
+               "%s: %s, corrected word %0d is %h, expected %h",
+               name,
+               what,
+               words[i],
+               corrected,
+               cap.corrected[words[i]]
+               ));
+    end
+  endtask
+
+  task automatic check_all_words(cap_expect_t cap, string what);
+    int words[$];
+    for (int a = 0; a < CAP_WORDS; a++) words.push_back(a);
+    check_words(cap, words, what);
+  endtask
+
+  task automatic check_some_words(cap_expect_t cap, string what);
+    check_words(cap, '{0, 1, 2, $urandom_range(3, 252), 253, 254, 255}, what);
+  endtask
+
+  task automatic expect_status(bit busy, bit done, bit missed, logic [2:0] source, string what);
+    cap_status_t value;
+    status(value);
+    tb_check(value.busy == busy && value.done == done && value.missed == missed &&
+                 value.source == source, $sformatf(
+             "%s: %s, CAP_STATUS busy %0d done %0d missed %0d source %03b, expected %0d %0d %0d %03b",
+             name,
+             what,
+             value.busy,
+             value.done,
+             value.missed,
+             value.source,
+             busy,
+             done,
+             missed,
+             source
+             ));
+  endtask
+
+  // Polls CAP_STATUS from a trigger until DONE, and returns the last read with BUSY and the
+  // first with DONE.
+  task automatic poll_end(int unsigned trigger_cycle, mode_e mode, output int unsigned last_busy,
+                          output int unsigned first_done);
+    int step = (mode == MODE_8WAY) ? 2 : 1;
+    int unsigned limit = trigger_cycle + CAP_TRIGGER_REACH + CAP_WORDS * step + LATENCY + 40;
+    cap_status_t value;
+    last_busy  = 0;
+    first_done = 0;
+    while (env.vif.cycle < limit && first_done == 0) begin
+      status(value);
+      if (value.busy) last_busy = env.apb.last_end_cycle;
+      if (value.done) first_done = env.apb.last_end_cycle;
+      tb_check(!(value.busy && value.done), $sformatf("%s: BUSY and DONE together", name));
+    end
+  endtask
+
+  // The capture ends with the write of corrected word 255, one clock after its slot leaves.
+  function void check_end(cap_expect_t cap, mode_e mode, int unsigned last_busy,
+                          int unsigned first_done, string what);
+    int step = (mode == MODE_8WAY) ? 2 : 1;
+    int unsigned end_cycle = cap.first + (CAP_WORDS - 1) * step + LATENCY + 1;
+    tb_check(last_busy + 8 >= end_cycle && last_busy <= end_cycle + 2, $sformatf(
+             "%s: %s, BUSY last seen in cycle %0d, the last corrected word is written in %0d",
+             name,
+             what,
+             last_busy,
+             end_cycle
+             ));
+    tb_check(first_done > end_cycle && first_done <= end_cycle + 8, $sformatf(
+             "%s: %s, DONE first seen in cycle %0d, the last corrected word is written in %0d",
+             name,
+             what,
+             first_done,
+             end_cycle
+             ));
+  endfunction
+
+endclass
+
+// SETUP
+// Calibration off, random host values, random codes, so the stream is bit-exact against the
+// model and every beat is distinct.
+task automatic capture_setup(tic_env env, mode_e mode);
+  env.drv.kind = tic_adc_driver::SRC_RANDOM;
+  env.apb.wait_limit = CAP_READ_WAIT_MAX;
+  host_setup(env, mode);
+  if (mode == MODE_8WAY) env.drv.scramble_odd = 1'b1;
+endtask
+
+// HOST TRIGGER, 16-WAY
+task automatic test_capture(tic_env env);
+  tic_capture_steps steps = new(env, "capture");
+  cap_expect_t first;
+  cap_expect_t second;
+  cap_status_t value;
+  int unsigned trigger;
+  int unsigned last_busy;
+  int unsigned first_done;
+  logic [31:0] data;
+  logic [31:0] irq;
+  int waits;
+
+  tb_watchdog_cycles = 200000;
+  capture_setup(env, MODE_16WAY);
+  steps.expect_status(1'b0, 1'b0, 1'b0, 3'b000, "after reset");
+  steps.measure_fast_read();
+
+  // TRIGGER DISABLED
+  steps.set_ctrl(32'h0);
+  steps.trigger(trigger);
+  env.vif.wait_cycles(20);
+  steps.expect_status(1'b0, 1'b0, 1'b0, 3'b000, "host trigger while disabled");
+
+  // HOST CAPTURE, EVERY WORD OF BOTH BUFFERS
+  env.write_reg(ADDR_IRQ_ENABLE, 32'h1 << IRQ_CAPTURE_DONE);
+  env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
+  steps.set_ctrl(CAP_HOST);
+  steps.trigger(trigger);
+  env.vif.wait_cycles(CAP_TRIGGER_REACH);
+  steps.expect_status(1'b1, 1'b0, 1'b0, 3'b001, "host capture running");
+  steps.poll_end(trigger, MODE_16WAY, last_busy, first_done);
+  steps.finish_capture(trigger, MODE_16WAY, first, "host capture");
+  steps.check_end(first, MODE_16WAY, last_busy, first_done, "host capture");
+  steps.expect_status(1'b0, 1'b1, 1'b0, 3'b001, "host capture done");
+  env.apb.read(ADDR_IRQ_STATUS, irq);
+  tb_check(irq[IRQ_CAPTURE_DONE], "capture: CAPTURE_DONE not set");
+  tb_check(env.vif.irq === 1'b1, "capture: irq_o low with CAPTURE_DONE pending and enabled");
+  env.apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_CAPTURE_DONE);
+  env.vif.wait_cycles(3);
+  tb_check(env.vif.irq === 1'b0, "capture: irq_o high after CAPTURE_DONE was cleared");
+  steps.check_all_words(first, "host capture");
+
+  // TRIGGER WHILE BUSY IS MISSED, DONE AND MISSED CLEAR AT THE NEXT START
+  steps.trigger(trigger);
+  env.vif.wait_cycles(100);
+  begin
+    int unsigned ignored;
+    steps.trigger(ignored);
+  end
+  steps.poll_end(trigger, MODE_16WAY, last_busy, first_done);
+  steps.finish_capture(trigger, MODE_16WAY, second, "capture with a missed trigger");
+  steps.check_end(second, MODE_16WAY, last_busy, first_done, "capture with a missed trigger");
+  steps.expect_status(1'b0, 1'b1, 1'b1, 3'b001, "after a missed trigger");
+  steps.check_some_words(second, "capture with a missed trigger");
+  steps.trigger(trigger);
+  env.vif.wait_cycles(CAP_TRIGGER_REACH);
+  steps.expect_status(1'b1, 1'b0, 1'b0, 3'b001, "start after a missed trigger");
+
+  // READ WHILE THE BUFFER FILLS WAITS FOR ITS LAST WORD
+  steps.read_slice(CAP_RAM_RAW, 7, 2, data, waits);
+  begin
+    cap_expect_t third;
+    int unsigned read_end = env.apb.last_end_cycle;
+    steps.finish_capture(trigger, MODE_16WAY, third, "capture with a waiting raw read");
+    tb_check(data == third.raw[7][2*CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
+             "capture: raw read during the fill returned 0x%08h, expected 0x%08h of the new capture",
+             data,
+             third.raw[7][2*CAP_SLICE_W+:CAP_SLICE_W]
+             ));
+    tb_check(read_end >= third.first + CAP_WORDS - 1 && waits <= steps.fast_waits + CAP_WORDS,
+             $sformatf(
+             "capture: raw read during the fill ended in cycle %0d after %0d wait states, the fill ends in %0d",
+             read_end,
+             waits,
+             third.first + CAP_WORDS
+             ));
+  end
+
+  env.vif.wait_cycles(200);
+endtask
+
+// 8-WAY: CONTENTS AND READS DURING THE FILL
+task automatic test_capture_8way(tic_env env);
+  tic_capture_steps steps = new(env, "capture_8way");
+  cap_expect_t first;
+  cap_expect_t second;
+  int unsigned trigger;
+  int unsigned last_busy;
+  int unsigned first_done;
+  logic [31:0] data;
+  int waits;
+
+  tb_watchdog_cycles = 200000;
+  capture_setup(env, MODE_8WAY);
+  steps.measure_fast_read();
+  steps.set_ctrl(CAP_HOST);
+  steps.trigger(trigger);
+  steps.poll_end(trigger, MODE_8WAY, last_busy, first_done);
+  steps.finish_capture(trigger, MODE_8WAY, first, "8-way capture");
+  steps.check_end(first, MODE_8WAY, last_busy, first_done, "8-way capture");
+  steps.expect_status(1'b0, 1'b1, 1'b0, 3'b001, "8-way capture done");
+  steps.check_all_words(first, "8-way capture");
+
+  // a read during an 8-way fill takes the next clock without a slot
+  steps.trigger(trigger);
+  env.vif.wait_cycles(40);
+  steps.read_slice(CAP_RAM_RAW, 200, 1, data, waits);
+  tb_check(waits <= steps.fast_waits + 2, $sformatf(
+           "capture_8way: raw read during the fill took %0d wait states", waits));
+  tb_check(data == first.raw[200][CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
+           "capture_8way: raw word 200 during the fill is 0x%08h, expected 0x%08h of the last capture",
+           data,
+           first.raw[200][CAP_SLICE_W+:CAP_SLICE_W]
+           ));
+  begin
+    logic [31:0] early;
+    steps.read_slice(CAP_RAM_RAW, 0, 5, early, waits);
+    steps.finish_capture(trigger, MODE_8WAY, second, "8-way capture with reads during the fill");
+    tb_check(early == second.raw[0][5*CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
+             "capture_8way: raw word 0 during the fill is 0x%08h, expected 0x%08h of the new capture",
+             early,
+             second.raw[0][5*CAP_SLICE_W+:CAP_SLICE_W]
+             ));
+  end
+  steps.check_some_words(second, "8-way capture with reads during the fill");
+  env.vif.wait_cycles(200);
+endtask
+
+// HISTORY RING
+// Every swap of a commit writes one record of the new active bank, which the model predicts.
+task automatic test_capture_history(tic_env env);
+  tic_capture_steps steps = new(env, "capture_history");
+  cap_status_t value;
+  int records;
+  int next;
+  int most_waits = 0;
+
+  tb_watchdog_cycles = 200000;
+  capture_setup(env, MODE_16WAY);
+  steps.measure_fast_read();
+  steps.status(value);
+  tb_check(value.hist_next == 0 && !value.hist_full, "capture_history: ring not empty after reset");
+  steps.set_ctrl(CAP_HISTORY);
+
+  next = 0;
+  for (records = 0; records < HIST_RECORDS + 6; records++) begin
+    int epoch;
+    randomize_ovr(env, 1, 10);
+    env.commit($sformatf("history commit %0d", records));
+
+    // reads of the record being written wait at most four clocks for its end
+    while (env.sb.pending.size() != 0) begin
+      logic [31:0] data;
+      int waits;
+      steps.read_slice(CAP_RAM_HISTORY, HIST_RECORD_WORDS * next + (records % HIST_RECORD_WORDS),
+                       records % CAP_SLICES, data, waits);
+      if (waits > most_waits) most_waits = waits;
+      tb_check(waits <= steps.fast_waits + HIST_RECORD_WORDS, $sformatf(
+               "capture_history: history read near a swap took %0d wait states", waits));
+    end
+    env.wait_swaps_seen(1000);
+    epoch = env.sb.last_epoch;
+    steps.status(value);
+    next = (next + 1) % HIST_RECORDS;
+    tb_check(int'(value.hist_next) == next && value.hist_full == (records + 1 >= HIST_RECORDS),
+             $sformatf(
+             "capture_history: after %0d records HIST_NEXT %0d HIST_FULL %0d, expected %0d %0d",
+             records + 1,
+             value.hist_next,
+             value.hist_full,
+             next,
+             records + 1 >= HIST_RECORDS
+             ));
+    // the newest record, every lane
+    if (records % 7 == 0 || records >= HIST_RECORDS - 1) begin
+      int r;
+      bank_t bank;
+      r = (next + HIST_RECORDS - 1) % HIST_RECORDS;
+      if (!env.sb.bank_of_epoch.exists(epoch)) begin
+        tb_fail($sformatf("capture_history: the model has no bank of epoch %0d", epoch));
+        continue;
+      end
+      bank = env.sb.bank_of_epoch[epoch];
+      for (int k = 0; k < HIST_RECORD_WORDS; k++) begin
+        cap_word_t word;
+        steps.read_word(CAP_RAM_HISTORY, HIST_RECORD_WORDS * r + k, word);
+        for (int i = 0; i < HIST_LANES_PER_WORD; i++) begin
+          int lane;
+          hist_lane_t field;
+          lane  = HIST_LANES_PER_WORD * k + i;
+          field = word[HIST_LANE_W*i+:HIST_LANE_W];
+          tb_check(field.gain == bank[lane].gain && field.offset == bank[lane].offset &&
+                       field.r == bank[lane].r && int'(field.epoch) == epoch, $sformatf(
+                   "capture_history: record %0d lane %0d holds gain %0d offset %0d r %0d epoch %0d, expected %0d %0d %0d %0d",
+                   r,
+                   lane,
+                   int'(field.gain),
+                   int'(field.offset),
+                   int'(field.r),
+                   int'(field.epoch),
+                   int'(bank[lane].gain),
+                   int'(bank[lane].offset),
+                   int'(bank[lane].r),
+                   epoch
+                   ));
+        end
+      end
+    end
+  end
+
+  $display("capture_history: at most %0d wait states on history reads near a swap", most_waits);
+
+  // with the history off a swap writes nothing
+  steps.set_ctrl(32'h0);
+  random_commit(env, "commit without history");
+  steps.status(value);
+  tb_check(int'(value.hist_next) == next, "capture_history: a record written with HISTORY clear");
+  env.vif.wait_cycles(200);
+endtask
+
+// CORE RESET DURING A CAPTURE AND A WAITING READ
+task automatic test_capture_reset(tic_env env);
+  tic_capture_steps steps = new(env, "capture_reset");
+  cap_expect_t after;
+  int unsigned trigger;
+  logic [31:0] data;
+  bit err;
+  int waits;
+
+  tb_watchdog_cycles = 200000;
+  capture_setup(env, MODE_16WAY);
+  steps.measure_fast_read();
+  steps.set_ctrl(CAP_HOST | CAP_HISTORY);
+  env.apb.write(ADDR_CAP_ADDR, 32'h0000_0A5B);
+  steps.trigger(trigger);
+
+  // the read waits for the fill, the core enters reset under it
+  fork
+    begin
+      env.vif.wait_cycles(30);
+      env.vif.drive_point();
+      env.vif.rst_n = 1'b0;
+      env.sb.core_reset(env.vif.cycle);
+    end
+  join_none
+  steps.read_slice(CAP_RAM_RAW, 9, 0, data, waits, 1'b1);
+  tb_check(waits >= 20 && waits <= 40, $sformatf(
+           "capture_reset: a read during the fill ended after %0d wait states, the core reset came after 28",
+           waits));
+
+  // IN RESET
+  while (env.vif.rst_n !== 1'b0) env.vif.wait_cycles(1);
+  env.vif.wait_cycles(4);
+  env.apb.read(ADDR_CAP_STATUS, data, 1'b1);
+  steps.read_slice(CAP_RAM_CORR, 3, 3, data, waits, 1'b1);
+  tb_check(waits == 0, $sformatf("capture_reset: CAP_DATA in reset took %0d wait states", waits));
+  env.apb.read_check(ADDR_CAP_CTRL, CAP_HOST | CAP_HISTORY, 32'hF, "CAP_CTRL in core reset");
+  env.apb.read_check(ADDR_CAP_ADDR, 32'(cap_sel_t'({CAP_RAM_CORR, 8'd3, 3'd3})), 32'h1FFF,
+                     "CAP_ADDR in core reset");
+
+  // AFTER THE RELEASE
+  env.release_core("core release after a capture");
+  env.vif.wait_cycles(8);
+  steps.expect_status(1'b0, 1'b0, 1'b0, 3'b000, "after the core reset");
+  env.wait_swaps_seen(1000);
+  steps.trigger(trigger);
+  steps.finish_capture(trigger, MODE_16WAY, after, "capture after the core reset");
+  steps.expect_status(1'b0, 1'b1, 1'b0, 3'b001, "capture after the core reset");
+  steps.check_some_words(after, "capture after the core reset");
+  env.vif.wait_cycles(200);
+endtask
+
+// SLIP TRIGGER
+// A phase glitch in an accumulated clock is marked as a slip, which starts a capture with only
+// the slip trigger enabled. The host trigger is disabled and must not start one.
+task automatic test_capture_slip(tic_env env);
+  localparam int DEPTH = 12;
+  tic_capture_steps steps = new(env, "capture_slip");
+  tic_cal_steps cal = new(env);
+  cap_expect_t cap;
+  cap_status_t value;
+  int unsigned glitch_at;
+  int unsigned ignored;
+  int unsigned last_busy;
+  int unsigned first_done;
+
+  tb_watchdog_cycles = 120000;
+  env.apb.wait_limit = CAP_READ_WAIT_MAX;
+  cal.setup(DEPTH, 0.6, 0.01, 0.002, 0.03);
+  env.release_core("core release with calibration");
+  cal.wait_updates(2);
+  steps.measure_fast_read();
+  steps.set_ctrl(CAP_SLIP);
+  steps.trigger(ignored);
+  env.vif.wait_cycles(CAP_TRIGGER_REACH);
+  steps.expect_status(1'b0, 1'b0, 1'b0, 3'b000, "host trigger with only SLIP enabled");
+
+  env.wait_quiet(200);
+  glitch_at = env.sb.next_guard(env.vif.cycle) + GUARD_CLOCKS + 1500;
+  env.drv.glitch_phase(glitch_at, 5, 1500);
+  while (env.vif.cycle < glitch_at) env.vif.wait_cycles(1);
+  steps.poll_end(glitch_at, MODE_16WAY, last_busy, first_done);
+  steps.finish_capture(glitch_at, MODE_16WAY, cap, "slip capture");
+  steps.check_end(cap, MODE_16WAY, last_busy, first_done, "slip capture");
+  steps.expect_status(1'b0, 1'b1, 1'b0, 3'b100, "slip capture done");
+  steps.check_some_words(cap, "slip capture");
+  cal.wait_updates(1);
+  tb_check(cal.last().skew.slips == 1, $sformatf(
+           "capture_slip: model saw %0d slip clocks, stimulus is wrong", cal.last().skew.slips));
+  env.vif.wait_cycles(200);
+endtask
