@@ -134,13 +134,18 @@ Top-level tests
        ``irq_o``, and each bit against the model's events since its last
        clear. ``irq_o`` against the OR of status and enables for every
        single enable. A W1C and a counter write in the clock of a slip
-       (found from ``irq_o``) and one clock later. A read in the first clock
-       after each reset, and the interrupt state over both resets
+       (found from ``irq_o``) and one clock later. The interrupt state over
+       both resets, and reads of ``STATUS``, ``LIVE_*`` and ``CAP_STATUS``
+       with their setup in the first clock after the core reset and one clock
+       earlier
    * - ``capture``
      - host trigger with its enable, every word of both buffers against the
-       driven input beats and the output beats of the same slots, ``BUSY``,
-       ``DONE``, ``SOURCE``, ``CAPTURE_DONE`` and ``irq_o``, a missed trigger,
-       and a raw read during the fill that waits for the new capture's word
+       driven input beats and the output beats of the same slots, counted from
+       the trigger clock, ``BUSY`` and ``DONE`` to the clock, ``SOURCE``,
+       ``CAPTURE_DONE`` and ``irq_o``, a missed trigger, a corrected read
+       served at once before the first corrected word, and raw and corrected
+       reads during the fill that complete four clocks after the buffer's
+       last word with the new capture's word
    * - ``capture_8way``
      - the same contents in 8-way mode, and reads during a fill that take
        the next clock without a slot, old words before the fill reaches them
@@ -155,7 +160,8 @@ Top-level tests
    * - ``capture_slip``
      - with calibration running and only ``CAP_CTRL.SLIP`` set, a host trigger
        starts nothing and a phase glitch in an accumulated clock starts a
-       capture with ``SOURCE`` slip, word 0 within 16 clocks of the glitch
+       capture with ``SOURCE`` slip, whose word 0 is the fourth beat after the
+       glitched one
 
 Planned tests
 -------------

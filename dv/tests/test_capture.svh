@@ -2,8 +2,12 @@
 // Expected raw words are the converted input beats that the testbench drove, expected corrected
 // words are the output beats of the same slots, which the scoreboard matches to the model, and
 // expected history records are the model's banks. Input codes are random, so every beat is
-// distinct and word 0 can be found among the beats that follow the trigger.
-localparam int CAP_TRIGGER_REACH = 16;  // clocks from a trigger to word 0, not specified
+// distinct. Clocks follow "Capture" in the interface specification: a trigger in clock t takes
+// raw word a in clock w_a and corrected word a, the output of that clock, in w_a + 50.
+localparam int CAP_TAP_DELAY = 50;  // corrected tap behind the raw tap
+localparam int CAP_RAW_AHEAD = LATENCY - CAP_TAP_DELAY;  // input clock to raw tap
+localparam int CAP_FAST_WAITS = 5;  // CAP_DATA read that takes its buffer at once
+localparam int CAP_SLIP_DELAY = INGEST_LATENCY + 4;  // glitched input clock to trigger clock
 localparam int CAP_READ_WAIT_MAX = 600;
 localparam logic [31:0] CAP_HOST = 32'h1;
 localparam logic [31:0] CAP_ABORT = 32'h2;
@@ -14,8 +18,9 @@ typedef logic [CAP_WORD_W-1:0] cap_word_t;
 
 // one capture as the testbench expects it
 typedef struct {
-  int unsigned trigger;  // cycle that completed the trigger write, or the glitched input clock
-  int unsigned first;  // last input clock of the slot of word 0
+  int unsigned trigger;  // trigger clock t
+  int unsigned first;  // clock w_0 of raw word 0
+  int unsigned last;  // clock e of corrected word 255
   cap_word_t raw[CAP_WORDS];
   cap_word_t corrected[CAP_WORDS];
 } cap_expect_t;
@@ -24,7 +29,6 @@ class tic_capture_steps;
 
   tic_env env;
   string name;
-  int fast_waits;  // wait states of a read that meets no write
 
   // INPUT AND OUTPUT SNAPSHOT
   logic [191:0] code_at[int unsigned];
@@ -34,7 +38,6 @@ class tic_capture_steps;
   function new(tic_env env, string name);
     this.env = env;
     this.name = name;
-    fast_waits = -1;
   endfunction
 
   // copies the monitor's history of a span before it is dropped
@@ -113,57 +116,58 @@ class tic_capture_steps;
     end
   endtask
 
-  // the read time of an idle buffer, from the empty selection
-  task automatic measure_fast_read();
+  // the empty selection never waits for a buffer
+  task automatic check_fast_read();
     logic [31:0] data;
     int waits;
     read_slice(CAP_RAM_NONE, 17, 3, data, waits);
     tb_check(data == 32'h0, $sformatf("%s: CAP_ADDR.RAM = 3 reads 0x%08h", name, data));
-    fast_waits = waits;
-    $display("%s: a CAP_DATA read without a collision takes %0d wait states", name, waits);
+    tb_check(waits == CAP_FAST_WAITS, $sformatf(
+             "%s: CAP_ADDR.RAM = 3 read with %0d wait states, expected %0d",
+             name,
+             waits,
+             CAP_FAST_WAITS
+             ));
   endtask
 
   // CAPTURE
-  // Waits until a capture that started near a trigger has ended and keeps the stream of the
-  // span, then finds word 0 among the slots after the trigger.
-  task automatic finish_capture(int unsigned trigger_cycle, mode_e mode, output cap_expect_t cap,
+  // Waits until the capture of a trigger clock has ended and keeps the stream of its span. In
+  // 8-way mode w_0 is t or t + 1, whichever is a beat slot at the output 50 clocks on.
+  task automatic finish_capture(int unsigned t, mode_e mode, output cap_expect_t cap,
                                 input string what);
     int step = (mode == MODE_8WAY) ? 2 : 1;
-    int unsigned last = trigger_cycle + CAP_TRIGGER_REACH + CAP_WORDS * step + LATENCY + 8;
     cap_word_t word0;
-    int found = 0;
-    cap.trigger = trigger_cycle;
-    cap.first = 0;
-    while (env.vif.cycle <= last + 2) env.vif.wait_cycles(1);
-    snapshot(trigger_cycle - 4, last + 1);
-    read_word(CAP_RAM_RAW, 0, word0);
-    for (int unsigned c = trigger_cycle; c <= trigger_cycle + CAP_TRIGGER_REACH; c++) begin
-      int unsigned out = c + LATENCY;
-      if (!tvalid_at.exists(out) || !tvalid_at[out]) continue;
-      if (raw_beat(c, mode) == word0) begin
-        cap.first = c;
-        found++;
-      end
+    cap.trigger = t;
+    cap.first = t;
+    while (env.vif.cycle <= t + CAP_TAP_DELAY + 2) env.vif.wait_cycles(1);
+    if (mode == MODE_8WAY && !(env.mon.tvalid_at.exists(t + CAP_TAP_DELAY) &&
+                               env.mon.tvalid_at[t+CAP_TAP_DELAY]))
+      cap.first = t + 1;
+    cap.last = cap.first + CAP_TAP_DELAY + (CAP_WORDS - 1) * step;
+    while (env.vif.cycle <= cap.last + 2) env.vif.wait_cycles(1);
+    snapshot(t - LATENCY - 4, cap.last + 1);
+    for (int a = 0; a < CAP_WORDS; a++) begin
+      int unsigned out = cap.first + CAP_TAP_DELAY + a * step;
+      cap.raw[a] = raw_beat(out - LATENCY, mode);
+      if (!tvalid_at.exists(out) || !tvalid_at[out])
+        tb_fail($sformatf("%s: %s, no output beat in cycle %0d for word %0d", name, what, out, a));
+      cap.corrected[a] = tdata_at.exists(out) ? tdata_at[out] : 'x;
     end
-    if (found != 1) begin
+
+    // where word 0 really is, when it is not where it should be
+    read_word(CAP_RAM_RAW, 0, word0);
+    if (word0 !== cap.raw[0]) begin
+      int found = -1;
+      for (int unsigned c = t - 16; c <= t + 16; c++)
+        if (raw_beat(c, mode) == word0) found = int'(c);
       tb_fail($sformatf(
-              "%s: %s, raw word 0 matches %0d slots within %0d clocks of the trigger in cycle %0d",
+              "%s: %s, raw word 0 is the beat of input clock %0d, expected %0d (trigger clock %0d)",
               name,
               what,
               found,
-              CAP_TRIGGER_REACH,
-              trigger_cycle
+              cap.first - CAP_RAW_AHEAD,
+              t
               ));
-      cap.first = trigger_cycle;
-    end
-    $display("%s: %s, word 0 is the slot of input clock %0d, %0d clocks after the trigger", name,
-             what, cap.first, cap.first - trigger_cycle);
-    for (int a = 0; a < CAP_WORDS; a++) begin
-      int unsigned c = cap.first + a * step;
-      cap.raw[a] = raw_beat(c, mode);
-      if (!tvalid_at.exists(c + LATENCY) || !tvalid_at[c+LATENCY])
-        tb_fail($sformatf("%s: %s, slot of word %0d has no output beat", name, what, a));
-      cap.corrected[a] = tdata_at.exists(c + LATENCY) ? tdata_at[c+LATENCY] : 'x;
     end
   endtask
 
@@ -220,42 +224,45 @@ class tic_capture_steps;
              ));
   endtask
 
-  // Polls CAP_STATUS from a trigger until DONE, and returns the last read with BUSY and the
-  // first with DONE.
-  task automatic poll_end(int unsigned trigger_cycle, mode_e mode, output int unsigned last_busy,
+  // Polls CAP_STATUS until DONE, and returns the setup clocks of the last read with BUSY and
+  // the first with DONE. A read returns the value of its setup clock.
+  task automatic poll_end(int unsigned t, mode_e mode, output int unsigned last_busy,
                           output int unsigned first_done);
     int step = (mode == MODE_8WAY) ? 2 : 1;
-    int unsigned limit = trigger_cycle + CAP_TRIGGER_REACH + CAP_WORDS * step + LATENCY + 40;
+    int unsigned limit = t + CAP_TAP_DELAY + CAP_WORDS * step + 40;
     cap_status_t value;
     last_busy  = 0;
     first_done = 0;
     while (env.vif.cycle < limit && first_done == 0) begin
       status(value);
-      if (value.busy) last_busy = env.apb.last_end_cycle;
-      if (value.done) first_done = env.apb.last_end_cycle;
+      if (value.busy) last_busy = env.apb.last_end_cycle - 1;
+      if (value.done) first_done = env.apb.last_end_cycle - 1;
       tb_check(!(value.busy && value.done), $sformatf("%s: BUSY and DONE together", name));
     end
   endtask
 
-  // The capture ends with the write of corrected word 255, one clock after its slot leaves.
-  function void check_end(cap_expect_t cap, mode_e mode, int unsigned last_busy,
-                          int unsigned first_done, string what);
-    int step = (mode == MODE_8WAY) ? 2 : 1;
-    int unsigned end_cycle = cap.first + (CAP_WORDS - 1) * step + LATENCY + 1;
-    tb_check(last_busy + 8 >= end_cycle && last_busy <= end_cycle + 2, $sformatf(
-             "%s: %s, BUSY last seen in cycle %0d, the last corrected word is written in %0d",
+  // BUSY up to clock e of the last corrected word, DONE from e + 1, CAPTURE_DONE from e + 2,
+  // and irq_o one clock later when it is enabled.
+  function void check_end(cap_expect_t cap, int unsigned last_busy, int unsigned first_done,
+                          bit irq_enabled, string what);
+    tb_check(last_busy <= cap.last && first_done > cap.last && first_done - last_busy <= 2,
+             $sformatf(
+             "%s: %s, BUSY last read in clock %0d and DONE first in %0d, the last corrected word is taken in %0d",
              name,
              what,
              last_busy,
-             end_cycle
-             ));
-    tb_check(first_done > end_cycle && first_done <= end_cycle + 8, $sformatf(
-             "%s: %s, DONE first seen in cycle %0d, the last corrected word is written in %0d",
-             name,
-             what,
              first_done,
-             end_cycle
+             cap.last
              ));
+    if (irq_enabled)
+      tb_check(env.mon.irq_at[cap.last+2] === 1'b0 && env.mon.irq_at[cap.last+3] === 1'b1,
+               $sformatf(
+               "%s: %s, irq_o %b%b in clocks e + 2 and e + 3, expected 01",
+               name,
+               what,
+               env.mon.irq_at[cap.last+2],
+               env.mon.irq_at[cap.last+3]
+               ));
   endfunction
 
 endclass
@@ -275,8 +282,9 @@ task automatic test_capture(tic_env env);
   tic_capture_steps steps = new(env, "capture");
   cap_expect_t first;
   cap_expect_t second;
-  cap_status_t value;
+  cap_expect_t third;
   int unsigned trigger;
+  int unsigned ignored;
   int unsigned last_busy;
   int unsigned first_done;
   logic [31:0] data;
@@ -286,10 +294,10 @@ task automatic test_capture(tic_env env);
   tb_watchdog_cycles = 200000;
   capture_setup(env, MODE_16WAY);
   steps.expect_status(1'b0, 1'b0, 1'b0, 3'b000, "after reset");
-  steps.measure_fast_read();
+  steps.check_fast_read();
 
   // TRIGGER DISABLED
-  steps.set_ctrl(32'h0);
+  steps.set_ctrl(CAP_ABORT | CAP_SLIP);
   steps.trigger(trigger);
   env.vif.wait_cycles(20);
   steps.expect_status(1'b0, 1'b0, 1'b0, 3'b000, "host trigger while disabled");
@@ -299,15 +307,13 @@ task automatic test_capture(tic_env env);
   env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
   steps.set_ctrl(CAP_HOST);
   steps.trigger(trigger);
-  env.vif.wait_cycles(CAP_TRIGGER_REACH);
   steps.expect_status(1'b1, 1'b0, 1'b0, 3'b001, "host capture running");
   steps.poll_end(trigger, MODE_16WAY, last_busy, first_done);
   steps.finish_capture(trigger, MODE_16WAY, first, "host capture");
-  steps.check_end(first, MODE_16WAY, last_busy, first_done, "host capture");
+  steps.check_end(first, last_busy, first_done, 1'b1, "host capture");
   steps.expect_status(1'b0, 1'b1, 1'b0, 3'b001, "host capture done");
   env.apb.read(ADDR_IRQ_STATUS, irq);
   tb_check(irq[IRQ_CAPTURE_DONE], "capture: CAPTURE_DONE not set");
-  tb_check(env.vif.irq === 1'b1, "capture: irq_o low with CAPTURE_DONE pending and enabled");
   env.apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_CAPTURE_DONE);
   env.vif.wait_cycles(3);
   tb_check(env.vif.irq === 1'b0, "capture: irq_o high after CAPTURE_DONE was cleared");
@@ -316,39 +322,46 @@ task automatic test_capture(tic_env env);
   // TRIGGER WHILE BUSY IS MISSED, DONE AND MISSED CLEAR AT THE NEXT START
   steps.trigger(trigger);
   env.vif.wait_cycles(100);
-  begin
-    int unsigned ignored;
-    steps.trigger(ignored);
-  end
+  steps.trigger(ignored);
   steps.poll_end(trigger, MODE_16WAY, last_busy, first_done);
   steps.finish_capture(trigger, MODE_16WAY, second, "capture with a missed trigger");
-  steps.check_end(second, MODE_16WAY, last_busy, first_done, "capture with a missed trigger");
+  steps.check_end(second, last_busy, first_done, 1'b0, "capture with a missed trigger");
   steps.expect_status(1'b0, 1'b1, 1'b1, 3'b001, "after a missed trigger");
   steps.check_some_words(second, "capture with a missed trigger");
+
+  // READS DURING THE FILL
+  // The corrected buffer takes no word in the 50 clocks after the start, so a read there is
+  // served at once with the last capture's word. A raw read waits for the clock after raw
+  // word 255 and returns the new word.
   steps.trigger(trigger);
-  env.vif.wait_cycles(CAP_TRIGGER_REACH);
   steps.expect_status(1'b1, 1'b0, 1'b0, 3'b001, "start after a missed trigger");
-
-  // READ WHILE THE BUFFER FILLS WAITS FOR ITS LAST WORD
+  steps.read_slice(CAP_RAM_CORR, 200, 6, data, waits);
+  tb_check(waits == CAP_FAST_WAITS && data == second.corrected[200][6*CAP_SLICE_W+:CAP_SLICE_W],
+           $sformatf(
+           "capture: corrected read before the first corrected word took %0d wait states and returned 0x%08h, expected 0x%08h",
+           waits,
+           data,
+           second.corrected[200][6*CAP_SLICE_W+:CAP_SLICE_W]
+           ));
   steps.read_slice(CAP_RAM_RAW, 7, 2, data, waits);
-  begin
-    cap_expect_t third;
-    int unsigned read_end = env.apb.last_end_cycle;
-    steps.finish_capture(trigger, MODE_16WAY, third, "capture with a waiting raw read");
-    tb_check(data == third.raw[7][2*CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
-             "capture: raw read during the fill returned 0x%08h, expected 0x%08h of the new capture",
-             data,
-             third.raw[7][2*CAP_SLICE_W+:CAP_SLICE_W]
-             ));
-    tb_check(read_end >= third.first + CAP_WORDS - 1 && waits <= steps.fast_waits + CAP_WORDS,
-             $sformatf(
-             "capture: raw read during the fill ended in cycle %0d after %0d wait states, the fill ends in %0d",
-             read_end,
-             waits,
-             third.first + CAP_WORDS
-             ));
-  end
-
+  tb_check(env.apb.last_end_cycle == trigger + CAP_WORDS + 4, $sformatf(
+           "capture: raw read during the fill completed in clock %0d, expected %0d",
+           env.apb.last_end_cycle,
+           trigger + CAP_WORDS + 4
+           ));
+  steps.read_slice(CAP_RAM_CORR, 9, 1, data, waits);
+  tb_check(env.apb.last_end_cycle == trigger + CAP_TAP_DELAY + CAP_WORDS + 4, $sformatf(
+           "capture: corrected read during the fill completed in clock %0d, expected %0d",
+           env.apb.last_end_cycle,
+           trigger + CAP_TAP_DELAY + CAP_WORDS + 4
+           ));
+  steps.finish_capture(trigger, MODE_16WAY, third, "capture with waiting reads");
+  tb_check(data == third.corrected[9][CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
+           "capture: corrected read during the fill returned 0x%08h, expected 0x%08h",
+           data,
+           third.corrected[9][CAP_SLICE_W+:CAP_SLICE_W]
+           ));
+  steps.check_some_words(third, "capture with waiting reads");
   env.vif.wait_cycles(200);
 endtask
 
@@ -361,16 +374,17 @@ task automatic test_capture_8way(tic_env env);
   int unsigned last_busy;
   int unsigned first_done;
   logic [31:0] data;
+  logic [31:0] early;
   int waits;
 
   tb_watchdog_cycles = 200000;
   capture_setup(env, MODE_8WAY);
-  steps.measure_fast_read();
+  steps.check_fast_read();
   steps.set_ctrl(CAP_HOST);
   steps.trigger(trigger);
   steps.poll_end(trigger, MODE_8WAY, last_busy, first_done);
   steps.finish_capture(trigger, MODE_8WAY, first, "8-way capture");
-  steps.check_end(first, MODE_8WAY, last_busy, first_done, "8-way capture");
+  steps.check_end(first, last_busy, first_done, 1'b0, "8-way capture");
   steps.expect_status(1'b0, 1'b1, 1'b0, 3'b001, "8-way capture done");
   steps.check_all_words(first, "8-way capture");
 
@@ -378,23 +392,20 @@ task automatic test_capture_8way(tic_env env);
   steps.trigger(trigger);
   env.vif.wait_cycles(40);
   steps.read_slice(CAP_RAM_RAW, 200, 1, data, waits);
-  tb_check(waits <= steps.fast_waits + 2, $sformatf(
+  tb_check(waits == CAP_FAST_WAITS || waits == CAP_FAST_WAITS + 1, $sformatf(
            "capture_8way: raw read during the fill took %0d wait states", waits));
   tb_check(data == first.raw[200][CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
            "capture_8way: raw word 200 during the fill is 0x%08h, expected 0x%08h of the last capture",
            data,
            first.raw[200][CAP_SLICE_W+:CAP_SLICE_W]
            ));
-  begin
-    logic [31:0] early;
-    steps.read_slice(CAP_RAM_RAW, 0, 5, early, waits);
-    steps.finish_capture(trigger, MODE_8WAY, second, "8-way capture with reads during the fill");
-    tb_check(early == second.raw[0][5*CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
-             "capture_8way: raw word 0 during the fill is 0x%08h, expected 0x%08h of the new capture",
-             early,
-             second.raw[0][5*CAP_SLICE_W+:CAP_SLICE_W]
-             ));
-  end
+  steps.read_slice(CAP_RAM_RAW, 0, 5, early, waits);
+  steps.finish_capture(trigger, MODE_8WAY, second, "8-way capture with reads during the fill");
+  tb_check(early == second.raw[0][5*CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
+           "capture_8way: raw word 0 during the fill is 0x%08h, expected 0x%08h of the new capture",
+           early,
+           second.raw[0][5*CAP_SLICE_W+:CAP_SLICE_W]
+           ));
   steps.check_some_words(second, "8-way capture with reads during the fill");
   env.vif.wait_cycles(200);
 endtask
@@ -410,7 +421,7 @@ task automatic test_capture_history(tic_env env);
 
   tb_watchdog_cycles = 200000;
   capture_setup(env, MODE_16WAY);
-  steps.measure_fast_read();
+  steps.check_fast_read();
   steps.status(value);
   tb_check(value.hist_next == 0 && !value.hist_full, "capture_history: ring not empty after reset");
   steps.set_ctrl(CAP_HISTORY);
@@ -428,7 +439,7 @@ task automatic test_capture_history(tic_env env);
       steps.read_slice(CAP_RAM_HISTORY, HIST_RECORD_WORDS * next + (records % HIST_RECORD_WORDS),
                        records % CAP_SLICES, data, waits);
       if (waits > most_waits) most_waits = waits;
-      tb_check(waits <= steps.fast_waits + HIST_RECORD_WORDS, $sformatf(
+      tb_check(waits <= CAP_FAST_WAITS + HIST_RECORD_WORDS, $sformatf(
                "capture_history: history read near a swap took %0d wait states", waits));
     end
     env.wait_swaps_seen(1000);
@@ -494,20 +505,20 @@ endtask
 // CORE RESET DURING A CAPTURE AND A WAITING READ
 task automatic test_capture_reset(tic_env env);
   tic_capture_steps steps = new(env, "capture_reset");
-  cap_expect_t after;
+  cap_expect_t after_reset;
   int unsigned trigger;
+  int unsigned last_busy;
+  int unsigned first_done;
   logic [31:0] data;
-  bit err;
   int waits;
 
   tb_watchdog_cycles = 200000;
   capture_setup(env, MODE_16WAY);
-  steps.measure_fast_read();
+  steps.check_fast_read();
   steps.set_ctrl(CAP_HOST | CAP_HISTORY);
-  env.apb.write(ADDR_CAP_ADDR, 32'h0000_0A5B);
   steps.trigger(trigger);
 
-  // the read waits for the fill, the core enters reset under it
+  // the raw read waits for the fill, the core enters reset under it
   fork
     begin
       env.vif.wait_cycles(30);
@@ -537,21 +548,23 @@ task automatic test_capture_reset(tic_env env);
   steps.expect_status(1'b0, 1'b0, 1'b0, 3'b000, "after the core reset");
   env.wait_swaps_seen(1000);
   steps.trigger(trigger);
-  steps.finish_capture(trigger, MODE_16WAY, after, "capture after the core reset");
+  steps.poll_end(trigger, MODE_16WAY, last_busy, first_done);
+  steps.finish_capture(trigger, MODE_16WAY, after_reset, "capture after the core reset");
+  steps.check_end(after_reset, last_busy, first_done, 1'b0, "capture after the core reset");
   steps.expect_status(1'b0, 1'b1, 1'b0, 3'b001, "capture after the core reset");
-  steps.check_some_words(after, "capture after the core reset");
+  steps.check_some_words(after_reset, "capture after the core reset");
   env.vif.wait_cycles(200);
 endtask
 
 // SLIP TRIGGER
 // A phase glitch in an accumulated clock is marked as a slip, which starts a capture with only
-// the slip trigger enabled. The host trigger is disabled and must not start one.
+// the slip trigger enabled. The slip reaches the capture unit four clocks after the glitched
+// beat has left ingest. The host trigger is disabled and must not start one.
 task automatic test_capture_slip(tic_env env);
   localparam int DEPTH = 12;
   tic_capture_steps steps = new(env, "capture_slip");
   tic_cal_steps cal = new(env);
   cap_expect_t cap;
-  cap_status_t value;
   int unsigned glitch_at;
   int unsigned ignored;
   int unsigned last_busy;
@@ -562,19 +575,19 @@ task automatic test_capture_slip(tic_env env);
   cal.setup(DEPTH, 0.6, 0.01, 0.002, 0.03);
   env.release_core("core release with calibration");
   cal.wait_updates(2);
-  steps.measure_fast_read();
+  steps.check_fast_read();
   steps.set_ctrl(CAP_SLIP);
   steps.trigger(ignored);
-  env.vif.wait_cycles(CAP_TRIGGER_REACH);
+  env.vif.wait_cycles(20);
   steps.expect_status(1'b0, 1'b0, 1'b0, 3'b000, "host trigger with only SLIP enabled");
 
   env.wait_quiet(200);
   glitch_at = env.sb.next_guard(env.vif.cycle) + GUARD_CLOCKS + 1500;
   env.drv.glitch_phase(glitch_at, 5, 1500);
-  while (env.vif.cycle < glitch_at) env.vif.wait_cycles(1);
-  steps.poll_end(glitch_at, MODE_16WAY, last_busy, first_done);
-  steps.finish_capture(glitch_at, MODE_16WAY, cap, "slip capture");
-  steps.check_end(cap, MODE_16WAY, last_busy, first_done, "slip capture");
+  while (env.vif.cycle < glitch_at + CAP_SLIP_DELAY) env.vif.wait_cycles(1);
+  steps.poll_end(glitch_at + CAP_SLIP_DELAY, MODE_16WAY, last_busy, first_done);
+  steps.finish_capture(glitch_at + CAP_SLIP_DELAY, MODE_16WAY, cap, "slip capture");
+  steps.check_end(cap, last_busy, first_done, 1'b0, "slip capture");
   steps.expect_status(1'b0, 1'b1, 1'b0, 3'b100, "slip capture done");
   steps.check_some_words(cap, "slip capture");
   cal.wait_updates(1);

@@ -73,7 +73,8 @@ class tic_irq_steps;
     compare_bit(status, read_cycle, IRQ_CLAMP, tic_scoreboard::EV_CLAMP, what);
     compare_bit(status, read_cycle, IRQ_DIV_OVF, tic_scoreboard::EV_DIV_OVF, what);
     compare_bit(status, read_cycle, IRQ_MODE_DONE, tic_scoreboard::EV_MODE_DONE, what);
-    tb_check(!status[IRQ_ABORT], $sformatf("irq: %s, ABORT set without an abort", what));
+    // no batch is aborted here, so ABORT follows the rejected updates
+    compare_bit(status, read_cycle, IRQ_ABORT, tic_scoreboard::EV_REJECT, what);
     tb_check(!status[IRQ_CAPTURE_DONE], $sformatf(
              "irq: %s, CAPTURE_DONE set without a capture", what));
   endtask
@@ -172,6 +173,58 @@ class tic_irq_steps;
     tb_check(env.apb.last_end_cycle == complete, $sformatf(
              "irq: %s, write completed in cycle %0d, not %0d", what, env.apb.last_end_cycle, complete
              ));
+  endtask
+
+  // CORE RESET EDGE
+  // A transfer to a core resource is refused when its setup clock falls in the core's reset
+  // and served when it is the first clock after it. Each probe gets a reset pulse of its own,
+  // and its setup clock is placed by the release clock r.
+  task automatic core_reset_probe(int unsigned offset, logic [11:0] addr, output logic [31:0] data,
+                                  output bit err);
+    int unsigned r;
+    env.vif.drive_point();
+    env.vif.rst_n = 1'b0;
+    env.sb.core_reset(env.vif.cycle);
+    env.vif.wait_cycles(5);
+    env.release_core("core release for a probe");
+    r = env.vif.cycle;
+    while (env.vif.cycle + 1 < r + offset) env.vif.wait_cycles(1);
+    env.apb.try_read(addr, data, err);
+    tb_check(env.apb.last_end_cycle == r + offset + 1, $sformatf(
+             "irq: probe at release clock + %0d had its access in clock %0d, expected %0d",
+             offset,
+             env.apb.last_end_cycle,
+             r + offset + 1
+             ));
+    env.wait_swaps_seen(1000);
+  endtask
+
+  task automatic core_reset_edge();
+    logic [31:0] data;
+    bit err;
+    int first = -1;
+    for (int offset = 1; offset <= 8 && first < 0; offset++) begin
+      core_reset_probe(offset, ADDR_STATUS, data, err);
+      tb_check(!err, "irq: STATUS read refused after a core release");
+      if (!data[16]) first = offset;
+    end
+    tb_check(first > 0, "irq: STATUS.CORE_RESET still set 8 clocks after the release");
+    if (first <= 0) return;
+    $display("irq: STATUS.CORE_RESET reads 0 from release clock + %0d", first);
+    core_reset_probe(first, 12'(ADDR_LIVE_GAIN + 4 * 5), data, err);
+    tb_check(!err && data == 32'(65536), $sformatf(
+             "irq: LIVE_GAIN in the first clock after the core reset, pslverr %0d, value %0d",
+             err,
+             data
+             ));
+    core_reset_probe(first, ADDR_CAP_STATUS, data, err);
+    tb_check(!err && data == 32'h0, $sformatf(
+             "irq: CAP_STATUS in the first clock after the core reset, pslverr %0d, value 0x%08h",
+             err,
+             data
+             ));
+    core_reset_probe(first - 1, 12'(ADDR_LIVE_SKEW + 4 * 9), data, err);
+    tb_check(err, "irq: LIVE_SKEW read with its setup in the core reset was served");
   endtask
 
 endclass
@@ -424,5 +477,11 @@ task automatic test_irq(tic_env env);
   env.apb.read_check(ADDR_IRQ_STATUS, status_before, IRQ_ALL,
                      "IRQ_STATUS in the first clock after the core reset");
   env.wait_swaps_seen(env.sb.batch_period + 1000);
+
+  // FIRST CLOCK AFTER THE CORE RESET, WITH CALIBRATION OFF
+  env.set_ctrl(1'b0, MODE_16WAY);
+  env.commit("calibration off for the reset probes");
+  env.wait_swaps_seen(env.sb.batch_period + 1000);
+  steps.core_reset_edge();
   env.vif.wait_cycles(200);
 endtask
