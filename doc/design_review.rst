@@ -75,7 +75,9 @@ into ``doc/calibration.rst``.
      - Slip reference in 16-way units scaled by mode, or the nominal range
        after a reset or mode change. Even channels referred to their stored
        mean.
-     - planned: 16-to-8-to-16 switch while tracking
+     - ``test_mode_switch`` (16-to-8 and 8-to-16 switches while tracking, no
+       slip, every update bit-exact, odd channels unchanged in 8-way mode
+       and calibrated again after the return)
    * - 7
      - ``presetn_i`` alone in 8-way mode flips the mode under traffic.
        ``rst_ni`` alone leaves the state machine in track with neutral banks.
@@ -165,8 +167,9 @@ into ``doc/calibration.rst``.
      - serious
      - Hold returns to the state it came from, and track is reached only
        through the two-batch convergence test after a reset or mode change.
-     - planned: abort in acquire, and 8-to-16 switch, each checked against
-       the state and the qualified flag
+     - ``test_mode_switch`` (after each switch no beat is qualified before
+       the bank of the second converged update in the new mode), planned:
+       abort in acquire, checked against the state and the qualified flag
    * - 19
      - A weak tone at fs/16 passes qualification and is learned as channel
        offsets.
@@ -202,4 +205,6 @@ into ``doc/calibration.rst``.
        leave as qualified.
      - serious
      - Highpass, impulse detector and power checks are never gated.
-     - planned: impulse in an idle period with a duty cycle of 3
+     - ``test_duty`` (a clipped sample in an idle period with a duty cycle
+       of 3 clears the qualified bits around it), planned: the same with an
+       impulse

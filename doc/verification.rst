@@ -125,6 +125,15 @@ Top-level tests
      - split skews of +-0.15 Ts and a tone at 0.9 of Nyquist from reset. The
        worst spur of the window may be at most 1.5 dB above the float loop
        model's for the same draw, and the SNDR must be within 1.0 dB of it.
+   * - ``mode_switch``
+     - the loop from reset at depth 2^12 to track in 16-way mode, a commit to
+       8-way mode while tracking and one back, with the odd channels given
+       new errors while they are ignored. At each switch the drain gap and
+       ``MODE_DONE``, no slip, no qualified beat before the bank of the update
+       that enters track (two converged updates in the new mode), a 16K-point
+       window in track with every interleaving spur below -60 dBc, and the
+       latency found by correlating output and input beats on both sides of
+       the drain
    * - ``cal_phase_wrap_8way``, ``cal_mu_midbatch_8way``
      - ``cal_phase_wrap`` and ``cal_mu_midbatch`` in 8-way mode from reset,
        with wraps between every pair of active channels, and the odd channels
@@ -162,6 +171,12 @@ Top-level tests
        starts nothing and a phase glitch in an accumulated clock starts a
        capture with ``SOURCE`` slip, whose word 0 is the fourth beat after the
        glitched one
+   * - ``duty``
+     - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
+       every four batch periods, track, two spur windows in track one active
+       batch apart, a clipped sample in an idle period that clears the
+       qualified bits of exactly the six beats either side, with
+       ``test_mode_i`` toggled through the run and every beat bit-exact
 
 Planned tests
 -------------

@@ -42,6 +42,7 @@ TESTS=(
   "converge_8way 783"
   "skew_error 747"
   "skew_limit 751"
+  "mode_switch 401"
   "cal_phase_wrap_8way 409"
   "cal_mu_midbatch_8way 419"
   "irq 421"
@@ -50,6 +51,7 @@ TESTS=(
   "capture_history 439"
   "capture_reset 443"
   "capture_slip 457"
+  "duty 449"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -97,10 +97,12 @@ package tic_tests_pkg;
   `include "test_converge.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
+  `include "test_mode_switch.svh"
   `include "test_cal_phase_wrap_8way.svh"
   `include "test_cal_mu_midbatch_8way.svh"
   `include "test_irq.svh"
   `include "test_capture.svh"
+  `include "test_duty.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -134,6 +136,7 @@ package tic_tests_pkg;
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);
       "skew_limit": test_skew_limit(env);
+      "mode_switch": test_mode_switch(env);
       "cal_phase_wrap_8way": test_cal_phase_wrap_8way(env);
       "cal_mu_midbatch_8way": test_cal_mu_midbatch_8way(env);
       "irq": test_irq(env);
@@ -142,6 +145,7 @@ package tic_tests_pkg;
       "capture_history": test_capture_history(env);
       "capture_reset": test_capture_reset(env);
       "capture_slip": test_capture_slip(env);
+      "duty": test_duty(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -120,10 +120,9 @@ uninitialized variables start from random values drawn from the test's seed.
   automatic rollback are tested only in the tic_coef and register file unit
   testbenches, not at the top level.
 - The estimator duty cycle (`BATCH.DUTY`) is not built, and `test_mode_i`
-  has no clock gate to drive yet.
-- Mode switches while tracking are exercised only by cal_states (one 16-to-8
-  switch while calibrating); the 8-to-16 switch with odd channels converging
-  again is not tested at the top level.
+  has no clock gate to drive yet. The `duty` test expects one batch in every
+  `DUTY + 1` batch periods and is listed as a known issue, and the top-level
+  scoreboard does not model idle periods yet.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
   -60 dBc, in the float model and in the RTL. With the split pattern at
   +-0.15 Ts two neighbouring channels differ by 0.3 Ts, outside the skew
