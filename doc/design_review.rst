@@ -82,7 +82,9 @@ into ``doc/calibration.rst``.
      - Slip reference in 16-way units scaled by mode, or the nominal range
        after a reset or mode change. Even channels referred to their stored
        mean.
-     - planned: 16-to-8-to-16 switch while tracking
+     - ``test_mode_switch`` (16-to-8 and 8-to-16 switches while tracking, no
+       slip, every update bit-exact, odd channels unchanged in 8-way mode
+       and calibrated again after the return)
    * - 7
      - ``presetn_i`` alone in 8-way mode flips the mode under traffic.
        ``rst_ni`` alone leaves the state machine in track with neutral banks.
@@ -174,8 +176,10 @@ into ``doc/calibration.rst``.
        through the two-batch convergence test after a reset or mode change.
      - ``test_cal_track_rule`` (a hold from acquire and each mode switch
        need two converged updates), ``test_cal_hold`` (an abort in acquire
-       returns to acquire), both with the state and the qualified flag
-       checked against the model
+       returns to acquire), ``test_mode_switch`` (after each switch no beat
+       is qualified before the bank of the second converged update in the
+       new mode), each with the state and the qualified flag checked
+       against the model
    * - 19
      - A weak tone at fs/16 passes qualification and is learned as channel
        offsets.
@@ -216,4 +220,6 @@ into ``doc/calibration.rst``.
      - serious
      - Highpass, impulse detector and power checks are never gated.
      - ``test_interf_duty`` (64 impulses over eight batch periods with a
-       duty cycle of 3, the qualified bits around each one checked)
+       duty cycle of 3, the qualified bits around each one checked),
+       ``test_duty`` (a clipped sample in an idle period with a duty cycle
+       of 3 clears the qualified bits around it)

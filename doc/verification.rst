@@ -158,6 +158,58 @@ Top-level tests
      - split skews of +-0.15 Ts and a tone at 0.9 of Nyquist from reset. The
        worst spur of the window may be at most 1.5 dB above the float loop
        model's for the same draw, and the SNDR must be within 1.0 dB of it.
+   * - ``mode_switch``
+     - the loop from reset at depth 2^12 to track in 16-way mode, a commit to
+       8-way mode while tracking and one back, with the odd channels given
+       new errors while they are ignored. At each switch the drain gap and
+       ``MODE_DONE``, no slip, no qualified beat before the bank of the update
+       that enters track (two converged updates in the new mode), a 16K-point
+       window in track with every interleaving spur below -60 dBc, and the
+       latency found by correlating output and input beats on both sides of
+       the drain
+   * - ``cal_phase_wrap_8way``, ``cal_mu_midbatch_8way``
+     - ``cal_phase_wrap`` and ``cal_mu_midbatch`` in 8-way mode from reset,
+       with wraps between every pair of active channels, and the odd channels
+       scrambled and sampling far from their place
+   * - ``irq``
+     - every interrupt source that the core raises, each with its enable and
+       ``irq_o``, and each bit against the model's events since its last
+       clear. ``irq_o`` against the OR of status and enables for every
+       single enable. A W1C and a counter write in the clock of a slip
+       (found from ``irq_o``) and one clock later. The interrupt state over
+       both resets, and reads of ``STATUS``, ``LIVE_*`` and ``CAP_STATUS``
+       with their setup in the first clock after the core reset and one clock
+       earlier
+   * - ``capture``
+     - host trigger with its enable, every word of both buffers against the
+       driven input beats and the output beats of the same slots, counted from
+       the trigger clock, ``BUSY`` and ``DONE`` to the clock, ``SOURCE``,
+       ``CAPTURE_DONE`` and ``irq_o``, a missed trigger, a corrected read
+       served at once before the first corrected word, and raw and corrected
+       reads during the fill that complete four clocks after the buffer's
+       last word with the new capture's word
+   * - ``capture_8way``
+     - the same contents in 8-way mode, and reads during a fill that take
+       the next clock without a slot, old words before the fill reaches them
+   * - ``capture_history``
+     - one record per swap with the model's bank and the epoch over more than
+       one lap of the ring, ``HIST_NEXT``, ``HIST_FULL``, reads near a swap
+       that wait at most four clocks, and no record with ``HISTORY`` clear
+   * - ``capture_reset``
+     - a core reset under a waiting ``CAP_DATA`` read, PSLVERR without wait
+       states in reset, ``CAP_CTRL`` and ``CAP_ADDR`` kept, ``CAP_STATUS``
+       cleared, and a capture after the release
+   * - ``capture_slip``
+     - with calibration running and only ``CAP_CTRL.SLIP`` set, a host trigger
+       starts nothing and a phase glitch in an accumulated clock starts a
+       capture with ``SOURCE`` slip, whose word 0 is the fourth beat after the
+       glitched one
+   * - ``duty``
+     - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
+       every four batch periods, track, two spur windows in track one active
+       batch apart, a clipped sample in an idle period that clears the
+       qualified bits of exactly the six beats either side, with
+       ``test_mode_i`` toggled through the run and every beat bit-exact
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``

@@ -59,6 +59,16 @@ TESTS=(
   "interf_slip 823"
   "interf_fs16_reset 827"
   "interf_duty 829"
+  "mode_switch 401"
+  "cal_phase_wrap_8way 409"
+  "cal_mu_midbatch_8way 419"
+  "irq 421"
+  "capture 431"
+  "capture_8way 433"
+  "capture_history 439"
+  "capture_reset 443"
+  "capture_slip 457"
+  "duty 449"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

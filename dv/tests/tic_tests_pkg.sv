@@ -6,6 +6,7 @@ package tic_tests_pkg;
   import tic_src_pkg::*;
   import tic_qual_pkg::*;
   import tic_tb_pkg::*;
+  import tic_capture_pkg::*;
 
   // SHARED STEPS
   // calibration off, every stage in override with random values, core released
@@ -107,6 +108,12 @@ package tic_tests_pkg;
   `include "test_interf_common.svh"
   `include "test_interf_fs16_reset.svh"
   `include "test_interf_duty.svh"
+  `include "test_mode_switch.svh"
+  `include "test_cal_phase_wrap_8way.svh"
+  `include "test_cal_mu_midbatch_8way.svh"
+  `include "test_irq.svh"
+  `include "test_capture.svh"
+  `include "test_duty.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -155,6 +162,16 @@ package tic_tests_pkg;
       "interf_slip": test_interf(env, name, INTERF_SLIP);
       "interf_fs16_reset": test_interf_fs16_reset(env);
       "interf_duty": test_interf_duty(env);
+      "mode_switch": test_mode_switch(env);
+      "cal_phase_wrap_8way": test_cal_phase_wrap_8way(env);
+      "cal_mu_midbatch_8way": test_cal_mu_midbatch_8way(env);
+      "irq": test_irq(env);
+      "capture": test_capture(env);
+      "capture_8way": test_capture_8way(env);
+      "capture_history": test_capture_history(env);
+      "capture_reset": test_capture_reset(env);
+      "capture_slip": test_capture_slip(env);
+      "duty": test_duty(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
