@@ -10,10 +10,10 @@ depth 60
 smtbmc bitwuzla
 
 [script]
-lane0: read_slang -G LANE=0 -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_rules.sv tic_formal_coef_build.sv --top tic_formal_coef_build
-lane15: read_slang -G LANE=15 -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_rules.sv tic_formal_coef_build.sv --top tic_formal_coef_build
+lane0: read_slang -G LANE=0 -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_coef_build.sv --top tic_formal_coef_build
+lane15: read_slang -G LANE=15 -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_coef_build.sv --top tic_formal_coef_build
 hierarchy -top tic_formal_coef_build
-cutpoint w:u_coef.good_q w:u_coef.u_builder.prod_q
+cutpoint w:u_unit.u_coef.good_q w:u_unit.u_coef.u_builder.prod_q
 prep -top tic_formal_coef_build
 
 [files]
@@ -21,5 +21,7 @@ rtl/tic_assert.svh
 rtl/tic_pkg.sv
 rtl/tic_coef_builder.sv
 rtl/tic_coef.sv
+dv/formal/tic_formal_coef_pkg.sv
 dv/formal/tic_formal_coef_rules.sv
+dv/formal/tic_formal_coef_unit.sv
 dv/formal/tic_formal_coef_build.sv

@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Runs the SymbiYosys proofs of dv/formal. Usage: run.sh [proof ...], all proofs by default.
+# FORMAL_BUILD, JOBS and FORMAL_TIMEOUT (seconds per proof) override the defaults.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-build="${BUILD:-build/formal}"
+build="${FORMAL_BUILD:-build/formal}"
 jobs="${JOBS:-4}"
 limit="${FORMAL_TIMEOUT:-1500}"
 

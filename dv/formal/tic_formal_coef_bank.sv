@@ -1,20 +1,11 @@
 // Proof harness of the bank timing of tic_coef, checked against the beats in flight.
 module tic_formal_coef_bank
   import tic_pkg::*;
+  import tic_formal_coef_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input applied_t                     applied_i,
-    input store_t                       ovr_i,
-    input logic                         load_i,
-    input logic                         rollback_i,
-    input logic                         snapshot_i,
-    input logic                         accept_i,
-    input logic                         cand_valid_i,
-    input logic        [LANE_IDX_W-1:0] cand_chan_i,
-    input chan_param_t                  cand_i,
-    input logic        [           2:0] cand_en_i,
-    input logic                         build_i
+    input logic         clk_i,
+    input logic         rst_ni,
+    input coef_inputs_t inputs_i
 );
 
   // Clocks a beat spends in gocorr and skewcorr after its stamp
@@ -23,48 +14,23 @@ module tic_formal_coef_bank
 
   typedef logic [AGE_W-1:0] age_t;
 
-  logic build_busy;
-  logic swap;
-  logic bank_sel;
-  logic [EPOCH_W-1:0] epoch;
+  logic  swap;
+  logic  bank_sel;
   bank_t bank_a;
   bank_t bank_b;
-  store_t store;
-  logic [5:0] clamp_count;
 
-  tic_coef u_coef (
+  tic_formal_coef_unit u_unit (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .applied_i    (applied_i),
-      .ovr_i        (ovr_i),
-      .load_i       (load_i),
-      .rollback_i   (rollback_i),
-      .snapshot_i   (snapshot_i),
-      .accept_i     (accept_i),
-      .cand_valid_i (cand_valid_i),
-      .cand_chan_i  (cand_chan_i),
-      .cand_i       (cand_i),
-      .cand_en_i    (cand_en_i),
-      .build_i      (build_i),
-      .build_busy_o (build_busy),
+      .inputs_i     (inputs_i),
+      .build_busy_o (),
       .swap_o       (swap),
       .bank_sel_o   (bank_sel),
-      .epoch_o      (epoch),
+      .epoch_o      (),
       .bank_a_o     (bank_a),
       .bank_b_o     (bank_b),
-      .store_o      (store),
-      .clamp_count_o(clamp_count)
-  );
-
-  tic_formal_coef_rules u_rules (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .applied_i   (applied_i),
-      .load_i      (load_i),
-      .rollback_i  (rollback_i),
-      .cand_valid_i(cand_valid_i),
-      .build_i     (build_i),
-      .swap_o      (swap)
+      .store_o      (),
+      .clamp_count_o()
   );
 
   // STAMPED BEATS

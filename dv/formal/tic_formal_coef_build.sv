@@ -1,66 +1,33 @@
 // Proof harness of the bank that a swap of tic_coef makes active, against the store and bounds.
 module tic_formal_coef_build
   import tic_pkg::*;
+  import tic_formal_coef_pkg::*;
 #(
     parameter int LANE = 0  // lane compared at a swap
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input applied_t                     applied_i,
-    input store_t                       ovr_i,
-    input logic                         load_i,
-    input logic                         rollback_i,
-    input logic                         snapshot_i,
-    input logic                         accept_i,
-    input logic                         cand_valid_i,
-    input logic        [LANE_IDX_W-1:0] cand_chan_i,
-    input chan_param_t                  cand_i,
-    input logic        [           2:0] cand_en_i,
-    input logic                         build_i
+    input logic         clk_i,
+    input logic         rst_ni,
+    input coef_inputs_t inputs_i
 );
 
-  logic build_busy;
-  logic swap;
-  logic bank_sel;
-  logic [EPOCH_W-1:0] epoch;
-  bank_t bank_a;
-  bank_t bank_b;
+  logic   swap;
+  logic   bank_sel;
+  bank_t  bank_a;
+  bank_t  bank_b;
   store_t store;
-  logic [5:0] clamp_count;
 
-  tic_coef u_coef (
+  tic_formal_coef_unit u_unit (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .applied_i    (applied_i),
-      .ovr_i        (ovr_i),
-      .load_i       (load_i),
-      .rollback_i   (rollback_i),
-      .snapshot_i   (snapshot_i),
-      .accept_i     (accept_i),
-      .cand_valid_i (cand_valid_i),
-      .cand_chan_i  (cand_chan_i),
-      .cand_i       (cand_i),
-      .cand_en_i    (cand_en_i),
-      .build_i      (build_i),
-      .build_busy_o (build_busy),
+      .inputs_i     (inputs_i),
+      .build_busy_o (),
       .swap_o       (swap),
       .bank_sel_o   (bank_sel),
-      .epoch_o      (epoch),
+      .epoch_o      (),
       .bank_a_o     (bank_a),
       .bank_b_o     (bank_b),
       .store_o      (store),
-      .clamp_count_o(clamp_count)
-  );
-
-  tic_formal_coef_rules u_rules (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .applied_i   (applied_i),
-      .load_i      (load_i),
-      .rollback_i  (rollback_i),
-      .cand_valid_i(cand_valid_i),
-      .build_i     (build_i),
-      .swap_o      (swap)
+      .clamp_count_o()
   );
 
   // PREVIOUS CLOCK
@@ -78,7 +45,7 @@ module tic_formal_coef_build
 
   always_ff @(posedge clk_i) begin
     prev_store_q   <= store;
-    prev_applied_q <= applied_i;
+    prev_applied_q <= inputs_i.applied;
   end
 
   // EXPECTED LANE
@@ -129,10 +96,10 @@ module tic_formal_coef_build
   // induction needs because it starts from states that no reset reaches.
   logic unit_building;
 
-  assign unit_building = u_coef.state_q == 2'd2;
+  assign unit_building = u_unit.u_coef.state_q == 2'd2;
 
   always_comb begin
-    if (rst_ni) build_state_mirrored : assert (u_rules.building_now == unit_building);
+    if (rst_ni) build_state_mirrored : assert (u_unit.u_rules.building_now == unit_building);
     if (rst_ni && prev_valid_q && swap) begin
       swap_lane_built : assert (lane_built);
       swap_lane_within_bounds : assert (lane_inside);
