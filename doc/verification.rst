@@ -186,11 +186,11 @@ sizes of ``tic_pkg`` (16 lanes, 18-bit coefficients):
 Each proof in ``dv/formal`` has a harness that instantiates the unit, states
 the input rules as assumptions and the invariant as immediate assertions.
 The Yosys front end takes neither implications nor sequences, so every
-property is written over registers that the harness keeps itself. The same
-invariants run as concurrent assertions in Verilator: in ``tic_ingest`` and
-``tic_framer``, and for tic_coef in ``tic_coef_checks``, which
-``dv/formal/tic_coef_bind.sv`` binds into tic_coef in any build that
-compiles both files.
+property is written over registers that the harness keeps itself. The four
+tic_coef harnesses share ``tic_formal_coef_unit``, which holds tic_coef and
+its input rules, and drive it with one free input bundle
+(``coef_inputs_t``). Every proved assertion also runs as a concurrent
+assertion in Verilator, as listed under "Concurrent twins" below.
 
 .. list-table::
    :header-rows: 1
@@ -240,10 +240,9 @@ compiles both files.
 
 The in-flight span of a beat is ``GOCORR_LATENCY + SKEWCORR_LATENCY``
 clocks from its stamp, and the harness stamps a beat in every clock with
-``bank_sel_o``, as gocorr does. The bounds are in force from the clock after
-a load or a rollback until they next change. A commit that changes the mode
-changes the bounds without a load, and the store is clamped to them only at
-the load of the mode switch, so the store is not checked in between.
+``bank_sel_o``, as gocorr does. tic_coef re-clamps the store on every change
+of the bounds, with or without a load, so the bounds are in force from the
+clock after they change.
 
 Input rules
 ~~~~~~~~~~~
@@ -282,18 +281,75 @@ only adds behaviour, or the comparison was narrowed:
 The wide data of tic_coef defeats abc pdr on the builder's 32-step sequence
 when values are compared, so those proofs use k-induction. The depth of
 ``builder_bounds`` is longer than one build, after which no state that the
-induction starts from can still hide a stale lane. The induction of
-``coef_build`` fails at 60 clocks from states that no reset reaches (the
-read-only counter past its limit, or the build state set while the builder
-is idle), so that proof is bounded. Its 60 clocks cover a reset, loads,
-rollbacks and restarts, one complete build and its swap, but not a second
-swap, which comes at least one read-only window later.
+induction starts from can still hide a stale lane.
+
+``coef_build`` stays a bounded proof of 60 clocks on lanes 0 and 15. Its
+60 clocks cover a reset, loads, rollbacks and restarts, one complete build
+and its swap, but not a second swap, which comes at least one read-only
+window later. The induction fails at 60 clocks from states that no reset
+reaches (the read-only counter past its limit, or the build state set while
+the builder is idle). With those excluded it can still start from a finished
+build whose bank holds values that the store never had, so closing it would
+take an invariant for every builder stage in flight (the store read, the
+clamp, ``r`` and the lanes already written) against the store, which the
+harness does not state. A run of lane 0 with abc pdr was stopped after ten
+minutes on a loaded machine, still converting the model to an AIG. One lane
+takes more than ten minutes of solver time at 60 clocks, so all 16 lanes do
+not fit in 15 minutes.
+
+Concurrent twins
+~~~~~~~~~~~~~~~~
+
+The tic_coef twins are in ``tic_coef_checks``, which
+``dv/formal/tic_coef_bind.sv`` binds into every tic_coef instance of a build
+that compiles both files (the coef unit testbench does). The bind connects
+the unit's build state, swap and builder write strobes by name, so the twins
+of ``coef_whole`` and ``builder_bounds`` watch the same signals as the
+proofs. The twin of ``builder_bounds`` checks the builder as tic_coef drives
+it. The twins of ``coef_build`` compare all 16 lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assertion
+     - Concurrent twin
+   * - ``ingest_gearbox``
+     - ``gearbox_beat_expected``
+     - ``gearbox_beat_per_clock``, ``gearbox_16way_lanes``,
+       ``gearbox_8way_lanes``, ``valid_in_slot`` and ``bubble_zero`` in
+       tic_ingest
+   * - ``coef_bank``
+     - ``bank_a_stable_in_flight``, ``bank_b_stable_in_flight``,
+       ``bank_a_written_by_swap``, ``bank_b_written_by_swap``,
+       ``select_flips_on_swap``
+     - the same names in ``tic_coef_checks``, on every bit of the banks
+   * - ``coef_whole``
+     - ``swap_bank_whole``
+     - ``swap_bank_whole``
+   * - ``coef_build``
+     - ``build_state_mirrored``, ``swap_lane_built``,
+       ``swap_lane_within_bounds``
+     - ``build_state_mirrored``, ``swap_bank_complete``,
+       ``swap_bank_within_bounds``
+   * - ``coef_store``
+     - ``store_within_bounds``
+     - ``store_within_bounds`` in ``tic_coef_checks`` and in tic_coef
+   * - ``builder_bounds``
+     - ``built_bank_within_bounds``
+     - ``built_bank_within_bounds``
+
+The tic_ingest twins check each beat against the unit's own converted
+samples, so the conversion from codes and the mode field of a beat are
+proved but not checked again in simulation.
 
 Running
 ~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.sh``, which runs every proof, up to
 four at a time and 25 minutes each, and prints PASS or FAIL per proof and one
-``N passed, N failed`` line. A proof fails when any of its tasks errors,
-times out or ends undecided. The target is not part of CI, because
-``coef_build`` alone takes more than ten minutes.
+``N passed, N failed`` line. ``JOBS``, ``FORMAL_TIMEOUT`` (seconds) and
+``FORMAL_BUILD`` (the log folder, ``build/formal`` by default) override
+these. A proof fails when any of its tasks errors, times out or ends
+undecided. The target is not part of CI, because ``coef_build`` alone takes
+more than ten minutes.

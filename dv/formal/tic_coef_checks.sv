@@ -1,4 +1,4 @@
-// Bank and bound invariants of tic_coef as concurrent assertions, bound into the unit.
+// The proved invariants of tic_coef and its builder as concurrent assertions, bound into the unit.
 `include "tic_assert.svh"
 
 module tic_coef_checks
@@ -9,11 +9,29 @@ module tic_coef_checks
     input applied_t applied_i,
     input logic     load_i,
     input logic     rollback_i,
+    input logic     build_i,
     input logic     swap_o,
     input logic     bank_sel_o,
     input bank_t    bank_a_o,
     input bank_t    bank_b_o,
-    input store_t   store_o
+    input store_t   store_o,
+
+    // unit internals
+    input logic  [1:0] state_i,
+    input logic        build_start_i,
+    input logic        swap_go_i,
+    input logic        build_done_i,
+    input bank_t       built_bank_i,
+
+    // builder write strobes
+    input logic                  read_valid_i,
+    input logic [LANE_IDX_W-1:0] read_lane_i,
+    input logic                  r_valid_i,
+    input logic [LANE_IDX_W-1:0] r_lane_i,
+    input logic                  q_valid_i,
+    input logic [LANE_IDX_W-1:0] q_lane_i,
+    input logic                  cube_valid_i,
+    input logic [LANE_IDX_W-1:0] cube_lane_i
 );
 
   // Clocks a beat spends in gocorr and skewcorr after its stamp
@@ -48,26 +66,99 @@ module tic_coef_checks
   end
 
   // BOUNDS IN FORCE
-  // Set from the clock after a load or rollback for as long as the bounds stay the same.
+  // tic_coef re-clamps the store on every change of the bounds, so they hold from the next
+  // clock. The store is neutral after a reset.
   logic prev_valid_q;
-  logic in_force_q;
   logic in_force;
   store_t prev_store_q;
   applied_t prev_applied_q;
 
-  assign in_force = in_force_q && (!prev_valid_q || applied_i.bounds == prev_applied_q.bounds);
+  assign in_force = !prev_valid_q || applied_i.bounds == prev_applied_q.bounds;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prev_valid_q <= 1'b0;
-      in_force_q <= 1'b1;
-      prev_store_q <= '0;
+      prev_valid_q   <= 1'b0;
+      prev_store_q   <= '0;
       prev_applied_q <= '0;
     end else begin
-      prev_valid_q <= 1'b1;
-      in_force_q <= load_i || rollback_i || in_force;
-      prev_store_q <= store_o;
+      prev_valid_q   <= 1'b1;
+      prev_store_q   <= store_o;
       prev_applied_q <= applied_i;
+    end
+  end
+
+  // BUILD STATE FROM THE PORTS
+  // The swap pulse follows the clock that ends a build, so the build is over in the clock of
+  // swap_o.
+  localparam logic [1:0] STATE_BUILDING = 2'd2;
+
+  logic building_q;
+  logic building_now;
+  logic build_start_seen;
+
+  assign building_now = building_q && !swap_o;
+  assign build_start_seen = build_i || ((load_i || rollback_i) && building_now);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      building_q <= 1'b0;
+    end else begin
+      building_q <= build_start_seen || building_now;
+    end
+  end
+
+  // BUILDER WRITES
+  // A field counts as built once written after the last start of the build. A write in the
+  // clock of a start carries the old store, so it does not count.
+  localparam int NUM_FIELDS = 4;  // gain and offset, r, q, c
+
+  typedef logic [NUM_FIELDS-1:0] field_mask_t;
+
+  field_mask_t [NUM_LANES-1:0] field_write;
+  field_mask_t [NUM_LANES-1:0] built_q;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      field_write[lane][0] = read_valid_i && read_lane_i == LANE_IDX_W'(lane);
+      field_write[lane][1] = r_valid_i && r_lane_i == LANE_IDX_W'(lane);
+      field_write[lane][2] = q_valid_i && q_lane_i == LANE_IDX_W'(lane);
+      field_write[lane][3] = cube_valid_i && cube_lane_i == LANE_IDX_W'(lane);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      built_q <= '0;
+    end else if (build_start_i) begin
+      built_q <= '0;
+    end else begin
+      built_q <= built_q | field_write;
+    end
+  end
+
+  // SETTLED SETTINGS
+  // Set while mode, stages and bounds have held since the clock of the last build start.
+  typedef struct packed {
+    mode_e        mode;
+    stage_ctrls_t stages;
+    bounds_t      bounds;
+  } settings_t;
+
+  settings_t settings;
+  settings_t settings_q;
+  logic settled_q;
+  logic settled;
+
+  assign settings = '{mode: applied_i.mode, stages: applied_i.stages, bounds: applied_i.bounds};
+  assign settled  = settled_q && settings == settings_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q  <= 1'b0;
+      settings_q <= '0;
+    end else begin
+      settled_q  <= build_start_i || settled;
+      settings_q <= settings;
     end
   end
 
@@ -76,6 +167,7 @@ module tic_coef_checks
   bank_t active;
   lane_mask_t lane_built;
   lane_mask_t lane_inside;
+  lane_mask_t built_inside;
   logic [NUM_CHANNELS-1:0] store_inside;
 
   assign active = bank_sel_o ? bank_b_o : bank_a_o;
@@ -117,6 +209,12 @@ module tic_coef_checks
           active[lane].offset <= prev_applied_q.bounds.offset_max &&
           active[lane].r >= prev_applied_q.bounds.skew_min &&
           active[lane].r <= prev_applied_q.bounds.skew_max;
+      built_inside[lane] = built_bank_i[lane].gain >= applied_i.bounds.gain_min &&
+          built_bank_i[lane].gain <= applied_i.bounds.gain_max &&
+          built_bank_i[lane].offset >= applied_i.bounds.offset_min &&
+          built_bank_i[lane].offset <= applied_i.bounds.offset_max &&
+          built_bank_i[lane].r >= applied_i.bounds.skew_min &&
+          built_bank_i[lane].r <= applied_i.bounds.skew_max;
     end
 
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
@@ -136,10 +234,14 @@ module tic_coef_checks
   `TIC_ASSERT(bank_b_written_by_swap, clk_i, rst_ni, !$stable(bank_b_o) |-> (swap_o && bank_sel_o))
   `TIC_ASSERT(select_flips_on_swap, clk_i, rst_ni, prev_valid_q |-> swap_o == !$stable(bank_sel_o))
   `TIC_ASSERT(swap_bank_complete, clk_i, rst_ni, swap_o |-> lane_built == '1)
+  `TIC_ASSERT(swap_bank_whole, clk_i, rst_ni, swap_go_i |-> built_q == '1)
+  `TIC_ASSERT(build_state_mirrored, clk_i, rst_ni, building_now == (state_i == STATE_BUILDING))
 
   // BOUNDS
   `TIC_ASSERT(store_within_bounds, clk_i, rst_ni, in_force |-> store_inside == '1)
   `TIC_ASSERT(swap_bank_within_bounds, clk_i, rst_ni, swap_o |-> lane_inside == '1)
+  `TIC_ASSERT(built_bank_within_bounds, clk_i, rst_ni,
+              (build_done_i && settled) |-> built_inside == '1)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
