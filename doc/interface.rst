@@ -731,8 +731,8 @@ a change one clock later. The interrupt bits are set as follows.
      - the state enters hold
    * - 2
      - ``ABORT``
-     - a batch is aborted, or an update of a batch with a rejected part swaps
-       (the event of ``CNT_REJECT``)
+     - qualification aborts the batch or guard in progress, or an update of
+       a batch with a rejected part swaps (the event of ``CNT_REJECT``)
    * - 3
      - ``SLIP``
      - an accumulation clock is marked as a slip by the skew estimator
