@@ -148,7 +148,7 @@ Abort causes
      - a valid beat has an invalid flag
      - none
    * - slip
-     - the first slip of an accumulated batch, skew part only
+     - tic_skew_est marks an accumulation clock of the batch as a slip
      - none
    * - tone
      - in a sub-block, an active channel has ``P_hp < F 2^-S P_bb``
@@ -158,12 +158,16 @@ Abort causes
        channels is below the floor
      - ``QUAL_FLOOR.FLOOR``
 
-The batch and sub-block counts are 16 bits wide and saturate. We chose not
-to abort on a slip. tic_skew_est already leaves the skew part of a slipped
-batch without a result, and the gain and offset statistics of that batch are
-still good, so a slip rejects only the skew part at the batch end and neither
-aborts nor holds. The first slip of a batch still counts in
-``CNT_ABORT_SLIP``.
+The batch and sub-block counts are 16 bits wide and saturate. Clip,
+impulse, interference, invalid input and slip are the sample causes, and
+tone and power are the sub-block causes.
+
+A slip is taken on the beat of its accumulation clock, in the same clock as
+the flags of that beat, so it aborts and holds exactly like interference on
+that beat. Only accumulation clocks can slip, so no slip arrives while the
+framer is held. A slipped batch has no skew result, and letting it run to
+its end would delay the next accepted update by up to two batch periods, so
+we abort it at once although its gain and offset statistics are still good.
 
 A sub-block is 256 samples of each channel (256 beats in 16-way mode, 128 in
 8-way mode). Sub-blocks restart at the first beat of every guard and of every
@@ -182,7 +186,7 @@ While the calibration state is not off, the first abort cause raises
 ``abort_o`` for one clock together with ``hold_o``. The framer abandons the
 batch in progress on the abort and starts no batch while the hold is high.
 Further causes keep the hold high without new aborts. A sub-block is dirty when
-it holds a beat with a sample cause, when its own clip or impulse count reaches
+it holds a beat with a sample cause (a slipped beat included), when its own clip or impulse count reaches
 the batch limit, or when it fails the tone or power test. The hold ends with
 the test result of a clean sub-block, provided the sub-block after it has had
 no event yet. Calibration turned off ends the hold at once.
@@ -197,15 +201,17 @@ after the hold ends, and its update swaps at most 177 clocks later.
 The recovery bound is therefore ``955 + N`` clocks (17,339 at the default
 depth), from the clock in which the last disturbed beat leaves gocorr to the
 swap of the first accepted update after it, with no new disturbance in
-between. In 8-way mode the first beat after the hold can come one clock
-later, and the update path is shorter by more than that. While the hold is
+between. For a slip the last disturbed beat is the beat of the slipped
+accumulation clock. In 8-way mode the first beat after the hold can come one
+clock later, and the update path is shorter by more than that. While the hold is
 high the framer is idle, so commits take their commit point at once (see
 "Commits while held" below).
 
 A cause can reach tic_qual after the framer has already closed its batch,
 because the abort takes about 11 clocks to come back to the framer. Such a
 batch still reaches its last beat, and tic_qual rejects all three of its
-parts. The abort then restarts the next batch's guard, which is harmless.
+parts, also when the cause is a slip. The abort then restarts the next
+batch's guard, which is harmless.
 
 Batch-end rejects
 ~~~~~~~~~~~~~~~~~
@@ -225,7 +231,7 @@ mean is formed, so the limits are applied as below with k the batch depth.
      - ``(max - min) 256 C > GAIN sum``
    * - skew
      - interval sums of tic_skew_est
-     - ``(max - min) 256 C > SKEW sum``, or a slip in the batch
+     - ``(max - min) 256 C > SKEW sum``
    * - offset
      - sample sums of tic_off_est
      - ``max - min > OFFSET 16 2^k``, or in track

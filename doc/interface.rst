@@ -769,10 +769,10 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - batches that reach their last accumulated beat
    * - 1 to 7
      - ``CNT_ABORT_*``
-     - abort causes by clip, impulse, interference, invalid input, slip, tone
-       and power, each cause of a clock counted once. A slip never aborts,
-       and ``CNT_ABORT_SLIP`` counts the first slip of each accumulated batch,
-       which rejects that batch's skew part.
+     - aborts by cause (clip, impulse, interference, invalid input, slip,
+       tone and power). Every cause present in the clock of an abort is
+       counted once, and causes while the hold is already high are not
+       counted.
    * - 8
      - ``CNT_REJECT``
      - updates of batches with a rejected part, at their swap

@@ -446,8 +446,7 @@ channel per clock), and it shares tic_batch_window with the estimators.
      - out
      - 7
      - pulses per cause in the order of ``CNT_ABORT_*`` (clip, impulse,
-       interference, invalid, slip, tone, power), with ``abort_o`` except
-       for slip
+       interference, invalid, slip, tone, power), with ``abort_o``
    * - ``impulse_count_o``
      - out
      - 5
