@@ -223,6 +223,7 @@ package tic_ref_cal_pkg;
 
     longint nominal_min;
     longint nominal_max;
+    bit slip_cause;  // the last clock held the first slip of the batch, an abort cause
 
     protected longint reference;  // per 16-way sample, 0 for none
     protected bit slip_last_batch;
@@ -236,6 +237,7 @@ package tic_ref_cal_pkg;
     function new();
       nominal_min = 0;
       nominal_max = 0;
+      slip_cause  = 0;
       reset();
     endfunction
 
@@ -280,6 +282,7 @@ package tic_ref_cal_pkg;
       int last = ref_active_channel(phase_vec.mode, count - 1);
       bit skip;
       result = acc;
+      slip_cause = 0;
 
       if (phase_vec.mode != mode) begin
         reference = 0;
@@ -309,8 +312,10 @@ package tic_ref_cal_pkg;
               slip = 1;
             predecessor = phase;
           end
-          if (slip) acc.slips++;
-          else begin
+          if (slip) begin
+            if (acc.slips == 0) slip_cause = 1;
+            acc.slips++;
+          end else begin
             for (int i = 0; i < count; i++) begin
               acc.interval[ref_active_channel(phase_vec.mode, i)] += diff[i];
               acc.total += diff[i];
@@ -541,9 +546,9 @@ package tic_ref_cal_pkg;
   endfunction
 
   // bit 0 gain, 1 offset, 2 skew
-  function automatic bit [2:0] ref_spread_reject(
-      mode_e mode, qual_cfg_t cfg, int depth_log2, cal_state_e state, chan_sums_t highpass,
-      chan_sums_t offset, chan_sums_t interval, bit slip);
+  function automatic bit [2:0] ref_spread_reject(mode_e mode, qual_cfg_t cfg, int depth_log2,
+                                                 cal_state_e state, chan_sums_t highpass,
+                                                 chan_sums_t offset, chan_sums_t interval);
     bit [2:0] rejected = '0;
     longint count = ref_active_count(mode);
     longint total;
@@ -563,7 +568,6 @@ package tic_ref_cal_pkg;
     spread = ref_spread(mode, interval, total);
     if (cfg.spread_skew != 0 && spread * 256 * count > longint'(cfg.spread_skew) * total)
       rejected[PART_SKEW] = 1;
-    if (slip) rejected[PART_SKEW] = 1;
     return rejected;
   endfunction
 

@@ -199,6 +199,7 @@ class tic_scoreboard;
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
   bit skew_abort_due;
+  bit slip_due;  // a slip waits for the beat of its clock
   bit guard_first_due;  // the next beat is the first of a guard and restarts the sub-block
   bit update_rejected_ready;
   bit [2:0] update_rejected;
@@ -847,6 +848,7 @@ class tic_scoreboard;
     held = 1'b0;
     origin_after_hold = 1'b0;
     batch_hit = 1'b0;
+    slip_due = 1'b0;
     qual_check.restart();
     requests.delete();
     skew_est.reset();
@@ -1125,12 +1127,14 @@ class tic_scoreboard;
       );
       guard_first_due = 1'b0;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
-      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
     end
 
     // The estimators are idle while calibration is off, and the guard before the first
     // accumulation refills everything they carry from one clock to the next.
-    if (!sched_on && !sched_wait_origin) return qual_beat.impulse;
+    if (!sched_on && !sched_wait_origin) begin
+      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+      return qual_beat.impulse;
+    end
 
     // SKEW ESTIMATOR
     vec.valid = inputs[c].adc_valid;
@@ -1143,6 +1147,15 @@ class tic_scoreboard;
     skew_abort_due = 1'b0;
     slips_now = (skew_closed ? skew_result.slips : skew_est.slips_so_far()) - slips_before;
     if (slips_now > 0) log_event(EV_SLIP, c, c + 16, slips_now);
+
+    // A slip is a sample cause of the beat of its clock. In 8-way mode that beat completes on
+    // the next clock.
+    if (accum && skew_est.slip_cause) slip_due = 1'b1;
+    if (beat_done) begin
+      if (slip_due) qual_beat.causes[CAUSE_SLIP] = 1'b1;
+      slip_due = 1'b0;
+      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+    end
 
     // GAIN AND OFFSET STATISTICS
     stats_closed = 1'b0;
@@ -1180,8 +1193,7 @@ class tic_scoreboard;
           fsm.state,
           batch_stats.highpass,
           batch_stats.offset,
-          skew_result.interval,
-          skew_result.slips != 0
+          skew_result.interval
       );
       if (batch_hit) update_rejected = 3'b111;
       if (!qual_connected) update_rejected = 3'b000;
@@ -1198,7 +1210,6 @@ class tic_scoreboard;
   protected function void model_cause(int unsigned c, cause_mask_t causes, bit accum);
     bit matched = 1'b0;
     bit hold_in_force = 1'b0;
-    causes[CAUSE_SLIP] = 1'b0;
     if (causes == '0) return;
     last_dirty = c;
     if (accum) batch_hit = 1'b1;

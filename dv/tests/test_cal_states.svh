@@ -1,7 +1,7 @@
 // Runs the closed loop from reset with the default registers except a short batch, and walks
-// the state machine through track, a slip on a frozen and on an automatic skew stage, a merged
-// commit, a mode change and a disable. The scoreboard predicts every update, and a checkpoint
-// after each batch compares STATUS, the counters and the interrupt bits with the model.
+// the state machine through track, a slip abort on a frozen and on an automatic skew stage, a
+// merged commit, a mode change and a disable. The scoreboard predicts every update, and a
+// checkpoint after each batch compares STATUS, the counters and the interrupt bits with the model.
 task automatic states_batches(tic_env env, int count, string what);
   for (int k = 0; k < count; k++) begin
     int unsigned next = env.sb.next_guard(env.vif.cycle);
@@ -55,9 +55,14 @@ task automatic test_cal_states(tic_env env);
   env.set_stages(STAGE_AUTO, STAGE_AUTO, STAGE_FREEZE);
   env.commit("freeze skew");
   env.wait_swaps_seen(5000);
+  // The slip aborts its batch even though the skew part would not be used.
   states_slip(env, 5);
-  states_batches(env, 3, "slip on a frozen skew stage");
-  tb_check(env.sb.state() == CAL_TRACK, "a frozen stage's slip left track");
+  states_batches(env, 2, "slip on a frozen skew stage");
+  tb_check(env.sb.state() == CAL_HOLD, $sformatf(
+           "model in %s after a slip on a frozen stage", env.sb.state().name()));
+  states_batches(env, 1, "after the frozen stage's slip");
+  tb_check(env.sb.state() == CAL_TRACK, $sformatf(
+           "model in %s after a clean batch", env.sb.state().name()));
 
   // SLIP WITH THE SKEW STAGE IN AUTOMATIC MODE
   env.set_stages(STAGE_AUTO, STAGE_AUTO, STAGE_AUTO);

@@ -217,6 +217,34 @@ module tic_ref_cal_selftest;
   endtask
 
   // SKEW ESTIMATOR
+  // Only the first slip clock of an accumulated batch is an abort cause, and a slip in the
+  // guard is none.
+  task automatic test_slip_cause();
+    tic_ref_skew_est est = new();
+    ref_skew_result_t result;
+    longint late[NUM_CHANNELS];
+    longint base = 64000 - 2 * INTERVAL * NUM_CHANNELS;
+    int causes[4];
+    phase_vec_t vec;
+    foreach (late[m]) late[m] = 0;
+    void'(run_batch(est, MODE_16WAY, base, late, 2, result));
+    check_eq(est.reference_interval(), INTERVAL, "reference before the slip cause");
+
+    // guard clock with a slip, then accumulated clocks with slips at 1 and 3
+    foreach (causes[t]) causes[t] = 0;
+    for (int t = -1; t < 4; t++) begin
+      late[3] = (t == -1 || t == 1 || t == 3) ? INTERVAL : 0;
+      vec = phases(MODE_16WAY, base, late, 1'b1);
+      void'(est.push_clock(vec, t >= 0, t == 3, 1'b0, result));
+      if (t == -1) check(!est.slip_cause, "a guard slip is no abort cause");
+      else causes[t] = int'(est.slip_cause);
+      base += INTERVAL * NUM_CHANNELS;
+    end
+    check(causes[0] == 0 && causes[1] == 1 && causes[2] == 0 && causes[3] == 0,
+          "only the first slip clock of the batch is a cause");
+    check_eq(result.slips, 2, "two slip clocks");
+  endtask
+
   task automatic test_skew_windows();
     tic_ref_skew_est est = new();
     ref_skew_result_t result;
@@ -259,6 +287,7 @@ module tic_ref_cal_selftest;
     closed  = run_batch(est, MODE_16WAY, base, late, 2, result);
     check_eq(result.slips, 2, "one below the lower edge slips");
     check_eq(est.reference_interval(), 0, "two slip batches in a row clear the reference");
+    test_slip_cause();
 
     // no reference, anything goes, and the new mean is taken
     late[3] = 120;
@@ -650,59 +679,57 @@ module tic_ref_cal_selftest;
       offset[m]   = 0;
       interval[m] = 5000;
     end
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
           "every limit off");
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 1
-          ) == 3'b100, "a slip rejects the skew part with the limits off");
 
     // gain: (max - min) 256 C > GAIN sum, at the edge of GAIN = 1
     cfg.spread_gain = 8'd1;
     highpass[3] = 1000000 + 3907;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
           "gain spread below the limit");
     highpass[3] = 1000000 + 3908;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0
-          ) == 3'b001, "gain spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 3'b001,
+          "gain spread above the limit");
     highpass[3] = 1000000;
 
     // offset: max - min > OFFSET 16 2^k
     cfg.spread_offset = 8'd2;
     offset[0] = 2 * 16 * 4096;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval, 0) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval) == 0,
           "offset spread at the limit");
     offset[0] = 2 * 16 * 4096 + 1;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval, 0
-          ) == 3'b010, "offset spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval) == 3'b010,
+          "offset spread above the limit");
 
     // offset in track: (max - min) 16 > OFFSET_TRACK 2^k, only in track
     cfg.spread_offset = 8'd0;
     cfg.spread_offset_track = 8'd64;
     offset[0] = 4 * 4096;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
           "offset track spread at the limit");
     offset[0] = 4 * 4096 + 1;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0
-          ) == 3'b010, "offset track spread above the limit");
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_HOLD, highpass, offset, interval, 0) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 3'b010,
+          "offset track spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_HOLD, highpass, offset, interval) == 0,
           "offset track limit off outside track");
 
     // 8-way mode looks only at the even channels
     offset[0] = 0;
     offset[5] = 1000000;
-    check(ref_spread_reject(MODE_8WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+    check(ref_spread_reject(MODE_8WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
           "odd channel ignored in 8-way mode");
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0
-          ) == 3'b010, "odd channel counted in 16-way mode");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 3'b010,
+          "odd channel counted in 16-way mode");
     offset[5] = 0;
 
     // skew
     cfg.spread_skew = 8'd4;
     interval[15] = 5000 + 78;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
           "skew spread below the limit");
     interval[15] = 5000 + 79;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval, 0
-          ) == 3'b100, "skew spread above the limit");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 3'b100,
+          "skew spread above the limit");
   endtask
 
   // SAMPLE AND SUB-BLOCK CAUSES
