@@ -48,8 +48,8 @@ Top-level tests
        an accumulated beat, merged commits give one swap
    * - ``cal_states``
      - the closed loop from reset with 2^12 batches through acquire, track, a
-       slip on a frozen and on an automatic skew stage, a merged commit, a
-       mode change and a disable. ``STATUS``, the counters and the interrupt
+       slip abort and hold on a frozen and on an automatic skew stage, a
+       merged commit, a mode change and a disable. ``STATUS``, the counters and the interrupt
        bits are compared with the scoreboard's model after every batch.
    * - ``cal_phase_wrap``
      - an oscillator that wraps between every pair of channels in each batch
@@ -76,9 +76,10 @@ Top-level tests
        stage that is not automatic, ``COMMIT_DONE``, and a bit-exact
        pass-through with every stage bypassed
    * - ``cal_slip``
-     - a phase jump in track leaves the skew store alone, counts one slip and
-       one rejected batch, sets ``SLIP`` and ``HOLD``, and the next clean
-       batch returns to track
+     - a phase jump in track aborts its batch and holds, leaves the store
+       alone, counts one slip, one slip abort and no rejected batch, sets
+       ``SLIP``, ``HOLD`` and ``ABORT``, and the first clean batch after the
+       hold returns to track
    * - ``cal_rollback``
      - host rollbacks while calibrating after accepted batches, after a bound
        change (last-good outside the new bounds, clamped and counted) and after

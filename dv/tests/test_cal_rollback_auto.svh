@@ -1,4 +1,4 @@
-// Automatic rollback of a rejected batch with the gain stage frozen and the offset stage in
+// Automatic rollback on a slip abort with the gain stage frozen and the offset stage in
 // override. Only the automatic skew stage takes last-good, and the host values survive.
 task automatic test_cal_rollback_auto(tic_env env);
   localparam int DEPTH = 12;
@@ -7,6 +7,8 @@ task automatic test_cal_rollback_auto(tic_env env);
   store_t held;
   store_t live;
   int unsigned slip_at;
+  int unsigned aborts;
+  int updates;
 
   tb_watchdog_cycles = 120000;
   cal.setup(DEPTH, 0.6, 0.01, 0.002, 0.03);
@@ -29,21 +31,30 @@ task automatic test_cal_rollback_auto(tic_env env);
   cal.read_live(held);
   cal.compare_store(held, "before the slip");
 
-  // REJECTED BATCH
+  // ABORTED BATCH
+  // The batch in progress gives its update at the next guard, and the slip aborts the batch
+  // after it. The rollback takes last-good, the store that corrected the batch before.
   env.wait_quiet(200);
   slip_at = env.sb.next_guard(env.vif.cycle) + GUARD_CLOCKS + 1500;
+  updates = env.sb.update_log.size() + 1;
+  aborts  = env.sb.aborts_seen;
   env.drv.glitch_phase(slip_at, 6, 3000);
-  cal.wait_updates(2);
-  record = cal.last();
-  tb_check(record.accum_first <= slip_at && slip_at <= record.accum_last, $sformatf(
-           "the slip in input cycle %0d is not in the batch from %0d to %0d",
-           slip_at,
-           record.accum_first,
-           record.accum_last
+  while (env.sb.aborts_seen == aborts && env.sb.model_cycle < slip_at + 2 * GUARD_CLOCKS)
+    env.vif.wait_cycles(1);
+  tb_check(env.sb.aborts_seen == aborts + 1, $sformatf(
+           "model took no abort after the slip in input cycle %0d", slip_at));
+  tb_check(env.sb.update_log.size() == updates, $sformatf(
+           "model applied %0d updates by the abort, expected %0d", env.sb.update_log.size(), updates
            ));
-  tb_check(record.update.rejected && record.rolled_back, "model did not roll back the slip batch");
-  tb_check(record.store_before != record.last_good, "last-good equals the store, stimulus is weak");
+  record = cal.last();
+  tb_check(record.accum_last < slip_at && !record.update.rejected, $sformatf(
+           "the accepted batch before the slip ends in input cycle %0d, the slip is in %0d",
+           record.accum_last,
+           slip_at
+           ));
+  tb_check(record.store_after != record.last_good, "last-good equals the store, stimulus is weak");
   tb_check(env.sb.state() == CAL_HOLD, "model did not enter hold");
+  env.wait_swaps_seen(2000);
   cal.read_live(live);
   cal.compare_store(live, "automatic rollback");
   foreach (live[m]) begin

@@ -16,6 +16,7 @@ task automatic test_cal_track_rule(tic_env env);
   localparam int DEPTH = 12;
   tic_cal_steps cal = new(env);
   int unsigned  slip_at;
+  int unsigned  aborts;
 
   tb_watchdog_cycles = 140000;
   // errors small enough that every update passes CONV
@@ -28,8 +29,14 @@ task automatic test_cal_track_rule(tic_env env);
   track_rule_update(env, cal, "first converged update", CAL_ACQUIRE);
   slip_at = env.sb.guard_at + GUARD_CLOCKS + 2000;
   tb_check(slip_at > env.vif.cycle + 100, "the slip comes too late for the batch in progress");
+  aborts = env.sb.aborts_seen;
   env.drv.glitch_phase(slip_at, 9, 2500);
-  track_rule_update(env, cal, "slip in acquire", CAL_HOLD);
+  while (env.sb.aborts_seen == aborts && env.sb.model_cycle < slip_at + 2 * GUARD_CLOCKS)
+    env.vif.wait_cycles(1);
+  tb_check(env.sb.aborts_seen == aborts + 1, "slip in acquire: model took no abort");
+  tb_check(env.sb.state() == CAL_HOLD, $sformatf(
+           "slip in acquire: model state %s, the rule gives CAL_HOLD", env.sb.state().name()));
+  cal.check_state("slip in acquire");
   track_rule_update(env, cal, "first update after the hold", CAL_ACQUIRE);
   track_rule_update(env, cal, "second update after the hold", CAL_TRACK);
   cal.check_store("track after reset");
