@@ -47,7 +47,7 @@ module tic_qual
   localparam int TAG_DIRTY = 2;
   localparam int SUBBLOCK_W = SUBBLOCK_LOG2;
 
-  localparam cause_mask_t BATCH_CAUSES = ~(cause_mask_t'(1) << CAUSE_SLIP);
+  localparam cause_mask_t BATCH_CAUSES = '1;
   localparam cause_mask_t SAMPLE_CAUSES = BATCH_CAUSES &
       ~(cause_mask_t'(1) << CAUSE_TONE) & ~(cause_mask_t'(1) << CAUSE_POWER);
 
@@ -474,8 +474,6 @@ module tic_qual
 
   // EVENTS
   cause_mask_t events;
-  logic slip_event;
-  logic batch_slipped_q;
   logic sample_dirty;
 
   always_comb begin
@@ -484,14 +482,13 @@ module tic_qual
     events[CAUSE_IMPULSE] = batch_impulse_hit;
     events[CAUSE_INTERF] = side_4_q.valid && (side_4_q.interf != '0);
     events[CAUSE_INVALID] = side_4_q.valid && (side_4_q.invalid != '0);
+    events[CAUSE_SLIP] = accum_4_q && slip_4_q;
     events[CAUSE_TONE] = verdict_valid && verdict_tone;
     events[CAUSE_POWER] = verdict_valid && verdict_power;
   end
 
-  assign slip_event = accum_4_q && slip_4_q && (side_4_q.batch_first || !batch_slipped_q);
-  assign sample_dirty = (events[CAUSE_CLIP] || events[CAUSE_IMPULSE] || events[CAUSE_INTERF] ||
-      events[CAUSE_INVALID] || sub_clip_hit || sub_impulse_hit);
-  assign sub_dirty_d = sub_dirty_q || sample_dirty;
+  assign sample_dirty = ((events & SAMPLE_CAUSES) != '0) || sub_clip_hit || sub_impulse_hit;
+  assign sub_dirty_d  = sub_dirty_q || sample_dirty;
 
   // HOLD AND ABORT
   // A hold ends with the verdict of a clean sub-block, and only while the sub-block that
@@ -507,9 +504,8 @@ module tic_qual
 
   always_comb begin
     cause_d = abort_d ? (events & BATCH_CAUSES) : '0;
-    cause_d[CAUSE_SLIP] = calibrating && slip_event;
 
-    hold_d = hold_q;
+    hold_d  = hold_q;
     if (!calibrating) begin
       hold_d = 1'b0;
     end else if ((events & BATCH_CAUSES) != '0) begin
@@ -525,16 +521,12 @@ module tic_qual
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sub_dirty_q <= 1'b0;
-      batch_slipped_q <= 1'b0;
       hold_q <= 1'b0;
       abort_q <= 1'b0;
       cause_q <= '0;
     end else begin
       sub_dirty_q <= sub_last_4_q ? 1'b0 : sub_dirty_d;
-      if (accum_4_q) begin
-        batch_slipped_q <= (side_4_q.batch_first ? 1'b0 : batch_slipped_q) || slip_4_q;
-      end
-      hold_q  <= hold_d;
+      hold_q <= hold_d;
       abort_q <= abort_d;
       cause_q <= cause_d;
     end
@@ -596,7 +588,6 @@ module tic_qual
       .sub_end_i     (sub_last_4_q),
       .verdict_i     (verdict_ends_batch),
       .bad_i         (batch_bad_q),
-      .slipped_i     (batch_slipped_q),
       .mode_i        (batch_mode_q),
       .depth_i       (batch_depth_q),
       .cfg_i         (cfg_q),

@@ -15,7 +15,6 @@ module tic_qual_reject
     input logic sub_end_i,  // it ends a sub-block
     input logic verdict_i,  // that sub-block's test
     input logic bad_i,  // abort cause in batch
-    input logic slipped_i,
     input mode_e mode_i,
     input logic [DEPTH_LOG2_W-1:0] depth_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the spread limits are read
@@ -223,7 +222,7 @@ module tic_qual_reject
           reject_valid_q <= 1'b1;
           reject_q[PART_GAIN] <= gain_reject_q || bad_i;
           reject_q[PART_OFFSET] <= offset_reject_q || bad_i;
-          reject_q[PART_SKEW] <= skew_reject_q || slipped_i || bad_i;
+          reject_q[PART_SKEW] <= skew_reject_q || bad_i;
         end
       end
     end
