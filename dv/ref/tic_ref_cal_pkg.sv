@@ -578,6 +578,7 @@ package tic_ref_cal_pkg;
     int impulses;
     int clips;  // clipped samples counted in the batch
     bit block_done;  // the beat closed a sub-block
+    bit block_hit;  // the sub-block's own clip or impulse count reached its batch limit
     bit block_failed;  // that sub-block failed its tone or power test
   } ref_qual_beat_t;
 
@@ -596,6 +597,8 @@ package tic_ref_cal_pkg;
     protected longint diff_sum[NUM_CHANNELS];  // sum (x - x_prev)^2 over the sub-block
     protected longint power_sum[NUM_CHANNELS];  // sum x^2
     protected int block_beats;
+    protected int block_clips;
+    protected int block_impulses;
     protected bit accumulating;
     protected int clip_count;
     protected int impulse_count;
@@ -622,6 +625,8 @@ package tic_ref_cal_pkg;
         power_sum[m] = 0;
       end
       block_beats = 0;
+      block_clips = 0;
+      block_impulses = 0;
     endfunction
 
     // the framer left the batch, no beat counts as accumulated
@@ -666,6 +671,7 @@ package tic_ref_cal_pkg;
       result.impulses = 0;
       result.block_done = 0;
       result.block_failed = 0;
+      result.block_hit = 0;
 
       if (guard_first || accum_first) clear_block();
       if (accum_first) begin
@@ -708,6 +714,19 @@ package tic_ref_cal_pkg;
           result.causes[CAUSE_IMPULSE] = 1;
       end
       result.clips = clip_count;
+
+      // A sub-block is dirty on its own counts in a guard or a hold too, where no batch counts.
+      begin
+        int clips_before = block_clips;
+        int impulses_before = block_impulses;
+        block_clips += ref_popcount(clip);
+        block_impulses += result.impulses;
+        if (cfg.clip_limit != 0 && block_clips >= cfg.clip_limit && clips_before < cfg.clip_limit)
+          result.block_hit = 1;
+        if (cfg.impulse_limit != 0 && block_impulses >= cfg.impulse_limit &&
+            impulses_before < cfg.impulse_limit)
+          result.block_hit = 1;
+      end
 
       // SUB-BLOCK
       block_beats++;

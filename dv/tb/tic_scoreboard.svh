@@ -1127,6 +1127,7 @@ class tic_scoreboard;
       );
       guard_first_due = 1'b0;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
+      if (qual_connected && qual_beat.block_hit) last_dirty = c;
     end
 
     // The estimators are idle while calibration is off, and the guard before the first

@@ -777,6 +777,15 @@ module tic_ref_cal_selftest;
     result = qual.push_beat(MODE_16WAY, cfg, all_lanes(10), 16'h0100, '0, '0, 1'b0, 1'b0, 1'b0);
     check(result.causes == '0, "clips outside the accumulation do not count");
 
+    // a sub-block's own clip count outside any batch makes it dirty without a cause
+    qual.restart();
+    result = qual.push_beat(MODE_16WAY, cfg, all_lanes(10), 16'h0001, '0, '0, 1'b1, 1'b0, 1'b0);
+    check(!result.block_hit && result.causes == '0, "one guard clip below the limit");
+    result = qual.push_beat(MODE_16WAY, cfg, all_lanes(10), 16'h0002, '0, '0, 1'b0, 1'b0, 1'b0);
+    check(result.block_hit && result.causes == '0, "second guard clip dirties the sub-block");
+    result = qual.push_beat(MODE_16WAY, cfg, all_lanes(10), 16'h0002, '0, '0, 1'b0, 1'b0, 1'b0);
+    check(!result.block_hit, "the sub-block is dirty once");
+
     // tone at fs/16 is constant per channel and fails the tone test, a moving signal passes
     qual.restart();
     cfg = '0;
