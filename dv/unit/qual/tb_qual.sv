@@ -311,6 +311,7 @@ module tb_qual;
       gen_slip[index] = 1'b1;
       gen_slip_early[index] = (mode == MODE_8WAY) && 1'($urandom);
       slip_next = 1'b0;
+      last_disturbed = index;
     end
   endtask
 
@@ -389,7 +390,6 @@ module tb_qual;
     cause_mask_t causes;  // batch causes of the beat
     logic dirty;  // sample events, batch or sub-block count limits
     logic sub_dirty;  // some beat of the sub-block that this beat ends was dirty
-    logic slip;  // first slip of an accumulated batch
     logic sub_last;
     logic verdict;  // the beat ends a sub-block with a test result
     logic tone;
@@ -410,7 +410,6 @@ module tb_qual;
   int m_sub_count = 0;
   longint m_hp[NUM_LANES];
   longint m_bb[NUM_LANES];
-  logic m_slipped = 1'b0;
   logic m_bad = 1'b0;
   longint m_done_hp[NUM_LANES];  // sums of the last finished sub-block
   longint m_done_bb[NUM_LANES];
@@ -463,7 +462,6 @@ module tb_qual;
     int last_clock;
     mode_e batch_mode;
     logic bad;
-    logic slipped;
     part_mask_t expected;
     logic has_gain;
     logic has_offset;
@@ -517,7 +515,6 @@ module tb_qual;
       if (value.side.batch_first) begin
         m_batch_clip = 0;
         m_batch_impulse = 0;
-        m_slipped = 1'b0;
         m_bad = 1'b0;
         m_batch_mode = value.side.mode;
       end
@@ -527,8 +524,7 @@ module tb_qual;
       prior = m_batch_impulse;
       m_batch_impulse = saturate(m_batch_impulse + record.impulses);
       record.causes[CAUSE_IMPULSE] = hit(prior, m_batch_impulse, int'(qual_cfg.impulse_limit));
-      if (gen_slip[clock] && !m_slipped) record.slip = 1'b1;
-      if (gen_slip[clock]) m_slipped = 1'b1;
+      record.causes[CAUSE_SLIP] = gen_slip[clock];
     end
     record.causes[CAUSE_INTERF] = value.side.valid && (value.side.interf != '0);
     record.causes[CAUSE_INVALID] = value.side.valid && (value.side.invalid != '0);
@@ -547,8 +543,7 @@ module tb_qual;
       m_sub_clip = 0;
       m_sub_impulse = 0;
     end
-    record.dirty = record.causes[CAUSE_CLIP] || record.causes[CAUSE_IMPULSE] ||
-        record.causes[CAUSE_INTERF] || record.causes[CAUSE_INVALID];
+    record.dirty = record.causes != '0;
     if (value.side.valid) begin
       prior = m_sub_clip;
       m_sub_clip = saturate(m_sub_clip + clips);
@@ -590,8 +585,7 @@ module tb_qual;
       done.last_clock = clock;
       done.batch_mode = m_batch_mode;
       done.bad = m_bad;
-      done.slipped = m_slipped;
-      done.expected = {m_slipped || m_bad, m_bad, m_bad};
+      done.expected = {m_bad, m_bad, m_bad};
       done.has_gain = 1'b0;
       done.has_offset = 1'b0;
       done.has_skew = 1'b0;
@@ -630,7 +624,6 @@ module tb_qual;
 
     exp_abort = calibrating && !m_hold && (found != '0);
     exp_cause = exp_abort ? found : '0;
-    exp_cause[CAUSE_SLIP] = calibrating && sample.slip;
     if (!calibrating) m_hold = 1'b0;
     else if (found != '0) m_hold = 1'b1;
     else if (release_now) m_hold = 1'b0;
@@ -766,6 +759,7 @@ module tb_qual;
   int worst_restart = 0;
   int rejects_seen = 0;
   int rejected_parts[NUM_PARTS];
+  int whole_rejects = 0;
   int qualified = 0;
   int unqualified = 0;
   int impulses_seen = 0;
@@ -833,6 +827,7 @@ module tb_qual;
           for (int part = 0; part < NUM_PARTS; part++) begin
             if (reject[part]) rejected_parts[part]++;
           end
+          if (reject === '1) whole_rejects++;
         end
       end
       if (batches.size() > 0 && clock - batches[0].last_clock > REJECT_BOUND) begin
@@ -975,6 +970,41 @@ module tb_qual;
     end
   endtask
 
+  // Every slip here lands on an accumulated beat, and only the first one of a batch aborts. A
+  // late slip lands after the framer has closed its batch, which is then rejected as a whole.
+  task automatic slip_phase(string label, int slips, logic late);
+    int slip_aborts = aborts[CAUSE_SLIP];
+    int whole = whole_rejects;
+    if (late) begin
+      int wait_clocks = 0;
+      while (!(frame_state == FRAME_ACCUM && frame_count == (1 << DEPTH_LOG2) - 2) &&
+             wait_clocks < 20000) begin
+        step(1);
+        wait_clocks++;
+      end
+      $display("%s at clock %0d", label, clock);
+    end else begin
+      disturb_mid_batch(label);
+    end
+    for (int index = 0; index < slips; index++) begin
+      int waited = 0;
+      slip_next = 1'b1;
+      while (slip_next && waited < 4) begin
+        step(1);
+        waited++;
+      end
+      check(!slip_next, $sformatf("%s: slip %0d not placed", label, index));
+    end
+    // let the abort arrive, since a late slip's batch completes before it
+    step(FRAMER_DELAY + EVENT_LATENCY + 1);
+    settle(label);
+    check(aborts[CAUSE_SLIP] == slip_aborts + 1,
+          $sformatf("%s: %0d slip aborts, expected 1", label, aborts[CAUSE_SLIP] - slip_aborts));
+    check(whole_rejects == whole + int'(late),
+          $sformatf("%s: %0d batches rejected as a whole, expected %0d", label,
+                    whole_rejects - whole, int'(late)));
+  endtask
+
   task automatic disturb_mid_batch(string label);
     int wait_clocks = 0;
     // start in the middle of an accumulating batch
@@ -1055,9 +1085,9 @@ module tb_qual;
 
     clip_across_subblocks("clip limit across a sub-block boundary");
 
-    disturb_mid_batch("slip");
-    slip_next = 1'b1;
-    settle("slip");
+    slip_phase("slip", 1, 1'b0);
+    slip_phase("second slip while held", 2, 1'b0);
+    slip_phase("late slip", 1, 1'b1);
 
     disturb_mid_batch("tone at fs/16");
     signal = SIG_TONE;
@@ -1146,9 +1176,8 @@ module tb_qual;
     settle("8-way input off");
     quiet_phase("8-way quiet input above the floor", 66, 1'b0);
     quiet_phase("8-way quiet input below the floor", 50, 1'b1);
-    disturb_mid_batch("8-way slip");
-    slip_next = 1'b1;
-    settle("8-way slip");
+    slip_phase("8-way slip", 1, 1'b0);
+    slip_phase("8-way second slip while held", 2, 1'b0);
     gain_spread_256 = 40;
     step(2 * 4352);
     gain_spread_256 = 4;
