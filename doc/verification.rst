@@ -301,18 +301,18 @@ batch.
        offsets remain
      - ``CNT_ABORT_POWER``
    * - ``interf_slip``
-     - the oscillator phase of every channel steps by half an interval from
-       one clock on, which the skew estimator sees as one slip
-     - ``CNT_SLIP``
+     - the oscillator phase of every channel steps by a whole interval from
+       one clock on, which the skew estimator sees as one slip, and the slip
+       aborts its batch
+     - ``CNT_ABORT_SLIP``
 
 Each scenario checks the following.
 
 * Nothing is learned while the disturbance lasts. ``LIVE_*`` read at its end
-  equals ``LIVE_*`` read before it. After a slip only the skews are compared,
-  across the update of the slipped batch, because its gain and offset parts
-  are accepted.
-* The state goes to hold and returns to track, ``HOLD`` and ``ABORT`` (or
-  ``SLIP``) are set, and the counter of the cause is not 0.
+  equals ``LIVE_*`` read before it. A slip is a single clock, so nothing is
+  compared for it.
+* The state goes to hold and returns to track, ``HOLD`` and ``ABORT`` (and
+  ``SLIP`` for a slip) are set, and the counter of the cause is not 0.
 * Recovery. Clocks are counted from the last disturbed input clock, which is
   the clock after the last disturbed sample because its highpass still reads
   that sample (the slip clock itself for a slip), to the first beat of the

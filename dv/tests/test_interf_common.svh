@@ -428,7 +428,9 @@ class tic_interf_run;
       end
       INTERF_SLIP: begin
         last_disturbed = first_disturbed;
-        env.drv.osc_slip(first_disturbed, 0, env.drv.conv.osc.nominal / 2.0);
+        // A jump of half an interval lies on the edge of the slip window and passes, so the
+        // scenario jumps by a whole interval.
+        env.drv.osc_slip(first_disturbed, 0, env.drv.conv.osc.nominal);
       end
       default: ;
     endcase
@@ -436,7 +438,12 @@ class tic_interf_run;
     if (kind != INTERF_SLIP) last_disturbed++;
     $display("%s: disturbed from input clock %0d to %0d", name, first_disturbed, last_disturbed);
 
-    if (kind == INTERF_SLIP) return;
+    // the slip's abort raises the hold about 15 clocks after the slip clock
+    if (kind == INTERF_SLIP) begin
+      while (env.vif.cycle < last_disturbed + 40) env.vif.wait_cycles(1);
+      poll_state(last_disturbed + 41);
+      return;
+    end
     poll_state(last_disturbed + 1);
     if (kind == INTERF_CLIP) begin
       real fraction = real'(env.drv.clipped_counted) / real'(env.drv.samples_counted);
@@ -458,7 +465,7 @@ class tic_interf_run;
     int swaps = 0;
     real worst;
 
-    // nothing may be learned while the disturbance lasts, and a slip leaves the skews alone
+    // nothing may be learned while the disturbance lasts, and a slip aborts its batch
     if (kind != INTERF_SLIP) begin
       read_live(live);
       compare_live(store_before, live, 1'b0, "store at the end of the disturbance");
@@ -476,10 +483,6 @@ class tic_interf_run;
       read_state(state);
       $display("%s: swap to epoch %0d at input clock %0d, state %s", name, epoch, stamp,
                state.name());
-      if (kind == INTERF_SLIP && swaps == 1) begin
-        read_live(live);
-        compare_live(store_before, live, 1'b1, "update of the slipped batch");
-      end
       if (state == CAL_HOLD) hold_seen = 1'b1;
       if (state == CAL_TRACK) begin
         recovery_stamp = stamp;
@@ -555,12 +558,12 @@ class tic_interf_run;
       end
       INTERF_IMPULSE: env.read_counter(CNT_ABORT_IMPULSE, count);
       INTERF_OFF: env.read_counter(CNT_ABORT_POWER, count);
-      default: env.read_counter(CNT_SLIP, count);
+      default: env.read_counter(CNT_ABORT_SLIP, count);
     endcase
     $display("%s: cause count %0d, IRQ_STATUS 0x%03h", name, count, irq);
     tb_check(count > 0, $sformatf("%s: the counter of the disturbance's cause is 0", name));
     if (kind == INTERF_SLIP) tb_check(irq[IRQ_SLIP], $sformatf("%s: IRQ_STATUS.SLIP clear", name));
-    else tb_check(irq[IRQ_ABORT], $sformatf("%s: IRQ_STATUS.ABORT clear", name));
+    tb_check(irq[IRQ_ABORT], $sformatf("%s: IRQ_STATUS.ABORT clear", name));
     tb_check(irq[IRQ_HOLD], $sformatf("%s: IRQ_STATUS.HOLD clear", name));
     if (kind == INTERF_IMPULSE) begin
       env.read_counter(CNT_IMPULSE, count);
