@@ -89,8 +89,9 @@ Top-level tests
        restored store.
    * - ``cal_rollback_auto``
      - with ``ROLLBACK_AUTO``, gain frozen and offset in override, a slip
-       rejects a batch, and only the skew stage takes last-good. ``ROLLBACK``,
-       ``HOLD``, ``CNT_ROLLBACK`` and ``CNT_REJECT``, then recovery.
+       aborts a batch, and only the skew stage takes last-good. ``ROLLBACK``,
+       ``HOLD``, ``ABORT``, ``CNT_ROLLBACK`` and ``CNT_ABORT_SLIP``, then
+       recovery.
    * - ``cal_rollback_abort``
      - with ``ROLLBACK_AUTO`` and an offset override, an interference abort
        rolls back the automatic stages within the idle commit bound and keeps
@@ -303,16 +304,14 @@ batch.
    * - ``interf_slip``
      - the oscillator phase of every channel steps by half an interval from
        one clock on, which the skew estimator sees as one slip
-     - ``CNT_SLIP``
+     - ``CNT_ABORT_SLIP``
 
 Each scenario checks the following.
 
 * Nothing is learned while the disturbance lasts. ``LIVE_*`` read at its end
-  equals ``LIVE_*`` read before it. After a slip only the skews are compared,
-  across the update of the slipped batch, because its gain and offset parts
-  are accepted.
-* The state goes to hold and returns to track, ``HOLD`` and ``ABORT`` (or
-  ``SLIP``) are set, and the counter of the cause is not 0.
+  equals ``LIVE_*`` read before it.
+* The state goes to hold and returns to track, ``HOLD`` and ``ABORT`` are set
+  (and ``SLIP`` after a slip), and the abort counter of the cause is not 0.
 * Recovery. Clocks are counted from the last disturbed input clock, which is
   the clock after the last disturbed sample because its highpass still reads
   that sample (the slip clock itself for a slip), to the first beat of the

@@ -436,7 +436,13 @@ class tic_interf_run;
     if (kind != INTERF_SLIP) last_disturbed++;
     $display("%s: disturbed from input clock %0d to %0d", name, first_disturbed, last_disturbed);
 
-    if (kind == INTERF_SLIP) return;
+    // The slip's abort holds for at least a sub-block after its beat.
+    if (kind == INTERF_SLIP) begin
+      if (env.vif.cycle < first_disturbed + 200)
+        env.vif.wait_cycles(first_disturbed + 200 - env.vif.cycle);
+      poll_state(env.vif.cycle + 1);
+      return;
+    end
     poll_state(last_disturbed + 1);
     if (kind == INTERF_CLIP) begin
       real fraction = real'(env.drv.clipped_counted) / real'(env.drv.samples_counted);
@@ -458,16 +464,14 @@ class tic_interf_run;
     int swaps = 0;
     real worst;
 
-    // nothing may be learned while the disturbance lasts, and a slip leaves the skews alone
-    if (kind != INTERF_SLIP) begin
-      read_live(live);
-      compare_live(store_before, live, 1'b0, "store at the end of the disturbance");
-    end
+    // nothing may be learned while the disturbance lasts
+    read_live(live);
+    compare_live(store_before, live, 1'b0, "store at the end of the disturbance");
 
     // the bank that the disturbance left in force, before the output history moves on
     after_windows = "";
     window_after(last_disturbed + 64, "after", SPUR_LIMIT_DBC, worst, epoch, after_windows);
-    scan_cycle = (kind == INTERF_SLIP) ? first_disturbed + LATENCY : last_disturbed + LATENCY;
+    scan_cycle = last_disturbed + LATENCY;
     recovery_stamp = 0;
     while (swaps < 4) begin
       next_epoch(2 * INTERF_PERIOD, stamp, epoch, "recovery");
@@ -476,10 +480,6 @@ class tic_interf_run;
       read_state(state);
       $display("%s: swap to epoch %0d at input clock %0d, state %s", name, epoch, stamp,
                state.name());
-      if (kind == INTERF_SLIP && swaps == 1) begin
-        read_live(live);
-        compare_live(store_before, live, 1'b1, "update of the slipped batch");
-      end
       if (state == CAL_HOLD) hold_seen = 1'b1;
       if (state == CAL_TRACK) begin
         recovery_stamp = stamp;
@@ -555,12 +555,12 @@ class tic_interf_run;
       end
       INTERF_IMPULSE: env.read_counter(CNT_ABORT_IMPULSE, count);
       INTERF_OFF: env.read_counter(CNT_ABORT_POWER, count);
-      default: env.read_counter(CNT_SLIP, count);
+      default: env.read_counter(CNT_ABORT_SLIP, count);
     endcase
     $display("%s: cause count %0d, IRQ_STATUS 0x%03h", name, count, irq);
     tb_check(count > 0, $sformatf("%s: the counter of the disturbance's cause is 0", name));
     if (kind == INTERF_SLIP) tb_check(irq[IRQ_SLIP], $sformatf("%s: IRQ_STATUS.SLIP clear", name));
-    else tb_check(irq[IRQ_ABORT], $sformatf("%s: IRQ_STATUS.ABORT clear", name));
+    tb_check(irq[IRQ_ABORT], $sformatf("%s: IRQ_STATUS.ABORT clear", name));
     tb_check(irq[IRQ_HOLD], $sformatf("%s: IRQ_STATUS.HOLD clear", name));
     if (kind == INTERF_IMPULSE) begin
       env.read_counter(CNT_IMPULSE, count);
