@@ -172,6 +172,9 @@ class tic_scoreboard;
   int unsigned last_at;
   batch_cfg_t batch_cfg;
   int batch_index;
+  bit period_active;  // the batch period in progress accumulates
+  bit active_due;  // the next period is active whatever the duty cycle
+  int idle_run;  // idle periods ended since the last active batch ended
   int unsigned guard_probe[int unsigned];  // guard starts seen at the framer, by input clock
   bit update_ready;
   tic_ref_cal_pkg::ref_stats_t update_stats;
@@ -1069,6 +1072,7 @@ class tic_scoreboard;
                 enable_cycle,
                 c
                 ));
+      if (!origin_after_hold) active_due = 1'b1;
       sched_wait_origin = 1'b0;
       origin_after_hold = 1'b0;
       held = 1'b0;
@@ -1087,7 +1091,8 @@ class tic_scoreboard;
       tb_fail($sformatf("sb: the framer does not start the expected guard at input cycle %0d", c));
 
     guard = sched_on && c < accum_at;
-    accum = sched_on && c >= accum_at && c <= last_at;
+    accum = sched_on && period_active && c >= accum_at && c <= last_at;
+    if (sched_on && !period_active && c == last_at) idle_run++;
     last = accum && c == last_at;
     first_beat_clock = accum_at + ((seg_mode == MODE_8WAY) ? 1 : 0);
     first_beat = accum && beat_done && c == first_beat_clock;
@@ -1178,6 +1183,7 @@ class tic_scoreboard;
       if (!last_probe.exists(probe))
         tb_fail($sformatf("sb: the framer does not end the batch at input cycle %0d", c));
       log_event(EV_BATCH, c, c + 16);
+      idle_run = 0;
       update_ready = 1'b1;
       update_stats = batch_stats;
       update_skew = skew_result;
@@ -1278,6 +1284,7 @@ class tic_scoreboard;
     if (update_ready) update_alone(q - INGEST_LATENCY);
     if (sched_on && !(c == last_at && last_probe.exists(c + INGEST_LATENCY))) begin
       if (c <= last_at) begin
+        if (period_active) active_due = 1'b1;
         stats.abort();
         skew_abort_due = 1'b1;
         qual_check.end_batch();
@@ -1317,6 +1324,7 @@ class tic_scoreboard;
     entry.accum_first = c + 1000000;
     entry.write_cycle = c;
     entry.what = $sformatf("update of batch %0d after an abort", entry.batch);
+    if (entry.rejected) active_due = 1'b1;
     entry.state_after = fsm.state;
     entry.store = store;
     entry.bank = ref_build_bank(store, applied);
@@ -1444,9 +1452,13 @@ class tic_scoreboard;
     end else if (mode_change) fsm.restart();
 
     // NEXT BATCH
+    // A rejected update asks for a retry, which turns an idle period active.
     if (!disabled && !mode_change) begin
-      batch_index++;
       batch_cfg = live.cfg;
+      period_active = active_due || idle_run >= int'(batch_cfg.duty) ||
+          (entry.update && entry.rejected);
+      active_due = 1'b0;
+      if (period_active) batch_index++;
       batch_qual = live.qual;
       guard_at = c;
       accum_at = c + GUARD_CLOCKS;
