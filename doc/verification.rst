@@ -302,8 +302,8 @@ batch.
        offsets remain
      - ``CNT_ABORT_POWER``
    * - ``interf_slip``
-     - the oscillator phase of every channel steps by half an interval from
-       one clock on, which the skew estimator sees as one slip
+     - the oscillator phase of every channel steps by three quarters of an
+       interval from one clock on, which the skew estimator sees as one slip
      - ``CNT_ABORT_SLIP``
 
 Each scenario checks the following.
@@ -329,9 +329,12 @@ Qualification and rollback in the scoreboard
 ---------------------------------------------
 
 The scoreboard's model forms the impulse flags, the abort causes, the clip and
-impulse counts of a batch and the tone and power tests of every sub-block from
-the gocorr output that it predicts, and the batch-end rejects from its own
-statistics. The time at which a hold ends depends on sub-block boundaries that
+impulse counts of a batch and of every sub-block and the tone and power tests
+of every sub-block from the gocorr output that it predicts, and the batch-end
+rejects from its own statistics. The first slip of an accumulated batch in its
+own skew estimator is a sample cause of the beat of that clock. The model also
+frames idle batch periods under ``BATCH.DUTY`` and decides each period's
+activity by the rules of "Duty cycle" in ``doc/calibration.rst``. The time at which a hold ends depends on sub-block boundaries that
 the specification bounds but does not fix, so the model follows the framer's
 ``abort_i`` and ``hold_i`` and checks them instead of predicting them:
 
