@@ -89,8 +89,9 @@ Top-level tests
        restored store.
    * - ``cal_rollback_auto``
      - with ``ROLLBACK_AUTO``, gain frozen and offset in override, a slip
-       rejects a batch, and only the skew stage takes last-good. ``ROLLBACK``,
-       ``HOLD``, ``CNT_ROLLBACK`` and ``CNT_REJECT``, then recovery.
+       aborts a batch, and only the skew stage takes last-good. ``ROLLBACK``,
+       ``HOLD``, ``ABORT``, ``CNT_ROLLBACK`` and ``CNT_ABORT_SLIP``, then
+       recovery.
    * - ``cal_rollback_abort``
      - with ``ROLLBACK_AUTO`` and an offset override, an interference abort
        rolls back the automatic stages within the idle commit bound and keeps
@@ -301,18 +302,16 @@ batch.
        offsets remain
      - ``CNT_ABORT_POWER``
    * - ``interf_slip``
-     - the oscillator phase of every channel steps by a whole interval from
-       one clock on, which the skew estimator sees as one slip, and the slip
-       aborts its batch
+     - the oscillator phase of every channel steps by three quarters of an
+       interval from one clock on, which the skew estimator sees as one slip
      - ``CNT_ABORT_SLIP``
 
 Each scenario checks the following.
 
 * Nothing is learned while the disturbance lasts. ``LIVE_*`` read at its end
-  equals ``LIVE_*`` read before it. A slip is a single clock, so nothing is
-  compared for it.
-* The state goes to hold and returns to track, ``HOLD`` and ``ABORT`` (and
-  ``SLIP`` for a slip) are set, and the counter of the cause is not 0.
+  equals ``LIVE_*`` read before it.
+* The state goes to hold and returns to track, ``HOLD`` and ``ABORT`` are set
+  (and ``SLIP`` after a slip), and the abort counter of the cause is not 0.
 * Recovery. Clocks are counted from the last disturbed input clock, which is
   the clock after the last disturbed sample because its highpass still reads
   that sample (the slip clock itself for a slip), to the first beat of the
@@ -330,9 +329,12 @@ Qualification and rollback in the scoreboard
 ---------------------------------------------
 
 The scoreboard's model forms the impulse flags, the abort causes, the clip and
-impulse counts of a batch and the tone and power tests of every sub-block from
-the gocorr output that it predicts, and the batch-end rejects from its own
-statistics. The time at which a hold ends depends on sub-block boundaries that
+impulse counts of a batch and of every sub-block and the tone and power tests
+of every sub-block from the gocorr output that it predicts, and the batch-end
+rejects from its own statistics. The first slip of an accumulated batch in its
+own skew estimator is a sample cause of the beat of that clock. The model also
+frames idle batch periods under ``BATCH.DUTY`` and decides each period's
+activity by the rules of "Duty cycle" in ``doc/calibration.rst``. The time at which a hold ends depends on sub-block boundaries that
 the specification bounds but does not fix, so the model follows the framer's
 ``abort_i`` and ``hold_i`` and checks them instead of predicting them:
 

@@ -438,10 +438,11 @@ class tic_interf_run;
     if (kind != INTERF_SLIP) last_disturbed++;
     $display("%s: disturbed from input clock %0d to %0d", name, first_disturbed, last_disturbed);
 
-    // the slip's abort raises the hold about 15 clocks after the slip clock
+    // The slip's abort holds for at least a sub-block after its beat.
     if (kind == INTERF_SLIP) begin
-      while (env.vif.cycle < last_disturbed + 40) env.vif.wait_cycles(1);
-      poll_state(last_disturbed + 41);
+      if (env.vif.cycle < first_disturbed + 200)
+        env.vif.wait_cycles(first_disturbed + 200 - env.vif.cycle);
+      poll_state(env.vif.cycle + 1);
       return;
     end
     poll_state(last_disturbed + 1);
@@ -465,16 +466,14 @@ class tic_interf_run;
     int swaps = 0;
     real worst;
 
-    // nothing may be learned while the disturbance lasts, and a slip aborts its batch
-    if (kind != INTERF_SLIP) begin
-      read_live(live);
-      compare_live(store_before, live, 1'b0, "store at the end of the disturbance");
-    end
+    // nothing may be learned while the disturbance lasts
+    read_live(live);
+    compare_live(store_before, live, 1'b0, "store at the end of the disturbance");
 
     // the bank that the disturbance left in force, before the output history moves on
     after_windows = "";
     window_after(last_disturbed + 64, "after", SPUR_LIMIT_DBC, worst, epoch, after_windows);
-    scan_cycle = (kind == INTERF_SLIP) ? first_disturbed + LATENCY : last_disturbed + LATENCY;
+    scan_cycle = last_disturbed + LATENCY;
     recovery_stamp = 0;
     while (swaps < 4) begin
       next_epoch(2 * INTERF_PERIOD, stamp, epoch, "recovery");
