@@ -428,9 +428,8 @@ class tic_interf_run;
       end
       INTERF_SLIP: begin
         last_disturbed = first_disturbed;
-        // A jump of half an interval lies on the edge of the slip window and passes, so the
-        // scenario jumps by a whole interval.
-        env.drv.osc_slip(first_disturbed, 0, env.drv.conv.osc.nominal);
+        // half an interval lies on the edge of the slip window and passes
+        env.drv.osc_slip(first_disturbed, 0, 0.75 * env.drv.conv.osc.nominal);
       end
       default: ;
     endcase
