@@ -97,8 +97,8 @@ qualified or not, it stops the framer while the input is unfit for estimation,
 and it rejects parts of a finished batch whose statistics disagree too much
 across channels. Every threshold is a ``QUAL_*`` field (see "Registers" in
 ``doc/interface.rst``), and a field of 0 turns its check off. With the reset
-values only interference and invalid input abort a batch, and nothing is
-rejected. A batch uses the ``QUAL_*`` values taken with its other settings in
+values only interference, invalid input and slips abort a batch, and nothing
+is rejected. A batch uses the ``QUAL_*`` values taken with its other settings in
 the clock in which the framer sends the first beat of its guard. While
 calibration is off or the framer is held, the written values apply within
 four clocks of the write, so the test that ends a hold uses them.
