@@ -347,9 +347,9 @@ Running
 ~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.sh``, which runs every proof, up to
-four at a time and 25 minutes each, and prints PASS or FAIL per proof and one
+four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
 ``N passed, N failed`` line. ``JOBS``, ``FORMAL_TIMEOUT`` (seconds) and
 ``FORMAL_BUILD`` (the log folder, ``build/formal`` by default) override
 these. A proof fails when any of its tasks errors, times out or ends
 undecided. The target is not part of CI, because ``coef_build`` alone takes
-more than ten minutes.
+more than 20 minutes of solver time for lane 0.

@@ -6,7 +6,7 @@ set -uo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${FORMAL_BUILD:-build/formal}"
 jobs="${JOBS:-4}"
-limit="${FORMAL_TIMEOUT:-1500}"
+limit="${FORMAL_TIMEOUT:-3600}"
 
 cd "${root}"
 mkdir -p "${build}"
