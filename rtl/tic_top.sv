@@ -211,10 +211,12 @@ module tic_top
   );
 
   // ESTIMATOR CLOCK
-  // The gate also opens for the clears of core control, which can arrive between active batches.
+  // The gate also opens for the clears of core control, which can arrive between active batches,
+  // and stays open while the core is in reset, so that every gated flop also takes its reset on
+  // a clock edge when the reset pin has no edge of its own (power-up in simulation).
   tic_clock_gate u_est_gate (
       .clk_i      (clk_i),
-      .en_i       (est_en || ref_clear || update_clear),
+      .en_i       (est_en || ref_clear || update_clear || !core_rst_n),
       .test_mode_i(test_mode_i),
       .clk_o      (est_clk)
   );
