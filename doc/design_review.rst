@@ -5,9 +5,7 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and recomputed its
 budgets. A second review of the plan added cases 18 to 23. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it.
-Tests named ``test_*`` are top-level tests run by ``make test``. A row marked
-"planned" belongs to a part that is not built yet, and its rule is written
-into ``doc/calibration.rst``.
+Tests named ``test_*`` are top-level tests run by ``make test``.
 
 .. list-table::
    :header-rows: 1

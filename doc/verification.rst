@@ -346,14 +346,6 @@ Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
 
-Planned tests
--------------
-
-These tests belong to parts that are not built yet. Their rules are in
-``doc/calibration.rst``.
-
-* Skew estimate error at the default depth.
-
 Formal proofs
 -------------
 
