@@ -569,6 +569,7 @@ task automatic test_capture_slip(tic_env env);
   int unsigned ignored;
   int unsigned last_busy;
   int unsigned first_done;
+  longint least, most;
 
   tb_watchdog_cycles = 120000;
   env.apb.wait_limit = CAP_READ_WAIT_MAX;
@@ -590,8 +591,10 @@ task automatic test_capture_slip(tic_env env);
   steps.check_end(cap, last_busy, first_done, 1'b0, "slip capture");
   steps.expect_status(1'b0, 1'b1, 1'b0, 3'b100, "slip capture done");
   steps.check_some_words(cap, "slip capture");
+  // the slip aborts its batch, so no update carries it
   cal.wait_updates(1);
-  tb_check(cal.last().skew.slips == 1, $sformatf(
-           "capture_slip: model saw %0d slip clocks, stimulus is wrong", cal.last().skew.slips));
+  env.sb.event_total(tic_scoreboard::EV_ABORT_SLIP, env.vif.cycle, least, most);
+  tb_check(least == 1 && most == 1, $sformatf(
+           "capture_slip: model saw %s slip aborts, stimulus is wrong", range_text(least, most)));
   env.vif.wait_cycles(200);
 endtask

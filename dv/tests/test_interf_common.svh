@@ -428,7 +428,9 @@ class tic_interf_run;
       end
       INTERF_SLIP: begin
         last_disturbed = first_disturbed;
-        env.drv.osc_slip(first_disturbed, 0, env.drv.conv.osc.nominal / 2.0);
+        // three quarters of an interval, because a step of half an interval lands on the edge
+        // of the slip window and passes
+        env.drv.osc_slip(first_disturbed, 0, 0.75 * env.drv.conv.osc.nominal);
       end
       default: ;
     endcase

@@ -15,6 +15,7 @@ class tic_irq_steps;
   tic_env env;
   tic_cal_steps cal;
   int unsigned cleared_at[NUM_IRQ];  // last W1C of each bit
+  int unsigned aborts;  // model aborts before the last glitch
 
   function new(tic_env env);
     this.env = env;
@@ -73,8 +74,7 @@ class tic_irq_steps;
     compare_bit(status, read_cycle, IRQ_CLAMP, tic_scoreboard::EV_CLAMP, what);
     compare_bit(status, read_cycle, IRQ_DIV_OVF, tic_scoreboard::EV_DIV_OVF, what);
     compare_bit(status, read_cycle, IRQ_MODE_DONE, tic_scoreboard::EV_MODE_DONE, what);
-    // no batch is aborted here, so ABORT follows the rejected updates
-    compare_bit(status, read_cycle, IRQ_ABORT, tic_scoreboard::EV_REJECT, what);
+    compare_bit(status, read_cycle, IRQ_ABORT, tic_scoreboard::EV_ABORT, what);
     tb_check(!status[IRQ_CAPTURE_DONE], $sformatf(
              "irq: %s, CAPTURE_DONE set without a capture", what));
   endtask
@@ -154,8 +154,28 @@ class tic_irq_steps;
   // next batch, returns its input cycle
   task automatic glitch(output int unsigned at);
     env.wait_quiet(200);
+    aborts = env.sb.aborts_seen;
     at = env.sb.next_guard(env.vif.cycle) + GUARD_CLOCKS + IRQ_GLITCH_OFFSET;
     env.drv.glitch_phase(at, IRQ_GLITCH_CHANNEL, IRQ_GLITCH_STEP);
+  endtask
+
+  // The glitch aborts its batch. Waits until the model has taken that abort and the framer has
+  // started again after the hold, then expects hold.
+  task automatic wait_abort(int unsigned at);
+    int unsigned start = env.vif.cycle;
+    while (env.sb.aborts_seen == aborts || !env.sb.sched_on) begin
+      if (env.vif.cycle - start > 3 * env.sb.batch_period) begin
+        tb_fail($sformatf("irq: no abort and restart after the glitch in input cycle %0d", at));
+        return;
+      end
+      env.vif.wait_cycles(1);
+    end
+    tb_check(env.sb.aborts_seen == aborts + 1 && env.sb.state() == CAL_HOLD, $sformatf(
+             "irq: model took %0d aborts after the glitch in input cycle %0d and is in %s",
+             env.sb.aborts_seen - aborts,
+             at,
+             env.sb.state().name()
+             ));
   endtask
 
   // returns once an APB write started now would complete in the given cycle
@@ -360,9 +380,7 @@ task automatic test_irq(tic_env env);
   tb_check(rise != 0, "irq: no slip on irq_o within 200 clocks of the glitch");
   delay = rise - 2 - glitch_at;
   $display("irq: SLIP set in the clock %0d after the glitched input clock", delay);
-  steps.wait_record(glitch_at, record);
-  tb_check(record.skew.slips == 1 && record.update.rejected, $sformatf(
-           "irq: model saw %0d slip clocks, stimulus is wrong", record.skew.slips));
+  steps.wait_abort(glitch_at);
   steps.check_bits("after the first glitch");
 
   // W1C IN THE CLOCK OF THE SET LEAVES THE BIT SET
@@ -374,7 +392,7 @@ task automatic test_irq(tic_env env);
     tb_check(env.mon.irq_at[k] === 1'b1, $sformatf("irq: irq_o low in cycle %0d after the W1C", k));
   steps.expect_status(32'h1 << IRQ_SLIP, "W1C of SLIP in the clock of the slip",
                       32'h1 << IRQ_SLIP);
-  steps.wait_record(glitch_at, record);
+  steps.wait_abort(glitch_at);
 
   // W1C ONE CLOCK LATER CLEARS IT, AFTER ONE CLOCK OF irq_o
   steps.clear(IRQ_ALL);
@@ -389,7 +407,7 @@ task automatic test_irq(tic_env env);
            env.mon.irq_at[glitch_at+delay+3]
            ));
   steps.expect_status(32'h0, "W1C of SLIP one clock after the slip", 32'h1 << IRQ_SLIP);
-  steps.wait_record(glitch_at, record);
+  steps.wait_abort(glitch_at);
 
   // COUNTER WRITE IN THE CLOCK OF THE EVENT
   // The counter and the interrupt bit are taken to count the slip in the same clock.
@@ -398,18 +416,13 @@ task automatic test_irq(tic_env env);
                  "counter write in the slip clock");
   env.apb.read_check(12'(ADDR_CNT_BASE + 4 * CNT_SLIP), 32'd1, '1,
                      "CNT_SLIP written in the clock of the slip");
-  steps.wait_record(glitch_at, record);
+  steps.wait_abort(glitch_at);
   steps.glitch(glitch_at);
   steps.write_at(glitch_at + delay + 1, 12'(ADDR_CNT_BASE + 4 * CNT_SLIP), 32'h0,
                  "counter write one clock after the slip");
   env.apb.read_check(12'(ADDR_CNT_BASE + 4 * CNT_SLIP), 32'd0, '1,
                      "CNT_SLIP written one clock after the slip");
-  steps.wait_record(glitch_at, record);
-  tb_check(record.skew.slips == 1 && env.sb.state() == CAL_HOLD, $sformatf(
-           "irq: model saw %0d slip clocks and is in %s, stimulus is wrong",
-           record.skew.slips,
-           env.sb.state().name()
-           ));
+  steps.wait_abort(glitch_at);
 
   // HOLD AND THE RETURN TO TRACK
   steps.clear(IRQ_ALL);
