@@ -349,14 +349,6 @@ Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
 
-Planned tests
--------------
-
-These tests belong to parts that are not built yet. Their rules are in
-``doc/calibration.rst``.
-
-* Skew estimate error at the default depth.
-
 Formal proofs
 -------------
 
@@ -534,9 +526,9 @@ Running
 ~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.sh``, which runs every proof, up to
-four at a time and 25 minutes each, and prints PASS or FAIL per proof and one
+four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
 ``N passed, N failed`` line. ``JOBS``, ``FORMAL_TIMEOUT`` (seconds) and
 ``FORMAL_BUILD`` (the log folder, ``build/formal`` by default) override
 these. A proof fails when any of its tasks errors, times out or ends
 undecided. The target is not part of CI, because ``coef_build`` alone takes
-more than ten minutes.
+more than 20 minutes of solver time for lane 0.
