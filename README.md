@@ -46,8 +46,13 @@ The design is SystemVerilog for a single 480 MHz clock on ASAP7.
   into the automatic update at the guard, so each batch ends in one swap.
 - Batch qualification that flags every beat, holds the framer off and aborts
   the batch while the input is clipped, interfered, invalid, impulsive, tonal
-  or quiet, and rejects parts of finished batches whose statistics spread too
-  far across channels. Commits still take effect while the framer is held.
+  or quiet, or the oscillator phase slips, and rejects parts of finished
+  batches whose statistics spread too far across channels. Commits still
+  take effect while the framer is held.
+- An estimator duty cycle of one active batch in every `DUTY + 1` batch
+  periods, with the estimators, the divider and the update engine behind one
+  clock gate (`test_mode_i` holds it open) and the qualification path never
+  gated. A rejected active batch is retried in the next period.
 - A per-channel coefficient store with bound clamp, slew limit, a last-good
   copy and rollback (host command, or automatic on a rejected or aborted
   batch), two lane banks with an atomic swap on a beat boundary, an 8-bit
@@ -86,7 +91,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make calmodel` | the float model of the whole calibration loop from reset, both modes |
 | `make converge` | the convergence sweep from reset, every tone and skew pattern in both modes (not run in CI, about 40 s a run) |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (not run in CI, about nine minutes) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (not run in CI, about 40 minutes on a loaded machine) |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
 | `make synth` | the OpenROAD flow's synthesis step on tic_top, then slow-corner timing of the netlist block by block with OpenSTA (not run in CI, about an hour) |
 
@@ -100,6 +105,10 @@ uninitialized variables start from random values drawn from the test's seed.
 | RTL SNDR against the float loop model on the same draw, largest difference | 0.24 dB (0.41 dB over the sweep of `make converge`) | within 1.0 dB | `make test` (converge, converge_8way) |
 | Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error) |
 | Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist, RTL from reset | -53.6 dBc | stated only, float model -53.4 dBc | `make test` (skew_limit) |
+| Interference scenarios in track (tone at fs/16 and 3 fs/16, 5 % clip bursts, impulse trains, input off, oscillator phase slip), largest rise of the worst spur of the mean spectrum over the converged state | 1.5 dB (input off) | at most 3 dB | `make test` (interf_*) |
+| Same, clocks from the last disturbed clock to the next accepted update's swap at depth 2^12, worst scenario | 4,960 (phase slip) | at most `N + 961` = 5,057, one batch | `make test` (interf_*) |
+| Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) |
+| 16-to-8 and 8-to-16 switches while tracking, worst spur after reconvergence in each mode, latency on both sides of both drains | -83.2 dBc (8-way), -90.9 dBc (16-way), 53 clocks | below -60 dBc, identical latency | `make test` (mode_switch) |
 | Worst interleaving spur of the cascade alone, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
@@ -107,38 +116,35 @@ uninitialized variables start from random values drawn from the test's seed.
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
-| `.ci/run` on a clean clone, 8 cores, while a formal run loaded the machine | lint 24 s, elab 41 s, test 701 s, mutants 849 s, whole run 1618 s | about ten minutes for lint, elab and test | `.ci/run` |
-| `.ci/run` on a clean clone, pinned to 2 cores, while other jobs loaded the machine, before tic_qual, rollback and tic_capture were added | 51 minutes (3073 s) | under 60 minutes | `taskset -c 6,7 .ci/run` |
+| `.ci/run` on a clean clone, 8 cores, while a formal run loaded the machine, at an earlier commit with 34 top-level runs | lint 24 s, elab 41 s, test 701 s, mutants 849 s, whole run 1618 s | about ten minutes for lint, elab and test | `.ci/run` |
+| `.ci/run` on a clean clone, pinned to 2 cores that other jobs also used, before the interference, mode switch, capture and duty tests were added | 75 minutes (4495 s: lint 41 s, elab 77 s, test 3306 s, mutants 1067 s) | under 60 minutes | `taskset -c 6,7 .ci/run` |
 
 ## Known issues
 
-- Batch qualification is connected, but the top-level reference model does
-  not predict aborts, holds or batch-end rejects yet, and the interference
-  scenarios and their recovery bound have not been run at the top level. The
-  abort, hold and held-commit rules of core control are tested in
-  `dv/unit/regs`.
-- The top-level reference model does not predict rollbacks yet, so host and
-  automatic rollback are tested only in the tic_coef and register file unit
-  testbenches, not at the top level.
-- The estimator duty cycle (`BATCH.DUTY`) is built and checked in the ingest
-  unit testbench, but the top-level reference model does not model idle
-  periods, so no top-level test runs with `DUTY` above 0.
-- Mode switches while tracking are exercised only by cal_states (one 16-to-8
-  switch while calibrating); the 8-to-16 switch with odd channels converging
-  again is not tested at the top level.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
-  -60 dBc, in the float model and in the RTL. The skew estimator's slip
-  window is now half an interval, so the split pattern at +-0.15 Ts no longer
-  slips, but the spur of the corner did not change in the float model
-  (-53.3 dBc with either window), so the limit is the cascade's.
+  -60 dBc, in the float model and in the RTL. With the slip window at half an
+  interval the split pattern at +-0.15 Ts no longer slips, and the spur did
+  not change (-53.3 dBc in the float model with either window), so the limit
+  is the cascade's.
 - tic_top is synthesized whole but timed in blocks (`make synth`, see
   `doc/timing.rst`), because a flat timing run of its 2.14 million cells ran
   out of memory on a shared machine. Paths that cross into tic_skewcorr or
   its filters are timed against the unit input budget. Data paths from the
-  reset synchronizers fail before the reset tree is built. At this size the
-  layout is unit by unit from one config and SDC, and no place and route has
-  been run.
-- `make formal` proves the three invariants in about nine minutes and is not
-  run in CI. The proof that a swapped-in bank equals the clamped store is
-  bounded at 60 clocks and covers lanes 0 and 15 only; simulation checks all
-  lanes.
+  reset synchronizers fail before the reset tree is built. The cell count
+  was taken before tic_capture was instantiated. At this size the layout is
+  unit by unit from one config and SDC, and no place and route has been run.
+- `.ci/run` pinned to 2 cores took 75 minutes on a loaded machine (at an
+  earlier commit, with other jobs sharing the two cores), against the aim of
+  60 minutes. It has not been measured on two idle cores.
+- `make formal` is not run in CI. On a loaded machine the bank-equals-store
+  proof alone took about 34 minutes, and it is bounded at 60 clocks on lanes
+  0 and 15 only; simulation checks all lanes.
+- The scoreboard takes the clock of each abort and of each hold's end from
+  the framer's inputs and checks them against the bounds of the
+  specification (an abort within 34 clocks of its cause, the first guard
+  after a hold within `GOCORR_LATENCY + 523` clocks of the last disturbed
+  beat), instead of predicting them exactly. Every store, bank and output
+  sample is still predicted.
+- At the top level the capture tests never make a history write collide with
+  an APB read of the same RAM, and the rollback collisions of "Where requests
+  meet" in `doc/interface.rst` are not exercised.
