@@ -116,8 +116,8 @@ uninitialized variables start from random values drawn from the test's seed.
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
-| `.ci/run` on a clean clone, 8 cores, while a formal run loaded the machine, at an earlier commit with 34 top-level runs | lint 24 s, elab 41 s, test 701 s, mutants 849 s, whole run 1618 s | about ten minutes for lint, elab and test | `.ci/run` |
-| `.ci/run` on a clean clone, pinned to 2 cores that other jobs also used, before the interference, mode switch, capture and duty tests were added | 75 minutes (4495 s: lint 41 s, elab 77 s, test 3306 s, mutants 1067 s) | under 60 minutes | `taskset -c 6,7 .ci/run` |
+| `make lint`, `make elab` and `make test` on a clean clone, 8 cores, idle machine | lint 20 s, elab 33 s, test 271 s | about ten minutes | `make lint elab test` |
+| `.ci/run` on a clean clone, pinned to 2 cores, otherwise idle machine, 134 checks | 1712 s (lint 20 s, elab 32 s, test 895 s, mutants 762 s), 3212 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
@@ -133,9 +133,6 @@ uninitialized variables start from random values drawn from the test's seed.
   reset synchronizers fail before the reset tree is built. The cell count
   was taken before tic_capture was instantiated. At this size the layout is
   unit by unit from one config and SDC, and no place and route has been run.
-- `.ci/run` pinned to 2 cores took 75 minutes on a loaded machine (at an
-  earlier commit, with other jobs sharing the two cores), against the aim of
-  60 minutes. It has not been measured on two idle cores.
 - `make formal` is not run in CI. On a loaded machine the bank-equals-store
   proof alone took about 34 minutes, and it is bounded at 60 clocks on lanes
   0 and 15 only; simulation checks all lanes.
