@@ -13,7 +13,7 @@ unit_build "${build}" tb_ingest \
   -Irtl \
   dv/unit/ingest/lint.vlt \
   rtl/tic_pkg.sv rtl/lib/tic_sync2.sv rtl/tic_framer.sv rtl/tic_ingest.sv \
-  dv/formal/tic_ingest_checks.sv dv/formal/tic_ingest_bind.sv \
+  dv/formal/tic_gearbox_model.sv dv/formal/tic_ingest_checks.sv dv/formal/tic_ingest_bind.sv \
   dv/unit/ingest/tb_ingest.sv
 
 if unit_step run; then
