@@ -80,7 +80,7 @@ mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)
 
 # FORMAL
-# SymbiYosys proofs of dv/formal, not run in CI. Each prints PASS or FAIL, logs in build/formal.
+# SymbiYosys proofs of dv/formal. Each prints PASS or FAIL, logs in build/formal.
 .PHONY: formal
 formal:
 	dv/formal/run.sh

@@ -75,8 +75,8 @@ in `doc/timing.rst`, and the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
-The test command is `make lint elab test mutants`. `.ci/run` installs the
-Python packages, runs these four targets one by one, prints the time of each,
+The test command is `make lint elab test mutants formal`. `.ci/run` installs
+the Python packages, runs these five targets one by one, prints the time of each,
 and ends with one `N passed, N failed` line over all of them. The tools are
 Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11 with
 NumPy and SciPy. Every testbench is built so that flops without a reset and
@@ -91,7 +91,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make calmodel` | the float model of the whole calibration loop from reset, both modes |
 | `make converge` | the convergence sweep from reset, every tone and skew pattern in both modes (not run in CI, about 40 s a run) |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (not run in CI, about 40 minutes on a loaded machine) |
+| `make formal` | the SymbiYosys proofs of `dv/formal`, bounded ones with their depth |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
 | `make synth` | the OpenROAD flow's synthesis step on tic_top, then slow-corner timing of the netlist block by block with OpenSTA (not run in CI, about an hour) |
 
@@ -133,9 +133,8 @@ uninitialized variables start from random values drawn from the test's seed.
   reset synchronizers fail before the reset tree is built. The cell count
   was taken before tic_capture was instantiated. At this size the layout is
   unit by unit from one config and SDC, and no place and route has been run.
-- `make formal` is not run in CI. On a loaded machine the bank-equals-store
-  proof alone took about 34 minutes, and it is bounded at 60 clocks on lanes
-  0 and 15 only; simulation checks all lanes.
+- The bank-equals-store proof of `make formal` is bounded at 60 clocks on
+  lanes 0 and 15 only. Simulation checks all lanes.
 - The scoreboard takes the clock of each abort and of each hold's end from
   the framer's inputs and checks them against the bounds of the
   specification (an abort within 34 clocks of its cause, the first guard
