@@ -12,6 +12,7 @@ source dv/unit/verilator.sh
 unit_build "${build}" tb_gain_est \
   -Wno-fatal \
   -Irtl \
+  -Idv/unit/common \
   dv/unit/gain_est/lint.vlt \
   rtl/tic_pkg.sv rtl/tic_batch_window.sv rtl/tic_gain_est.sv \
   dv/unit/gain_est/tb_gain_est.sv

@@ -12,6 +12,7 @@ source dv/unit/verilator.sh
 unit_build "${build}" tb_off_est \
   -Wno-fatal \
   -Irtl \
+  -Idv/unit/common \
   dv/unit/off_est/lint.vlt \
   rtl/tic_pkg.sv rtl/tic_batch_window.sv rtl/tic_off_est.sv \
   dv/unit/off_est/tb_off_est.sv
