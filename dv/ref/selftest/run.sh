@@ -14,6 +14,7 @@ unit_build "${build}" tic_ref_selftest \
   -Wno-fatal -Wno-lint -Wno-style \
   "${root}/rtl/tic_pkg.sv" "${root}/rtl/tic_reg_pkg.sv" "${root}/rtl/tic_filter_pkg.sv" \
   "${root}/dv/ref/tic_ref_pkg.sv" "${root}/dv/ref/tic_src_pkg.sv" \
+  "${root}/dv/ref/tic_selftest_pkg.sv" \
   "${root}/dv/ref/selftest/tic_ref_selftest.sv"
 
 if unit_step run; then

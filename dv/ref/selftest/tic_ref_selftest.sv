@@ -5,42 +5,10 @@ module tic_ref_selftest;
   import tic_filter_pkg::*;
   import tic_ref_pkg::*;
   import tic_src_pkg::*;
-
-  int errors = 0;
-  int checks = 0;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $display("FAIL %s", what);
-    end
-  endfunction
-
-  function automatic void check_eq(longint got, longint expected, string what);
-    check(got == expected, $sformatf("%s: got %0d, expected %0d", what, got, expected));
-  endfunction
+  import tic_selftest_pkg::*;
 
   function automatic applied_t default_applied(mode_e mode);
-    applied_t applied;
-    applied.cal_en = 1'b0;
-    applied.mode = mode;
-    applied.stages = '{skew: STAGE_AUTO, offset: STAGE_AUTO, gain: STAGE_AUTO};
-    applied.bounds = '{
-        gain_min: GAIN_MIN_DEFAULT,
-        gain_max: GAIN_MAX_DEFAULT,
-        offset_min: OFFSET_MIN_DEFAULT,
-        offset_max: OFFSET_MAX_DEFAULT,
-        skew_min: SKEW_MIN_DEFAULT,
-        skew_max: SKEW_MAX_DEFAULT
-    };
-    applied.slew = '{
-        gain: SLEW_GAIN_DEFAULT,
-        offset: SLEW_OFFSET_DEFAULT,
-        skew: SLEW_SKEW_DEFAULT
-    };
-    applied.rollback_auto = 1'b0;
-    return applied;
+    return reset_applied(mode, 1'b0);
   endfunction
 
   function automatic chan_param_t param(longint gain, longint offset, longint skew);
@@ -55,10 +23,6 @@ module tic_ref_selftest;
     store_t store = ref_neutral_store();
     for (int m = 0; m < NUM_CHANNELS; m++) store[m].skew = skew_t'(rs);
     return ref_build_bank(store, default_applied(mode));
-  endfunction
-
-  function automatic real magnitude(real value);
-    return (value < 0.0) ? -value : value;
   endfunction
 
   function automatic real db(real ratio);
@@ -1134,9 +1098,7 @@ module tic_ref_selftest;
     test_invalid_beat();
     test_qual();
     test_converter();
-    if (errors == 0) $display("PASS %0d checks", checks);
-    else $display("FAIL %0d of %0d checks", errors, checks);
-    if (errors != 0) $fatal(1, "reference model self-test failed");
+    report("reference model");
     $finish;
   end
 

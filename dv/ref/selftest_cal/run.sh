@@ -16,7 +16,8 @@ unit_build "${build}" tic_ref_cal_selftest \
   -Wno-fatal -Wno-lint -Wno-style \
   "${root}/rtl/tic_pkg.sv" "${root}/rtl/tic_reg_pkg.sv" "${root}/rtl/tic_filter_pkg.sv" \
   "${root}/rtl/tic_qual_pkg.sv" \
-  "${root}/dv/ref/tic_ref_pkg.sv" "${root}/dv/ref/tic_src_pkg.sv" "${cal_pkg}" \
+  "${root}/dv/ref/tic_ref_pkg.sv" "${root}/dv/ref/tic_src_pkg.sv" \
+  "${root}/dv/ref/tic_selftest_pkg.sv" "${cal_pkg}" \
   "${root}/dv/ref/selftest_cal/tic_ref_cal_selftest.sv"
 
 if unit_step run; then

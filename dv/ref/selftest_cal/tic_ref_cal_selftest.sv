@@ -4,50 +4,14 @@ module tic_ref_cal_selftest;
   import tic_reg_pkg::*;
   import tic_ref_pkg::*;
   import tic_src_pkg::*;
+  import tic_selftest_pkg::*;
   import tic_qual_pkg::*;
   import tic_ref_cal_pkg::*;
 
   localparam longint INTERVAL = 300;  // phase LSB per 16-way sample in the hand cases
 
-  int errors = 0;
-  int checks = 0;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $display("FAIL %s", what);
-    end
-  endfunction
-
-  function automatic void check_eq(longint got, longint expected, string what);
-    check(got == expected, $sformatf("%s: got %0d, expected %0d", what, got, expected));
-  endfunction
-
-  function automatic real magnitude(real value);
-    return (value < 0.0) ? -value : value;
-  endfunction
-
   function automatic applied_t default_applied(mode_e mode);
-    applied_t applied;
-    applied.cal_en = 1'b1;
-    applied.mode = mode;
-    applied.stages = '{skew: STAGE_AUTO, offset: STAGE_AUTO, gain: STAGE_AUTO};
-    applied.bounds = '{
-        gain_min: GAIN_MIN_DEFAULT,
-        gain_max: GAIN_MAX_DEFAULT,
-        offset_min: OFFSET_MIN_DEFAULT,
-        offset_max: OFFSET_MAX_DEFAULT,
-        skew_min: SKEW_MIN_DEFAULT,
-        skew_max: SKEW_MAX_DEFAULT
-    };
-    applied.slew = '{
-        gain: SLEW_GAIN_DEFAULT,
-        offset: SLEW_OFFSET_DEFAULT,
-        skew: SLEW_SKEW_DEFAULT
-    };
-    applied.rollback_auto = 1'b0;
-    return applied;
+    return reset_applied(mode, 1'b1);
   endfunction
 
   // BATCH, MU and CONV at their reset values
@@ -945,9 +909,7 @@ module tic_ref_cal_selftest;
     // few times the 6e-5 Ts rms of the float model's worst channel.
     test_loop(MODE_16WAY, 7680, 7, 5e-4, 6.0, 2e-4);
     test_loop(MODE_8WAY, 7681, 7, 5e-4, 6.0, 2e-4);
-    if (errors == 0) $display("PASS %0d checks", checks);
-    else $display("FAIL %0d of %0d checks", errors, checks);
-    if (errors != 0) $fatal(1, "calibration model self-test failed");
+    report("calibration model");
     $finish;
   end
 
