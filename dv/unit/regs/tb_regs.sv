@@ -368,8 +368,10 @@ module tb_regs;
 
   // CHECKING
   int errors = 0;
+  int checks = 0;
 
   task automatic check(input bit ok, input string what);
+    checks++;
     if (!ok) begin
       errors++;
       $display("ERROR @%0d: %s", cyc, what);
@@ -377,6 +379,7 @@ module tb_regs;
   endtask
 
   task automatic check_eq(input logic [31:0] got, input logic [31:0] want, input string what);
+    checks++;
     if (got !== want) begin
       errors++;
       $display("ERROR @%0d: %s: got 0x%08x, want 0x%08x", cyc, what, got, want);
@@ -418,6 +421,7 @@ module tb_regs;
     data_t rdata;
     logic  err;
     apb(1'b1, addr, wdata, strb, rdata, err);
+    checks++;
     if (err !== want_err) begin
       errors++;
       $display("ERROR @%0d: write 0x%03x = 0x%08x strb %b: PSLVERR %b, want %b", cyc, addr, wdata,
@@ -428,6 +432,7 @@ module tb_regs;
   task automatic read_reg(input addr_t addr, output data_t rdata, input logic want_err = 1'b0);
     logic err;
     apb(1'b0, addr, '0, '0, rdata, err);
+    checks++;
     if (err !== want_err) begin
       errors++;
       $display("ERROR @%0d: read 0x%03x: PSLVERR %b, want %b", cyc, addr, err, want_err);
@@ -2159,6 +2164,7 @@ module tb_regs;
     check(!load_build_mismatch, "load and build not paired");
     check(!rollback_without_build, "rollback without a build");
 
+    $display("%0d checks", checks);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
