@@ -650,6 +650,10 @@ in the same case.
      - 1, 16 x 34
      - pulse after ``batch_last``, signed sum of x per channel
 
+Both estimators take their per-channel addends from tic_lane_fold, one
+register stage that passes lane j to channel j in 16-way mode. In 8-way mode
+it adds lanes j and j + 8 into channel 2 j and holds the odd channels at zero.
+
 .. list-table:: tic_skew_est
    :header-rows: 1
 

@@ -197,24 +197,27 @@ module tic_gain_est
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (square_ctrl_q.mode == MODE_8WAY) begin
-        if (channel % 2 == 0) begin
-          diff_add_q[channel] <= LOW_W'(diff_sq_q[channel/2]) +
-              LOW_W'(diff_sq_q[channel/2+HALF_LANES]);
-          power_add_q[channel] <= LOW_W'(sample_sq_q[channel/2]) +
-              LOW_W'(sample_sq_q[channel/2+HALF_LANES]);
-        end else begin
-          diff_add_q[channel]  <= '0;
-          power_add_q[channel] <= '0;
-        end
-      end else begin
-        diff_add_q[channel]  <= LOW_W'(diff_sq_q[channel]);
-        power_add_q[channel] <= LOW_W'(sample_sq_q[channel]);
-      end
-    end
-  end
+  tic_lane_fold #(
+      .IN_W       (DIFF_SQ_W),
+      .OUT_W      (LOW_W),
+      .SIGN_EXTEND(1'b0)
+  ) u_diff_fold (
+      .clk_i     (clk_i),
+      .mode_i    (square_ctrl_q.mode),
+      .lanes_i   (diff_sq_q),
+      .channels_o(diff_add_q)
+  );
+
+  tic_lane_fold #(
+      .IN_W       (SAMPLE_SQ_W),
+      .OUT_W      (LOW_W),
+      .SIGN_EXTEND(1'b0)
+  ) u_power_fold (
+      .clk_i     (clk_i),
+      .mode_i    (square_ctrl_q.mode),
+      .lanes_i   (sample_sq_q),
+      .channels_o(power_add_q)
+  );
 
   // ACCUMULATORS
   // The carry out of the low part enters the top part one clock later, and the sum is read

@@ -13,7 +13,6 @@ module tic_off_est
     output logic signed [NUM_CHANNELS-1:0][OFFSET_SUM_W-1:0] offset_sum_o
 );
 
-  localparam int HALF_LANES = NUM_LANES / 2;
   localparam int PAIR_W = SAMPLE_W + 1;
   localparam int COUNT_W = DEPTH_LOG2_MAX + 1;
 
@@ -67,7 +66,6 @@ module tic_off_est
   end
 
   // CHANNEL ADDENDS
-  // In 8-way mode lanes j and j + 8 both belong to channel 2 j.
   ctrl_t add_ctrl_q;
   pair_t [NUM_CHANNELS-1:0] add_q;
 
@@ -79,20 +77,16 @@ module tic_off_est
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (in_ctrl_q.mode == MODE_8WAY) begin
-        if (channel % 2 == 0) begin
-          add_q[channel] <= PAIR_W'(in_data_q[channel/2]) +
-              PAIR_W'(in_data_q[channel/2+HALF_LANES]);
-        end else begin
-          add_q[channel] <= '0;
-        end
-      end else begin
-        add_q[channel] <= PAIR_W'(in_data_q[channel]);
-      end
-    end
-  end
+  tic_lane_fold #(
+      .IN_W       (SAMPLE_W),
+      .OUT_W      (PAIR_W),
+      .SIGN_EXTEND(1'b1)
+  ) u_fold (
+      .clk_i     (clk_i),
+      .mode_i    (in_ctrl_q.mode),
+      .lanes_i   (in_data_q),
+      .channels_o(add_q)
+  );
 
   // ACCUMULATORS
   sum_t [NUM_CHANNELS-1:0] acc_q;

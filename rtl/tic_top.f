@@ -26,6 +26,7 @@ rtl/tic_qual_spread.sv
 rtl/tic_qual_reject.sv
 rtl/tic_qual.sv
 rtl/tic_batch_window.sv
+rtl/tic_lane_fold.sv
 rtl/tic_gain_est.sv
 rtl/tic_off_est.sv
 rtl/tic_skew_est_seq.sv

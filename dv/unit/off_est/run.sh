@@ -14,7 +14,7 @@ unit_build "${build}" tb_off_est \
   -Irtl \
   -Idv/unit/common \
   dv/unit/off_est/lint.vlt \
-  rtl/tic_pkg.sv rtl/tic_batch_window.sv rtl/tic_off_est.sv \
+  rtl/tic_pkg.sv rtl/tic_batch_window.sv rtl/tic_lane_fold.sv rtl/tic_off_est.sv \
   dv/unit/off_est/tb_off_est.sv
 
 if unit_step run; then
