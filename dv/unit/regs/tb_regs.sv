@@ -391,8 +391,10 @@ module tb_regs;
   int last_access = -1;
   int last_setup = -1;
 
-  task automatic apb(input logic write, input addr_t addr, input data_t wdata,
-                     input logic [STRB_W-1:0] strb, output data_t rdata, output logic err);
+  // Each phase starts at the next falling edge. The tests drive them on their own to place
+  // events in the setup or access clock of a transfer.
+  task automatic apb_setup(input logic write, input addr_t addr, input data_t wdata = '0,
+                           input logic [STRB_W-1:0] strb = '1);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -400,9 +402,24 @@ module tb_regs;
     paddr = addr;
     pwdata = wdata;
     pstrb = write ? strb : '0;
-    last_setup = cyc;
+  endtask
+
+  task automatic apb_access();
     @(negedge clk);
     penable = 1'b1;
+  endtask
+
+  task automatic apb_release();
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb(input logic write, input addr_t addr, input data_t wdata,
+                     input logic [STRB_W-1:0] strb, output data_t rdata, output logic err);
+    apb_setup(write, addr, wdata, strb);
+    last_setup = cyc;
+    apb_access();
     last_access = cyc;
     while (!pready) begin
       @(negedge clk);
@@ -410,9 +427,7 @@ module tb_regs;
     end
     rdata = prdata;
     err   = pslverr;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     pwrite = 1'b0;
   endtask
 
@@ -449,9 +464,12 @@ module tb_regs;
     repeat (clocks) @(negedge clk);
   endtask
 
+  int last_guard = -1;  // clock of the last guard_start
+
   task automatic pulse_guard();
     @(negedge clk);
     guard_start = 1'b1;
+    last_guard  = cyc;
     @(negedge clk);
     guard_start = 1'b0;
   endtask
@@ -468,14 +486,22 @@ module tb_regs;
 
   // RESET SEQUENCES
   // The synchronizer raises isolation one clock before the domain reset and drops both together.
-  task automatic reset_core(input int clocks);
+  task automatic enter_core_reset();
     @(negedge clk);
     core_iso = 1'b1;
     @(negedge clk);
     core_rst_n = 1'b0;
-    repeat (clocks) @(negedge clk);
+  endtask
+
+  task automatic leave_core_reset();
     core_rst_n = 1'b1;
     core_iso   = 1'b0;
+  endtask
+
+  task automatic reset_core(input int clocks);
+    enter_core_reset();
+    repeat (clocks) @(negedge clk);
+    leave_core_reset();
   endtask
 
   task automatic enter_regs_reset();
@@ -491,6 +517,27 @@ module tb_regs;
   endtask
 
   // HELPERS
+  task automatic clear_injections();
+    inj_swap = 1'b0;
+    inj_commit_done = 1'b0;
+    inj_mode_done = 1'b0;
+    inj_batch_done = 1'b0;
+    inj_slip = 1'b0;
+    inj_div_ovf = 1'b0;
+    inj_rollback = 1'b0;
+    inj_clamp = '0;
+    inj_sat = '0;
+    inj_clip = '0;
+    inj_abort = 1'b0;
+    inj_cause = '0;
+    inj_impulse = '0;
+    inj_capture_done = 1'b0;
+  endtask
+
+  task automatic clear_counters();
+    for (int i = 0; i < 16; i++) write_reg(count_addr(counter_e'(i)), 32'h0);
+  endtask
+
   function automatic data_t sext(input data_t value, input int width);
     data_t mask;
     mask  = (width >= 32) ? '1 : ((32'h1 << width) - 1);
@@ -511,8 +558,7 @@ module tb_regs;
     check(!pready, "PREADY high in reset");
     @(negedge clk);
     leave_regs_reset();
-    core_rst_n = 1'b1;
-    core_iso   = 1'b0;
+    leave_core_reset();
     @(negedge clk);
     check(cmd.apply, "no automatic apply in the first clock after reset");
     check(applied == req, "applied differs from requested after core reset");
@@ -806,7 +852,7 @@ module tb_regs;
   task automatic test_counters();
     data_t rdata;
     $display("counters");
-    for (int i = 0; i < 16; i++) write_reg(count_addr(counter_e'(i)), 32'h0);
+    clear_counters();
     @(negedge clk);
     inj_batch_done = 1'b1;
     inj_clip = 5'd5;
@@ -816,13 +862,7 @@ module tb_regs;
     inj_slip = 1'b1;
     inj_rollback = 1'b1;
     repeat (3) @(negedge clk);
-    inj_rollback = 1'b0;
-    inj_slip = 1'b0;
-    inj_batch_done = 1'b0;
-    inj_clip = '0;
-    inj_sat = '0;
-    inj_clamp = '0;
-    inj_swap = 1'b0;
+    clear_injections();
     expect_reg(count_addr(CNT_BATCH), 32'd3, "CNT_BATCH");
     expect_reg(count_addr(CNT_CLIP), 32'd15, "CNT_CLIP");
     expect_reg(count_addr(CNT_SAT), 32'd48, "CNT_SAT");
@@ -851,37 +891,19 @@ module tb_regs;
     expect_reg(count_addr(CNT_SAT), 32'd48, "clear of one counter touched another");
 
     // a clear and an increment in the access clock leave the increment
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = count_addr(CNT_SAT);
-    pwdata = '0;
-    pstrb = '1;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_setup(1'b1, count_addr(CNT_SAT));
+    apb_access();
     inj_sat = 5'd7;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     inj_sat = '0;
     expect_reg(count_addr(CNT_SAT), 32'd7, "clear and increment in one clock");
 
     // an increment in the setup clock is lost to the clear
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = count_addr(CNT_SAT);
-    pwdata = '0;
-    pstrb = '1;
+    apb_setup(1'b1, count_addr(CNT_SAT));
     inj_sat = 5'd3;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_access();
     inj_sat = 5'd0;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     expect_reg(count_addr(CNT_SAT), 32'd0, "increment before the clear");
 
     // saturation, preset close to the top
@@ -933,20 +955,11 @@ module tb_regs;
     check(!irq, "irq_o not low one clock after the clear");
 
     // a clear and a new event in one clock leave the bit set
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 12'h084;
-    pwdata = 32'hFFFF_FFFF;
-    pstrb = '1;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_setup(1'b1, 12'h084, 32'hFFFF_FFFF);
+    apb_access();
     inj_clamp = 6'd1;
     inj_commit_done = 1'b1;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     inj_clamp = 6'd0;
     inj_commit_done = 1'b0;
     expect_reg(12'h084, (32'h1 << IRQ_BIT_CLAMP) | (32'h1 << IRQ_BIT_COMMIT_DONE),
@@ -982,7 +995,7 @@ module tb_regs;
     logic [NUM_ABORT_CAUSES-1:0] cause;
     logic [4:0] impulse;
     $display("abort, impulse and capture events");
-    for (int i = 0; i < 16; i++) write_reg(count_addr(counter_e'(i)), 32'h0);
+    clear_counters();
     write_reg(12'h084, 32'hFFFF_FFFF);
     for (int c = 0; c < NUM_ABORT_CAUSES; c++) want[c] = '0;
     impulses = '0;
@@ -1031,43 +1044,25 @@ module tb_regs;
     write_reg(12'h088, 32'h0);
 
     // a W1C in the access clock of the event leaves the bit, one in the setup clock does not
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 12'h084;
-    pwdata = 32'hFFFF_FFFF;
-    pstrb = '1;
+    apb_setup(1'b1, 12'h084, 32'hFFFF_FFFF);
     inj_abort = 1'b1;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_access();
     inj_abort = 1'b0;
     inj_capture_done = 1'b1;
     inj_cause = 7'h41;
     inj_impulse = 5'd9;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     inj_capture_done = 1'b0;
     inj_cause = '0;
     inj_impulse = '0;
     expect_reg(12'h084, 32'h1 << IRQ_BIT_CAPTURE_DONE, "W1C against ABORT and CAPTURE_DONE");
 
     // a counter clear in the access clock of an event leaves that clock's increment
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = count_addr(CNT_IMPULSE);
-    pwdata = '0;
-    pstrb = 4'b0100;
+    apb_setup(1'b1, count_addr(CNT_IMPULSE), '0, 4'b0100);
     inj_impulse = 5'd4;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_access();
     inj_impulse = 5'd11;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     inj_impulse = '0;
     expect_reg(count_addr(CNT_IMPULSE), 32'd11, "CNT_IMPULSE clear and increment");
     write_reg(12'h084, 32'hFFFF_FFFF);
@@ -1086,22 +1081,13 @@ module tb_regs;
     inj_slip = 1'b1;
     inj_rollback = 1'b1;
     repeat (4) @(negedge clk);
-    inj_batch_done = 1'b0;
-    inj_abort = 1'b0;
-    inj_cause = '0;
-    inj_impulse = '0;
-    inj_clip = '0;
-    inj_sat = '0;
-    inj_clamp = '0;
-    inj_swap = 1'b0;
-    inj_slip = 1'b0;
-    inj_rollback = 1'b0;
+    clear_injections();
     for (int i = 0; i < 16; i++) begin
       if (counter_e'(i) != CNT_REJECT) begin
         expect_reg(count_addr(counter_e'(i)), 32'hFFFF_FFFF, $sformatf("CNT %0d saturates", i));
       end
     end
-    for (int i = 0; i < 16; i++) write_reg(count_addr(counter_e'(i)), 32'h0);
+    clear_counters();
     for (int i = 0; i < 16; i++) expect_reg(count_addr(counter_e'(i)), 32'h0, "cleared");
     write_reg(12'h084, 32'hFFFF_FFFF);
   endtask
@@ -1199,29 +1185,16 @@ module tb_regs;
       cap_state = cap_status_t'($urandom());
       cap_next_data = $urandom();
       cap_delay = 4;
-      @(negedge clk);
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = 1'b0;
-      paddr = (variant == 1) ? 12'h310 : 12'h304;
-      if (variant != 0) begin
-        core_rst_n = 1'b1;
-        core_iso   = 1'b0;
-      end
+      apb_setup(1'b0, (variant == 1) ? 12'h310 : 12'h304);
+      if (variant != 0) leave_core_reset();
       last_setup = cyc;
-      @(negedge clk);
-      penable = 1'b1;
-      if (variant == 0) begin
-        core_rst_n = 1'b1;
-        core_iso   = 1'b0;
-      end
+      apb_access();
+      if (variant == 0) leave_core_reset();
       while (!pready) @(negedge clk);
       last_access = cyc;
       rdata = prdata;
       err = pslverr;
-      @(negedge clk);
-      psel = 1'b0;
-      penable = 1'b0;
+      apb_release();
       case (variant)
         0: check(err === 1'b1 && last_access == last_setup + 1,
                  "CAP_STATUS with its setup in core reset not refused at once");
@@ -1245,13 +1218,8 @@ module tb_regs;
     // an APB reset abandons a waiting read, and the next read is answered on its own
     cap_delay = 40;
     cap_next_data = 32'hDEAD_0001;
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = 12'h310;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_setup(1'b0, 12'h310);
+    apb_access();
     idle(3);
     check(!pready, "read completed before its answer");
     enter_regs_reset();
@@ -1363,11 +1331,8 @@ module tb_regs;
     write_reg(12'h140, 32'd123);
     idle(50);
     check(n_build == builds && applied.bounds.gain_max == gain_t'(73728), "commit before guard");
-    @(negedge clk);
-    guard_start = 1'b1;
-    guard_cycle = cyc;
-    @(negedge clk);
-    guard_start = 1'b0;
+    pulse_guard();
+    guard_cycle = last_guard;
     check(applied.bounds.gain_max == gain_t'(70000), "settings not applied at the guard");
     wait_swap_count(swaps + 1);
     idle(2);
@@ -1380,19 +1345,10 @@ module tb_regs;
     builds = n_build;
     write_reg(12'h00C, 32'h1);
     idle(10);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 12'h00C;
-    pwdata = 32'h1;
-    pstrb = '1;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_setup(1'b1, 12'h00C, 32'h1);
+    apb_access();
     guard_start = 1'b1;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     guard_start = 1'b0;
     wait_swap_count(swaps + 1);
     idle(4);
@@ -1406,27 +1362,13 @@ module tb_regs;
     // a write one clock before the guard is taken by it, and a setting written in the guard
     // clock is not
     swaps = n_swap;
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 12'h00C;
-    pwdata = 32'h1;
-    pstrb = '1;
-    @(negedge clk);
-    penable = 1'b1;
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    paddr = 12'h008;
-    pwdata = 32'h3F;
+    apb_setup(1'b1, 12'h00C, 32'h1);
+    apb_access();
+    apb_setup(1'b1, 12'h008, 32'h3F);
     guard_start = 1'b1;
-    @(negedge clk);
+    apb_access();
     guard_start = 1'b0;
-    penable = 1'b1;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     wait_swap_count(swaps + 1);
     idle(4);
     check(!status.commit_pending, "write before the guard not taken by it");
@@ -1443,8 +1385,9 @@ module tb_regs;
     @(negedge clk);
     batch_last = 1'b1;
     @(negedge clk);
-    batch_last = 1'b0;
+    batch_last  = 1'b0;
     guard_start = with_guard;
+    if (with_guard) last_guard = cyc;
     @(negedge clk);
     guard_start = 1'b0;
   endtask
@@ -1523,14 +1466,8 @@ module tb_regs;
     loads = n_load;
     write_reg(12'h044, 32'd70000);
     write_reg(12'h00C, 32'h1);
-    @(negedge clk);
-    batch_last = 1'b1;
-    @(negedge clk);
-    batch_last = 1'b0;
-    guard_start = 1'b1;
-    guard_cycle = cyc;
-    @(negedge clk);
-    guard_start = 1'b0;
+    end_batch(1'b1);
+    guard_cycle = last_guard;
     idle(2);
     check(applied.bounds.gain_max == gain_t'(70000), "settings not applied at the merged guard");
     check(n_load == loads + 1 && n_build == builds, "merged commit did not load alone");
@@ -1682,14 +1619,8 @@ module tb_regs;
     check(!status.commit_pending, "a rollback alone set COMMIT_PENDING");
     idle(40);
     check(n_rollback == rollbacks && n_build == builds, "rollback before the guard");
-    @(negedge clk);
-    batch_last = 1'b1;
-    @(negedge clk);
-    batch_last  = 1'b0;
-    guard_start = 1'b1;
-    guard_cycle = cyc;
-    @(negedge clk);
-    guard_start = 1'b0;
+    end_batch(1'b1);
+    guard_cycle = last_guard;
     check(!status.commit_pending, "COMMIT_PENDING after the commit point of a rollback alone");
     idle(2);
     check(n_rollback == rollbacks + 1 && last_rollback == guard_cycle + 1,
@@ -1969,11 +1900,8 @@ module tb_regs;
     if (cal_en) begin
       idle(30);
       check(!drain, "drain before the guard");
-      @(negedge clk);
-      guard_start = 1'b1;
-      guard_cycle = cyc;
-      @(negedge clk);
-      guard_start = 1'b0;
+      pulse_guard();
+      guard_cycle = last_guard;
     end
     wait (!drain_prev && drain);
     @(posedge clk);
@@ -2017,10 +1945,7 @@ module tb_regs;
     read_reg(count_addr(CNT_CLIP), rdata);
     clips = rdata;
     store[3].gain = gain_t'(-5);
-    @(negedge clk);
-    core_iso = 1'b1;
-    @(negedge clk);
-    core_rst_n = 1'b0;
+    enter_core_reset();
     inj_clip = 5'd9;
     inj_commit_done = 1'b1;
     read_reg(12'h080, rdata);
@@ -2036,8 +1961,7 @@ module tb_regs;
     expect_reg(12'h004, 32'h2, "CTRL lost in core reset");
     swaps = n_swap;
     @(negedge clk);
-    core_rst_n = 1'b1;
-    core_iso   = 1'b0;
+    leave_core_reset();
     // first clock after release, settings taken at once
     #0.1;
     check(applied == req, "requested settings not applied at once");
@@ -2070,20 +1994,14 @@ module tb_regs;
     check(n_build == n_swap && !status.commit_pending, "commit during register file reset");
     check(applied == held, "core changed applied settings during the register file reset");
     swaps = n_swap;
-    @(negedge clk);
-    leave_regs_reset();
     // a transfer may start in the first clock after release
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = 12'h004;
+    apb_setup(1'b0, 12'h004);
+    leave_regs_reset();
     @(negedge clk);
     check(cmd.apply, "no automatic apply after register file reset");
     penable = 1'b1;
     check(pready && !pslverr && prdata == RESET_CTRL, "first transfer after release");
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     check(!irq, "interrupt enables survived the reset");
     // calibration was off, so the reset values commit with a mode change drain
     wait (drain_prev && !drain);
@@ -2111,20 +2029,7 @@ module tb_regs;
     guard_start = 1'b0;
     qual_hold = 1'b0;
     qual_abort = 1'b0;
-    inj_swap = 1'b0;
-    inj_commit_done = 1'b0;
-    inj_mode_done = 1'b0;
-    inj_batch_done = 1'b0;
-    inj_slip = 1'b0;
-    inj_div_ovf = 1'b0;
-    inj_rollback = 1'b0;
-    inj_clamp = '0;
-    inj_sat = '0;
-    inj_clip = '0;
-    inj_abort = 1'b0;
-    inj_cause = '0;
-    inj_impulse = '0;
-    inj_capture_done = 1'b0;
+    clear_injections();
     cap_state = '0;
     cap_valid = 1'b0;
     cap_data = '0;
