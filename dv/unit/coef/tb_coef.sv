@@ -76,19 +76,14 @@ module tb_coef #(
     return clamp(value, -131072, 131071);
   endfunction
 
-  function automatic longint low_bound(applied_t settings, int param);
+  // parameter 0 is the gain, 1 the offset and 2 the skew
+  function automatic longint bounded(applied_t settings, int param, longint value);
+    bounds_t bounds;
+    bounds = settings.bounds;
     case (param)
-      0: return longint'(settings.bounds.gain_min);
-      1: return longint'(settings.bounds.offset_min);
-      default: return longint'(settings.bounds.skew_min);
-    endcase
-  endfunction
-
-  function automatic longint high_bound(applied_t settings, int param);
-    case (param)
-      0: return longint'(settings.bounds.gain_max);
-      1: return longint'(settings.bounds.offset_max);
-      default: return longint'(settings.bounds.skew_max);
+      0: return clamp(value, longint'(bounds.gain_min), longint'(bounds.gain_max));
+      1: return clamp(value, longint'(bounds.offset_min), longint'(bounds.offset_max));
+      default: return clamp(value, longint'(bounds.skew_min), longint'(bounds.skew_max));
     endcase
   endfunction
 
@@ -127,9 +122,9 @@ module tb_coef #(
     longint c;
 
     chan   = settings.mode == MODE_8WAY ? 2 * (lane % 8) : lane;
-    gain   = clamp(source[chan][0], low_bound(settings, 0), high_bound(settings, 0));
-    offset = clamp(source[chan][1], low_bound(settings, 1), high_bound(settings, 1));
-    skew   = clamp(source[chan][2], low_bound(settings, 2), high_bound(settings, 2));
+    gain   = bounded(settings, 0, source[chan][0]);
+    offset = bounded(settings, 1, source[chan][1]);
+    skew   = bounded(settings, 2, source[chan][2]);
     if (settings.stages.gain == STAGE_BYPASS) gain = 65536;
     if (settings.stages.offset == STAGE_BYPASS) offset = 0;
     if (settings.stages.skew == STAGE_BYPASS) skew = 0;
@@ -273,6 +268,29 @@ module tb_coef #(
     return value;
   endfunction
 
+  function automatic void reset_model();
+    model = neutral_model();
+    model_batch = neutral_model();
+    model_good = neutral_model();
+    model_bounds = '0;
+  endfunction
+
+  // host values near the present store of the model
+  function automatic store_t draw_store();
+    store_t host;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) host[chan] = draw_param(model[chan]);
+    return host;
+  endfunction
+
+  task automatic end_pulses();
+    load = 1'b0;
+    build = 1'b0;
+    rollback = 1'b0;
+    snapshot = 1'b0;
+    accept = 1'b0;
+    cand_valid = 1'b0;
+  endtask
+
   // STORE MODEL
   // One clock of store writes. The candidate registered in the previous clock is limited
   // against the present value, then a rollback takes last-good into the automatic stages,
@@ -308,8 +326,7 @@ module tb_coef #(
           present = model[chan][param];
           stepped = clamp(requested[param], present - slew_limit(settings, param),
                           present + slew_limit(settings, param));
-          next[chan][param] = clamp(stepped, low_bound(settings, param),
-                                    high_bound(settings, param));
+          next[chan][param] = bounded(settings, param, stepped);
           flag = stepped != requested[param] || next[chan][param] != stepped;
           cands_applied++;
         end
@@ -324,8 +341,7 @@ module tb_coef #(
             flag   = 1'b0;
             if (source != model[chan][param]) rollback_restored++;
           end
-          next[chan][param] = clamp(source, low_bound(settings, param),
-                                    high_bound(settings, param));
+          next[chan][param] = bounded(settings, param, source);
           if (next[chan][param] != source) begin
             flag = 1'b1;
             if (rollback_now && stage_of(settings, param) == STAGE_AUTO) rollback_clamped++;
@@ -472,12 +488,7 @@ module tb_coef #(
 
     @(posedge clk);
     #1;
-    load = 1'b0;
-    build = 1'b0;
-    rollback = 1'b0;
-    snapshot = 1'b0;
-    accept = 1'b0;
-    cand_valid = 1'b0;
+    end_pulses();
     check_store();
     if (clamp_count != 6'(dir_counts[0])) begin
       fail($sformatf("clamp count %0d, expected %0d", clamp_count, dir_counts[0]));
@@ -525,16 +536,8 @@ module tb_coef #(
 
   task automatic dir_reset(int clocks);
     rst_n = 1'b0;
-    load = 1'b0;
-    build = 1'b0;
-    rollback = 1'b0;
-    snapshot = 1'b0;
-    accept = 1'b0;
-    cand_valid = 1'b0;
-    model = neutral_model();
-    model_batch = neutral_model();
-    model_good = neutral_model();
-    model_bounds = '0;
+    end_pulses();
+    reset_model();
     repeat (clocks) begin
       @(posedge clk);
       #1;
@@ -588,12 +591,6 @@ module tb_coef #(
   // Every stage control combination rolls back after a bound change and a mode change,
   // and again after a load and candidates, as the core does when a rejected update
   // follows a host commit.
-  function automatic store_t draw_store();
-    store_t host;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) host[chan] = draw_param(model[chan]);
-    return host;
-  endfunction
-
   function automatic applied_t wide_applied(mode_e mode);
     applied_t settings;
     settings = draw_applied();
@@ -695,7 +692,7 @@ module tb_coef #(
       params_t got;
       got = split(store[chan]);
       for (int param = 0; param < NUM_PARAMS; param++) begin
-        if (got[param] < low_bound(applied, param) || got[param] > high_bound(applied, param)) begin
+        if (bounded(applied, param, got[param]) != got[param]) begin
           fail($sformatf("%s: channel %0d param %0d at %0d outside the bounds", where, chan, param,
                          got[param]));
         end
@@ -760,22 +757,13 @@ module tb_coef #(
     applied = draw_applied();
     applied.stages = '0;
     ovr = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) neutral_bank[lane] = neutral_lane_coef();
-    model = neutral_model();
-    model_batch = neutral_model();
-    model_good = neutral_model();
-    model_bounds = '0;
+    neutral_bank = neutral_bank_value();
+    reset_model();
 
     // RESET
     repeat (3) @(posedge clk);
     #1;
-    check_store();
-    check_bank(bank_a, neutral_bank, "bank A after reset");
-    check_bank(bank_b, neutral_bank, "bank B after reset");
-    if (bank_sel !== 1'b0 || epoch !== '0 || swap !== 1'b0 || build_busy !== 1'b0 ||
-        clamp_count !== '0) begin
-      fail("control outputs not at their reset values");
-    end
+    check_reset_state("in the first reset");
     rst_n = 1'b1;
 
     expected_sel = 1'b0;
@@ -879,15 +867,14 @@ module tb_coef #(
         end
         if (build || load || rollback) begin
           if ($urandom_range(1) != 0) next_applied = draw_applied();
-          for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = draw_param(model[chan]);
+          ovr = draw_store();
         end
       end else if (build_delay == 0) begin
         build = 1'b1;
         load = $urandom_range(1) != 0;
         rollback = !prev_cand_valid && $urandom_range(2) == 0;
         if (load || $urandom_range(3) == 0) next_applied = draw_applied();
-        if (load)
-          for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = draw_param(model[chan]);
+        if (load) ovr = draw_store();
         build_delay = -1;
       end else if (build_delay > 0) begin
         build_delay--;
@@ -899,7 +886,7 @@ module tb_coef #(
           0: begin  // load now and build later
             load = 1'b1;
             next_applied = draw_applied();
-            for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = draw_param(model[chan]);
+            ovr = draw_store();
             build_delay = $urandom_range(1) != 0 ? $urandom_range(3) + 1 : $urandom_range(60) + 1;
             cand_valid  = $urandom_range(1) != 0;
           end
@@ -910,9 +897,7 @@ module tb_coef #(
               load = $urandom_range(1) != 0;
               if (load) begin
                 next_applied = draw_applied();
-                for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-                  ovr[chan] = draw_param(model[chan]);
-                end
+                ovr = draw_store();
               end
               build_delay = $urandom_range(8) + 1;
             end
