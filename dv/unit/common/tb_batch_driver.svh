@@ -240,7 +240,8 @@
 
   // Closes the run. The unit adds its own coverage condition in missed.
   function automatic void finish_run(bit missed);
-    if (sums_checked != sums_expected || sums_checked < 12 || full_scale_batches != 3 || missed) begin
+    if (sums_checked != sums_expected || sums_checked < 12 || full_scale_batches != 3 ||
+        missed) begin
       errors++;
       $display("ERROR: stimulus did not reach every case");
     end
