@@ -30,7 +30,7 @@ module tb_skewcorr;
   localparam int KIND_D = 3;
   localparam int KIND_E3 = 4;
 
-  // signals of the model
+  // signals of the model, s_k is signal k
   localparam int SIGNAL_X = 0;
   localparam int SIGNAL_S1 = 1;
   localparam int SIGNAL_S2 = 2;
@@ -87,18 +87,14 @@ module tb_skewcorr;
   // SLOT STREAM MODEL
   logic slot_valid[SLOTS];
   int x_s[SAMPLES];
-  int s1_s[SAMPLES];
-  int s2_s[SAMPLES];
-  int s3_s[SAMPLES];
+  int s_s[SIGNAL_S1:SIGNAL_S3][SAMPLES];
   int y_s[SAMPLES];
   logic y_sat_s[SAMPLES];
   int r_s[SAMPLES];
   int q_s[SAMPLES];
   int c_s[SAMPLES];
   int slots = 0;
-  int s1_done = 0;  // samples with s1 known
-  int s2_done = 0;
-  int s3_done = 0;
+  int s_done[SIGNAL_S1:SIGNAL_S3] = '{0, 0, 0};  // samples with s_k known
   int y_done = 0;
 
   // COVERAGE AND ERRORS
@@ -135,24 +131,12 @@ module tb_skewcorr;
 
   function automatic longint signal_at(int which, int n);
     if (n < 0) return 0;
-    case (which)
-      SIGNAL_X: begin
-        if (n >= slots * NUM_LANES) $fatal(1, "model reads x[%0d] ahead of the stream", n);
-        return longint'(x_s[n]);
-      end
-      SIGNAL_S1: begin
-        if (n >= s1_done) $fatal(1, "model reads s1[%0d] ahead of its step", n);
-        return longint'(s1_s[n]);
-      end
-      SIGNAL_S2: begin
-        if (n >= s2_done) $fatal(1, "model reads s2[%0d] ahead of its step", n);
-        return longint'(s2_s[n]);
-      end
-      default: begin
-        if (n >= s3_done) $fatal(1, "model reads s3[%0d] ahead of its step", n);
-        return longint'(s3_s[n]);
-      end
-    endcase
+    if (which == SIGNAL_X) begin
+      if (n >= slots * NUM_LANES) $fatal(1, "model reads x[%0d] ahead of the stream", n);
+      return longint'(x_s[n]);
+    end
+    if (n >= s_done[which]) $fatal(1, "model reads s%0d[%0d] ahead of its step", which, n);
+    return longint'(s_s[which][n]);
   endfunction
 
   function automatic int input_shift(int which);
@@ -208,45 +192,24 @@ module tb_skewcorr;
   endfunction
 
   // STEPS, each for one whole slot beat
-  function automatic void step_1(int b);
+  // Step k of 1 to 3 filters the signal before it, so x 2^19 - r D_k s_(k-1) - q E2 s_(k-1)
+  // gives s_k, where s_0 is x and step 1 has no E2 term.
+  function automatic void step_s(int k, int b);
+    int kind;
+    int source;
     longint x;
-    longint a1;
-    logic   sat;
+    longint a;
+    logic sat;
+    kind = (k == 1) ? KIND_D1 : (k == 2) ? KIND_D2 : KIND_D3;
+    source = k - 1;
     for (int n = b * NUM_LANES; n < (b + 1) * NUM_LANES; n++) begin
       x = signal_at(SIGNAL_X, n);
-      a1 = (x <<< 19) - longint'(r_s[n]) * odd_filter(KIND_D1, SIGNAL_X, n);
-      s1_s[n] = slot_valid[b] ? int'(step_round(a1, 17, SIG_W, sat)) : 0;
+      a = (x <<< 19) - longint'(r_s[n]) * odd_filter(kind, source, n);
+      if (k > 1) a -= longint'(q_s[n]) * even_filter(source, n);
+      s_s[k][n] = slot_valid[b] ? int'(step_round(a, 17, SIG_W, sat)) : 0;
       if (slot_valid[b] && sat) saturated_s++;
     end
-    s1_done = (b + 1) * NUM_LANES;
-  endfunction
-
-  function automatic void step_2(int b);
-    longint x;
-    longint a2;
-    logic   sat;
-    for (int n = b * NUM_LANES; n < (b + 1) * NUM_LANES; n++) begin
-      x = signal_at(SIGNAL_X, n);
-      a2 = (x <<< 19) - longint'(r_s[n]) * odd_filter(KIND_D2, SIGNAL_S1, n) -
-          longint'(q_s[n]) * even_filter(SIGNAL_S1, n);
-      s2_s[n] = slot_valid[b] ? int'(step_round(a2, 17, SIG_W, sat)) : 0;
-      if (slot_valid[b] && sat) saturated_s++;
-    end
-    s2_done = (b + 1) * NUM_LANES;
-  endfunction
-
-  function automatic void step_3(int b);
-    longint x;
-    longint a3;
-    logic   sat;
-    for (int n = b * NUM_LANES; n < (b + 1) * NUM_LANES; n++) begin
-      x = signal_at(SIGNAL_X, n);
-      a3 = (x <<< 19) - longint'(r_s[n]) * odd_filter(KIND_D3, SIGNAL_S2, n) -
-          longint'(q_s[n]) * even_filter(SIGNAL_S2, n);
-      s3_s[n] = slot_valid[b] ? int'(step_round(a3, 17, SIG_W, sat)) : 0;
-      if (slot_valid[b] && sat) saturated_s++;
-    end
-    s3_done = (b + 1) * NUM_LANES;
+    s_done[k] = (b + 1) * NUM_LANES;
   endfunction
 
   function automatic void step_4(int b);
@@ -276,9 +239,9 @@ module tb_skewcorr;
       c_s[b*NUM_LANES+j] = int'(bank[j].c);
     end
     slots = b + 1;
-    if (b >= LAG_1) step_1(b - LAG_1);
-    if (b >= LAG_2) step_2(b - LAG_2);
-    if (b >= LAG_3) step_3(b - LAG_3);
+    if (b >= LAG_1) step_s(1, b - LAG_1);
+    if (b >= LAG_2) step_s(2, b - LAG_2);
+    if (b >= LAG_3) step_s(3, b - LAG_3);
     if (b >= LAG_4) step_4(b - LAG_4);
     return b;
   endfunction
@@ -353,6 +316,11 @@ module tb_skewcorr;
   endfunction
 
   // CHECKER
+  function automatic void fail(int t, string what);
+    errors++;
+    if (errors <= 20) $display("ERROR clock %0d: %s", t, what);
+  endfunction
+
   task automatic check_output(int t);
     int c;
     beat_side_t side_exp;
@@ -362,25 +330,15 @@ module tb_skewcorr;
     int b;
     c = t - LATENCY_CLOCKS;
     if (c < 0 || lost_log[c]) begin
-      if (beat_out != '0 || sat_count != '0) begin
-        errors++;
-        if (errors <= 20) $display("ERROR clock %0d: output not idle after reset", t);
-      end
+      if (beat_out != '0 || sat_count != '0) fail(t, "output not idle after reset");
       return;
     end
     side_exp = side_log[c];
     if (beat_out.side != side_exp) begin
-      errors++;
-      if (errors <= 20) begin
-        $display("ERROR clock %0d: sideband %h, expected %h from clock %0d", t, beat_out.side,
-                 side_exp, c);
-      end
+      fail(t, $sformatf("sideband %h, expected %h from clock %0d", beat_out.side, side_exp, c));
     end
     if (!side_exp.valid) begin
-      if (beat_out.data != '0 || sat_count != '0) begin
-        errors++;
-        if (errors <= 20) $display("ERROR clock %0d: bubble carries data or a count", t);
-      end
+      if (beat_out.data != '0 || sat_count != '0) fail(t, "bubble carries data or a count");
       return;
     end
     b = slot_log[c];
@@ -391,27 +349,17 @@ module tb_skewcorr;
       y_got = beat_out.data[j];
       if (y_sat_s[b*NUM_LANES+j]) sat_exp++;
       if (int'(y_got) != y_exp) begin
-        errors++;
-        if (errors <= 20) begin
-          $display("ERROR clock %0d lane %0d: y %0d, expected %0d (x %0d r %0d q %0d c %0d)", t, j,
-                   y_got, y_exp, x_s[b*NUM_LANES+j], r_s[b*NUM_LANES+j], q_s[b*NUM_LANES+j],
-                   c_s[b*NUM_LANES+j]);
-        end
+        fail(t, $sformatf("lane %0d y %0d, expected %0d (x %0d r %0d q %0d c %0d)", j, y_got,
+                          y_exp, x_s[b*NUM_LANES+j], r_s[b*NUM_LANES+j], q_s[b*NUM_LANES+j],
+                          c_s[b*NUM_LANES+j]));
       end
       // with r = q = c = 0 the output is x whatever the neighbours are
       if (r_s[b*NUM_LANES+j] == 0 && q_s[b*NUM_LANES+j] == 0 && c_s[b*NUM_LANES+j] == 0) begin
         identity_samples++;
-        if (int'(y_got) != x_s[b*NUM_LANES+j]) begin
-          errors++;
-          if (errors <= 20) $display("ERROR clock %0d lane %0d: neutral lane changed x", t, j);
-        end
+        if (int'(y_got) != x_s[b*NUM_LANES+j]) fail(t, $sformatf("neutral lane %0d changed x", j));
       end
     end
-    if (sat_count != sat_exp) begin
-      errors++;
-      if (errors <= 20)
-        $display("ERROR clock %0d: sat_count %0d, expected %0d", t, sat_count, sat_exp);
-    end
+    if (sat_count != sat_exp) fail(t, $sformatf("sat_count %0d, expected %0d", sat_count, sat_exp));
     checked_beats++;
     checked_samples += longint'(NUM_LANES);
     saturated_y += longint'(sat_exp);
@@ -420,6 +368,13 @@ module tb_skewcorr;
   endtask
 
   // STIMULUS
+  // a clock without a beat, lost when a reset drops its output
+  function automatic void log_idle(int t, logic lost);
+    side_log[t] = '0;
+    lost_log[t] = lost;
+    slot_log[t] = -1;
+  endfunction
+
   mode_e mode = MODE_16WAY;
   logic pair_second = 1'b0;
   int drain_left = 0;
@@ -486,9 +441,7 @@ module tb_skewcorr;
     if (reset_left > 0) begin
       rst_n = 1'b0;
       reset_left--;
-      lost_log[t] = 1'b1;
-      side_log[t] = '0;
-      slot_log[t] = -1;
+      log_idle(t, 1'b1);
       beat_in = '0;
       if (reset_left == 0) begin
         pad_stream();
@@ -503,9 +456,7 @@ module tb_skewcorr;
     if (idle_left > 0) begin
       idle_left--;
       beat_in = '0;
-      side_log[t] = '0;
-      lost_log[t] = 1'b0;
-      slot_log[t] = -1;
+      log_idle(t, 1'b0);
       return;
     end
 
@@ -590,9 +541,7 @@ module tb_skewcorr;
       check_output(t);
       if (t < 4) begin
         rst_n = 1'b0;
-        lost_log[t] = 1'b1;
-        side_log[t] = '0;
-        slot_log[t] = -1;
+        log_idle(t, 1'b1);
       end else if (t >= CLOCKS - DRAIN_CLOCKS) begin
         ending = 1'b1;
         drive(t);
