@@ -1,6 +1,6 @@
 // Batch stimulus of the estimator testbenches, included inside the testbench module. The module
-// declares clk, rst_n, beat_in and SUMS_LATENCY, and provides clock_beat(beat, accumulate) and
-// reset_core(), which model and check one clock and one reset of its own unit.
+// declares beat_in and SUMS_LATENCY, and provides clock_beat(beat, accumulate) and reset_core(),
+// which model and check one clock and one reset of its own unit.
 
   localparam int HALF_LANES = NUM_LANES / 2;
   localparam sample_t FULL_LOW = sample_t'(-32768);
