@@ -212,6 +212,11 @@ Top-level tests
        batch apart, a clipped sample in an idle period that clears the
        qualified bits of exactly the six beats either side, with
        ``test_mode_i`` toggled through the run and every beat bit-exact
+   * - ``review_held_disable``, ``review_held_mode``
+     - a commit that disables calibration, or changes the mode, is pending
+       when an interference abort reaches the framer in the clock of a
+       batch's last beat. The commit's swap must be the last one, and the
+       state must be off, or acquire after the mode change.
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``

@@ -69,6 +69,8 @@ TESTS=(
   "capture_reset 443"
   "capture_slip 457"
   "duty 449"
+  "review_held_disable 901"
+  "review_held_mode 903"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
