@@ -217,6 +217,14 @@ Top-level tests
        when an interference abort reaches the framer in the clock of a
        batch's last beat. The commit's swap must be the last one, and the
        state must be off, or acquire after the mode change.
+   * - ``review_apb_reset_batch``
+     - an APB reset across a guard start at depth 2^12. The batch that
+       starts in the reset keeps the depth written before it, so the next
+       guard follows one batch period later.
+   * - ``review_abort_rollback``
+     - with ``ROLLBACK_AUTO`` and every update rejected by
+       ``QUAL_SPREAD.GAIN``, an interference abort in the clock in which an
+       update is done gives one rollback and one swap
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``

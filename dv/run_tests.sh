@@ -71,6 +71,8 @@ TESTS=(
   "duty 449"
   "review_held_disable 901"
   "review_held_mode 903"
+  "review_apb_reset_batch 907"
+  "review_abort_rollback 911"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

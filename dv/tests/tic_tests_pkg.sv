@@ -115,6 +115,8 @@ package tic_tests_pkg;
   `include "test_capture.svh"
   `include "test_duty.svh"
   `include "test_review_held_commit.svh"
+  `include "test_review_apb_reset_batch.svh"
+  `include "test_review_abort_rollback.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -175,6 +177,8 @@ package tic_tests_pkg;
       "duty": test_duty(env);
       "review_held_disable": review_held_commit(env, 1'b0);
       "review_held_mode": review_held_commit(env, 1'b1);
+      "review_apb_reset_batch": review_apb_reset_batch(env);
+      "review_abort_rollback": review_abort_rollback(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
