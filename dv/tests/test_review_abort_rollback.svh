@@ -65,7 +65,8 @@ task automatic review_abort_rollback(tic_env env);
   env.read_counter(CNT_ROLLBACK, rollbacks_after);
   tb_check(rollbacks_after - rollbacks_before == 1, $sformatf(
            "CNT_ROLLBACK stepped by %0d for a rejected update and an abort in its done clock",
-           rollbacks_after - rollbacks_before));
+           rollbacks_after - rollbacks_before
+           ));
   tb_check(swaps == 1, $sformatf(
            "%0d swaps for a rejected update and an abort in its done clock, expected 1", swaps));
 endtask

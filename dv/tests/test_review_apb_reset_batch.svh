@@ -52,5 +52,9 @@ task automatic review_apb_reset_batch(tic_env env);
            "no guard start in the APB reset at clock %0d, stimulus missed", guard));
   tb_check(watch.starts.size() == 2 && watch.starts[1] == guard + PERIOD, $sformatf(
            "%0d guard starts from clock %0d to %0d, expected the next one at %0d",
-           watch.starts.size(), guard, guard + PERIOD + 64, guard + PERIOD));
+           watch.starts.size(),
+           guard,
+           guard + PERIOD + 64,
+           guard + PERIOD
+           ));
 endtask

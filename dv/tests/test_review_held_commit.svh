@@ -46,7 +46,7 @@ task automatic review_held_commit(tic_env env, bit change_mode);
     return;
   end
   guard = env.vif.cycle;
-  last = guard + GUARD_CLOCKS + (1 << DEPTH) - 1;
+  last  = guard + GUARD_CLOCKS + (1 << DEPTH) - 1;
   env.vif.wait_cycles(GUARD_CLOCKS + 100);
 
   // COMMIT PENDING IN THE BATCH
@@ -56,9 +56,9 @@ task automatic review_held_commit(tic_env env, bit change_mode);
   env.commit_expect($sformatf("%s pending at the last beat", what), write_cycle);
   env.apb.read(ADDR_STATUS, status);
   tb_check(status[3], $sformatf("%s: COMMIT_PENDING clear in the batch", what));
-  tb_check(env.vif.cycle + 50 < last - reach, $sformatf(
-           "%s: commit write at %0d too late for the pulse at %0d", what, env.vif.cycle,
-           last - reach));
+  tb_check(
+      env.vif.cycle + 50 < last - reach, $sformatf(
+      "%s: commit write at %0d too late for the pulse at %0d", what, env.vif.cycle, last - reach));
 
   // ABORT ON THE LAST BEAT
   env.drv.pulse_interf(last - reach, 1);
@@ -66,8 +66,12 @@ task automatic review_held_commit(tic_env env, bit change_mode);
   last_seen  = env.vif.framer_last === 1'b1;
   abort_seen = env.vif.framer_abort === 1'b1;
   tb_check(last_seen && abort_seen, $sformatf(
-           "%s: stimulus missed, at clock %0d the framer shows last %0d abort %0d", what, last,
-           last_seen, abort_seen));
+           "%s: stimulus missed, at clock %0d the framer shows last %0d abort %0d",
+           what,
+           last,
+           last_seen,
+           abort_seen
+           ));
 
   // THE COMMIT SWAPS LAST
   // Whether the update of the batch counts as running in the clock of its last beat or not,
@@ -84,9 +88,17 @@ task automatic review_held_commit(tic_env env, bit change_mode);
   env.apb.read(ADDR_STATUS, status);
   tb_check(commit_epoch >= 0, $sformatf("%s: COMMIT_PENDING still set", what));
   tb_check(int'(status[15:8]) == commit_epoch, $sformatf(
-           "%s: epoch %0d at the commit's swap (read in cycle %0d), %0d at cycle %0d", what,
-           commit_epoch, commit_cycle, status[15:8], env.apb.last_end_cycle));
+           "%s: epoch %0d at the commit's swap (read in cycle %0d), %0d at cycle %0d",
+           what,
+           commit_epoch,
+           commit_cycle,
+           status[15:8],
+           env.apb.last_end_cycle
+           ));
   tb_check(cal_state_e'(status[1:0]) == (change_mode ? CAL_ACQUIRE : CAL_OFF), $sformatf(
-           "%s: STATUS state %0d after the commit, expected %0d", what, status[1:0],
-           change_mode ? CAL_ACQUIRE : CAL_OFF));
+           "%s: STATUS state %0d after the commit, expected %0d",
+           what,
+           status[1:0],
+           change_mode ? CAL_ACQUIRE : CAL_OFF
+           ));
 endtask
