@@ -212,16 +212,16 @@ Top-level tests
        batch apart, a clipped sample in an idle period that clears the
        qualified bits of exactly the six beats either side, with
        ``test_mode_i`` toggled through the run and every beat bit-exact
-   * - ``review_held_disable``, ``review_held_mode``
+   * - ``held_last_beat_disable``, ``held_last_beat_mode``
      - a commit that disables calibration, or changes the mode, is pending
        when an interference abort reaches the framer in the clock of a
        batch's last beat. The commit's swap must be the last one, and the
        state must be off, or acquire after the mode change.
-   * - ``review_apb_reset_batch``
+   * - ``apb_reset_batch``
      - an APB reset across a guard start at depth 2^12. The batch that
        starts in the reset keeps the depth written before it, so the next
        guard follows one batch period later.
-   * - ``review_abort_rollback``
+   * - ``abort_rollback_done``
      - with ``ROLLBACK_AUTO`` and every update rejected by
        ``QUAL_SPREAD.GAIN``, an interference abort in the clock in which an
        update is done gives one rollback and one swap

@@ -69,10 +69,10 @@ TESTS=(
   "capture_reset 443"
   "capture_slip 457"
   "duty 449"
-  "review_held_disable 901"
-  "review_held_mode 903"
-  "review_apb_reset_batch 907"
-  "review_abort_rollback 911"
+  "held_last_beat_disable 901"
+  "held_last_beat_mode 903"
+  "apb_reset_batch 907"
+  "abort_rollback_done 911"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

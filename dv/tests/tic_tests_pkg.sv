@@ -114,9 +114,9 @@ package tic_tests_pkg;
   `include "test_irq.svh"
   `include "test_capture.svh"
   `include "test_duty.svh"
-  `include "test_review_held_commit.svh"
-  `include "test_review_apb_reset_batch.svh"
-  `include "test_review_abort_rollback.svh"
+  `include "test_held_last_beat.svh"
+  `include "test_apb_reset_batch.svh"
+  `include "test_abort_rollback_done.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -175,10 +175,10 @@ package tic_tests_pkg;
       "capture_reset": test_capture_reset(env);
       "capture_slip": test_capture_slip(env);
       "duty": test_duty(env);
-      "review_held_disable": review_held_commit(env, 1'b0);
-      "review_held_mode": review_held_commit(env, 1'b1);
-      "review_apb_reset_batch": review_apb_reset_batch(env);
-      "review_abort_rollback": review_abort_rollback(env);
+      "held_last_beat_disable": held_last_beat(env, 1'b0);
+      "held_last_beat_mode": held_last_beat(env, 1'b1);
+      "apb_reset_batch": apb_reset_batch(env);
+      "abort_rollback_done": abort_rollback_done(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

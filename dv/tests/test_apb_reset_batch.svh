@@ -1,7 +1,7 @@
 // The core ignores the register file from one clock before that file's reset asserts until the
 // reset ends. A guard that starts inside an APB reset must therefore frame its batch with the
 // depth written before the reset, not with the reset value of BATCH.
-class review_guard_watch;
+class guard_watch;
 
   int unsigned starts[$];
 
@@ -15,12 +15,12 @@ class review_guard_watch;
 
 endclass
 
-task automatic review_apb_reset_batch(tic_env env);
+task automatic apb_reset_batch(tic_env env);
   localparam int DEPTH = 12;
   localparam int PERIOD = GUARD_CLOCKS + (1 << DEPTH);
   localparam int RESET_LEAD = 200;  // presetn low this long before the guard and after it
   tic_cal_steps cal = new(env);
-  review_guard_watch watch = new();
+  guard_watch watch = new();
   int unsigned guard;
   int unsigned limit;
 

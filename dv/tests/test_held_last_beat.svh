@@ -2,7 +2,7 @@
 // last beat. The hold makes the framer idle, so the commit may not wait for a guard, but the
 // update of that batch has started in the same clock. The commit, which disables calibration or
 // changes the mode, must end in the last swap, and the state must follow it.
-task automatic review_held_commit(tic_env env, bit change_mode);
+task automatic held_last_beat(tic_env env, bit change_mode);
   localparam int DEPTH = 12;
   localparam int WATCH_CLOCKS = 700;  // after the last beat, covers an update and its swap
   tic_cal_steps cal = new(env);

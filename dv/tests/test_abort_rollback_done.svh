@@ -2,7 +2,7 @@
 // tic_lms reports it done, and that rollback also serves an abort that arrives while the update
 // runs. An abort in exactly that clock must therefore give one rollback and one swap as well.
 // Every update here is rejected by a tight QUAL_SPREAD.GAIN on a converter with gain errors.
-task automatic review_abort_rollback(tic_env env);
+task automatic abort_rollback_done(tic_env env);
   localparam int DEPTH = 12;
   localparam int PERIOD = GUARD_CLOCKS + (1 << DEPTH);
   localparam int BUILD_TO_SWAP = 46;  // update done to the swap pulse of tic_coef, no other build
