@@ -166,7 +166,9 @@ module tic_core_ctrl
   assign host_apply     = cmd_i.apply && !regs_iso_i;
   assign host_rollback  = cmd_i.rollback && !regs_iso_i;
   assign abort_hit      = abort_i && state_q != CAL_OFF;
-  assign held           = hold_i && !update_live_q && !update_swap_q;
+  // An update starts in the clock of its batch's last beat, so a held commit waits in that
+  // clock too.
+  assign held           = hold_i && !batch_last_i && !update_live_q && !update_swap_q;
   assign host_pending   = request_q || rollback_request_q || abort_request_q;
   assign commit_ready   = host_pending && !active_q && !drain_q && !build_busy_i && !regs_iso_i;
   assign commit_point   = commit_ready && (!applied_o.cal_en || guard_start_i || held);
@@ -209,9 +211,9 @@ module tic_core_ctrl
   assign rollback_request_d = (rollback_request_q && !commit_point) || host_rollback;
 
   // An abort under ROLLBACK_AUTO rolls back like a host rollback. A rollback that replaces a
-  // rejected update meanwhile serves it as well.
+  // rejected update meanwhile, or in the abort's own clock, serves it as well.
   assign abort_request_d = (abort_request_q && !commit_point && !auto_rollback) ||
-      (abort_hit && applied_o.rollback_auto);
+      (abort_hit && applied_o.rollback_auto && !auto_rollback);
 
   always_comb begin
     active_d = active_q;
@@ -441,8 +443,7 @@ module tic_core_ctrl
   `TIC_ASSERT(commit_one_at_a_time, clk_i, rst_ni, commit_point |-> !active_q && !drain_q)
   `TIC_ASSERT(rollback_has_build, clk_i, rst_ni, rollback_q |-> build_q)
   `TIC_ASSERT(rollback_one_per_swap, clk_i, rst_ni, rollback_q |-> !rollback_open_q)
-  `TIC_ASSERT(rollback_drops_update, clk_i, rst_ni,
-              rollback_point && !batch_last_i |=> !update_live_q)
+  `TIC_ASSERT(rollback_drops_update, clk_i, rst_ni, rollback_point |=> !update_live_q)
   `TIC_ASSERT(drain_ends_after_swap, clk_i, rst_ni, drain_last |-> !active_q || swap_i)
   `TIC_ASSERT(mode_moves_in_drain, clk_i, rst_ni,
               applied_d.mode != applied_o.mode |-> drain_q && !boot_q)
@@ -472,7 +473,7 @@ module tic_core_ctrl
   int   idle_wait_q;
   logic no_batch;
 
-  assign no_batch = !applied_o.cal_en || (hold_i && !update_live_q && !update_swap_q);
+  assign no_batch = !applied_o.cal_en || (hold_i && !batch_last_i && !update_live_q && !update_swap_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
