@@ -225,6 +225,11 @@ Top-level tests
      - with ``ROLLBACK_AUTO`` and every update rejected by
        ``QUAL_SPREAD.GAIN``, an interference abort in the clock in which an
        update is done gives one rollback and one swap
+   * - ``clip_count_in_hold``
+     - with ``QUAL_CLIP.LIMIT`` at 8, four clips in a batch, an interference
+       abort and four more clips in the clean sub-block after the disturbed
+       one. No beat is accumulated in the hold, so the hold must fall within
+       522 clocks of the disturbed beat leaving gocorr.
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``

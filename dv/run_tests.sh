@@ -73,6 +73,7 @@ TESTS=(
   "held_last_beat_mode 903"
   "apb_reset_batch 907"
   "abort_rollback_done 911"
+  "clip_count_in_hold 913"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

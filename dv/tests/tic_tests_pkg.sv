@@ -117,6 +117,7 @@ package tic_tests_pkg;
   `include "test_held_last_beat.svh"
   `include "test_apb_reset_batch.svh"
   `include "test_abort_rollback_done.svh"
+  `include "test_clip_count_in_hold.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -179,6 +180,7 @@ package tic_tests_pkg;
       "held_last_beat_mode": held_last_beat(env, 1'b1);
       "apb_reset_batch": apb_reset_batch(env);
       "abort_rollback_done": abort_rollback_done(env);
+      "clip_count_in_hold": clip_count_in_hold(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
