@@ -230,6 +230,11 @@ Top-level tests
        abort and four more clips in the clean sub-block after the disturbed
        one. No beat is accumulated in the hold, so the hold must fall within
        522 clocks of the disturbed beat leaving gocorr.
+   * - ``clip_after_hold``
+     - with ``QUAL_CLIP.LIMIT`` at 16, fifteen clips in a batch and an
+       interference abort. One more clip falls on a beat between the fall of
+       the hold and the next guard, which is not accumulated, so no abort
+       follows.
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``

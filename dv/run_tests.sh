@@ -74,6 +74,7 @@ TESTS=(
   "apb_reset_batch 907"
   "abort_rollback_done 911"
   "clip_count_in_hold 913"
+  "clip_after_hold 917"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

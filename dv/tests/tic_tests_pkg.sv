@@ -118,6 +118,7 @@ package tic_tests_pkg;
   `include "test_apb_reset_batch.svh"
   `include "test_abort_rollback_done.svh"
   `include "test_clip_count_in_hold.svh"
+  `include "test_clip_after_hold.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -181,6 +182,7 @@ package tic_tests_pkg;
       "apb_reset_batch": apb_reset_batch(env);
       "abort_rollback_done": abort_rollback_done(env);
       "clip_count_in_hold": clip_count_in_hold(env);
+      "clip_after_hold": clip_after_hold(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
