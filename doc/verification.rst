@@ -235,6 +235,10 @@ Top-level tests
        interference abort. One more clip falls on a beat between the fall of
        the hold and the next guard, which is not accumulated, so no abort
        follows.
+   * - ``held_mode_change_gated``
+     - an interference abort early in a sub-block and a change to 8-way mode
+       written after the estimator clock has stopped in the hold. When the
+       gate reopens at the next guard, no estimator accumulates a beat.
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``

@@ -75,6 +75,7 @@ TESTS=(
   "abort_rollback_done 911"
   "clip_count_in_hold 913"
   "clip_after_hold 917"
+  "held_mode_change_gated 919"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

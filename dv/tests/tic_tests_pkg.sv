@@ -119,6 +119,7 @@ package tic_tests_pkg;
   `include "test_abort_rollback_done.svh"
   `include "test_clip_count_in_hold.svh"
   `include "test_clip_after_hold.svh"
+  `include "test_held_mode_change_gated.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -183,6 +184,7 @@ package tic_tests_pkg;
       "abort_rollback_done": abort_rollback_done(env);
       "clip_count_in_hold": clip_count_in_hold(env);
       "clip_after_hold": clip_after_hold(env);
+      "held_mode_change_gated": held_mode_change_gated(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
