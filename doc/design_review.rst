@@ -120,7 +120,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        accumulation.
      - minor
      - Host commits are deferred to the next guard and merged.
-     - ``test_cal_commit``, ``dv/unit/regs``
+     - ``test_cal_commit``, ``dv/unit/regs``, ``test_cal_collide`` (commit,
+       override, stage and rollback writes from two clocks before to two
+       after the commit point, each with the outcome of its own clock)
    * - 12
      - An impulse spreads through the cascade into neighbours sent as
        qualified.

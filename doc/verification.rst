@@ -113,6 +113,20 @@ Top-level tests
      - a commit and a rollback while an interference train holds the framer
        off for three batch periods each swap within 128 clocks, and the loop
        resumes after the train
+   * - ``cal_collide``
+     - the collisions of "Where requests meet" in ``doc/interface.rst`` at
+       depth 2^12, each written on its exact clock from the framer timing or
+       swept over the clocks around it: a second ``APPLY``, an ``OVR_GAIN``
+       write and a ``STAGE`` write two clocks before to two after a commit
+       point, a second ``ROLLBACK`` and a single one around a commit point, a
+       host rollback at the commit point of a rejected update under
+       ``ROLLBACK_AUTO``, an abort with a host rollback written the clock
+       before, aborts one and nine clocks after the commit point of a rejected
+       update, aborts two clocks before to two after the swap of an update
+       that reaches track, and aborts around commit points that disable
+       calibration or change the mode. Each outcome (store and bank,
+       ``STATUS``, ``COMMIT_PENDING``, counters and interrupt bits) against the
+       scoreboard's model, which takes every register write with its clock.
    * - ``latency``
      - latency of 53 clocks in both modes and after each reset
    * - ``reset_core``, ``reset_apb``
@@ -348,6 +362,18 @@ the specification bounds but does not fix, so the model follows the framer's
 Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
+
+Host requests are modelled to the clock. The commit point of a guard is the
+clock in which its first beat leaves the framer (``INGEST_LATENCY`` after the
+beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
+``ROLLBACK`` written before it as one rollback and one load, with the
+register image of that clock. An update's outcome is placed in the clock
+after the swap that u_coef shows, because the specification bounds that swap
+but does not fix it. An abort whose clock is not later than that swap comes
+first, so the state the hold returns to is the one before the update. An
+abort in the clock of a commit point that disables calibration or changes the
+mode leaves the state to the commit, and no abort may follow a disabling
+commit point.
 
 Formal proofs
 -------------

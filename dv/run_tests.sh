@@ -41,6 +41,7 @@ TESTS=(
   "cal_rollback_abort 379"
   "cal_offset_track 383"
   "cal_commit_held 389"
+  "cal_collide 397"
   "converge 706"
   "converge 707"
   "converge 711"

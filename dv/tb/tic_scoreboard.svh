@@ -41,6 +41,13 @@ class tic_scoreboard;
     string what;
   } request_t;
 
+  // register image after a write whose access clock is cycle
+  typedef struct {
+    int unsigned cycle;
+    applied_t applied;
+    store_t ovr;
+  } image_t;
+
   typedef struct {
     int unsigned cycle;
     batch_cfg_t  cfg;
@@ -149,6 +156,7 @@ class tic_scoreboard;
   store_t store;
   request_t requests[$];
   request_t after_reset_requests[$];
+  image_t image_log[$];  // requested settings and OVR_* by write, for clock-exact commits
   applied_t release_applied;
   int unsigned release_cycle;
   bit released;
@@ -216,6 +224,14 @@ class tic_scoreboard;
   int unsigned last_update_guard;  // input cycle at which the model took the last update
   bit last_update_rolled_back;
   int unsigned rollbacks_modelled;
+  int unsigned last_point;  // commit point of the last host commit taken at a guard
+  bit last_point_restart;  // that commit disabled calibration or changed the mode
+  cal_state_e pre_update_state;  // state machine before the last update's outcome
+  cal_state_e pre_update_resume;
+  int pre_update_run;
+  int unsigned popped_swap;  // swap clock of the last swap taken from the design probe
+  int unsigned last_swapped_guard;  // guard of the last update seen on the output
+  int unsigned last_update_swap;  // and the clock of its swap
 
   // EXPECTED EVENTS
   event_t events[EV_COUNT][$];
@@ -375,6 +391,23 @@ class tic_scoreboard;
       requests.push_back(r);
       take_idle_requests();
     end
+  endfunction
+
+  // A test that writes registers close to a commit point logs every write here, and the
+  // commit point then takes the image of its own clock instead of the one given with the request.
+  function void image_write(int unsigned cycle, applied_t requested, store_t ovr);
+    image_t entry;
+    entry.cycle = cycle;
+    entry.applied = requested;
+    entry.ovr = ovr;
+    image_log.push_back(entry);
+  endfunction
+
+  protected function void image_at(int unsigned point, ref request_t r);
+    while (image_log.size() > 1 && image_log[1].cycle < point) void'(image_log.pop_front());
+    if (image_log.size() == 0 || image_log[0].cycle >= point) return;
+    r.applied = image_log[0].applied;
+    r.ovr = image_log[0].ovr;
   endfunction
 
   function void set_batch_schedule(int unsigned origin, int unsigned period);
@@ -671,6 +704,15 @@ class tic_scoreboard;
              cycle, c.what, c.write_cycle);
     last_epoch = epoch;
     check_design_swap(c, epoch);
+    if (c.update) begin
+      last_swapped_guard = c.guard;
+      last_update_swap = popped_swap;
+      if (abort_before_outcome(c, popped_swap)) begin
+        c.entered_track = 1'b0;
+        c.entered_hold = 1'b0;
+        c.state_after = c.state_before;
+      end
+    end
     swap_events(c, stamp_cycle);
 
     // swap bound, measured on the input clock of the first beat of the new bank
@@ -726,6 +768,7 @@ class tic_scoreboard;
       return;
     end
     d = design_swaps.pop_front();
+    popped_swap = d.cycle - 1;
     store_checks++;
     if (d.epoch != epoch)
       tb_fail($sformatf(
@@ -1230,7 +1273,7 @@ class tic_scoreboard;
     end
     for (int unsigned q = c + 2; q <= c + ABORT_DELAY_MAX; q++)
     if (hold_probe.exists(q) && hold_probe[q]) hold_in_force = 1'b1;
-    if (!matched && !hold_in_force)
+    if (!matched && !hold_in_force && !off_due(c + ABORT_DELAY_MAX))
       tb_fail($sformatf(
               "sb: causes %b in the beat of input cycle %0d, no abort or hold follows by cycle %0d",
               causes,
@@ -1267,7 +1310,24 @@ class tic_scoreboard;
     log_event(EV_ABORT, q - 2, q + 8);
     for (int i = 0; i < NUM_CAUSES; i++)
     if (causes[i]) log_event(event_e'(int'(EV_ABORT_CLIP) + i), q - 2, q + 8);
-    outcome = fsm.abort();
+
+    // COMMIT OR UPDATE OUTCOME IN THE SAME CLOCK
+    // A commit point in the clock of the abort that disables calibration or changes the mode
+    // leaves the state to the commit, and once calibration is off no abort may come. An update
+    // whose outcome is not in force before the abort's clock leaves the state in hold.
+    if (!applied.cal_en) begin
+      if (q != last_point || !last_point_restart)
+        tb_fail($sformatf("sb: the design aborts in cycle %0d with calibration off", q));
+      hold_from = q;
+      return;
+    end
+    if (q == last_point && last_point_restart) outcome = '0;
+    else begin
+      undo_running_outcome(q);
+      prior_state = fsm.state;
+      abort_origin = prior_state;
+      outcome = fsm.abort();
+    end
     log_event(EV_HOLD, q - 2, q + 24, longint'(outcome.entered_hold));
     if (fsm.state != prior_state) log_state(q - 2, q + 24, fsm.state);
     // An update taken at the guard start may not have swapped yet, so the design can still be
@@ -1305,6 +1365,12 @@ class tic_scoreboard;
       entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
+      // a host rollback pending at the abort merges with it
+      while (requests.size() != 0 && requests[0].rollback && !requests[0].apply &&
+             requests[0].write_cycle < q) begin
+        request_t r = requests.pop_front();
+        entry.what = {entry.what, " + ", r.what};
+      end
       rollback_store(applied, q);
       entry.state_after = fsm.state;
       entry.store = store;
@@ -1313,6 +1379,49 @@ class tic_scoreboard;
       push_swap(entry);
     end
     take_idle_requests(q);
+  endfunction
+
+  // The outcome of an update takes effect in the clock after its swap, so an abort whose own
+  // clock is not later than the swap comes first, and the update then leaves the state in hold.
+  protected function void undo_running_outcome(int unsigned q);
+    int unsigned swap_clock = q + 1000;
+    if (updates_done == 0 || q < last_update_guard + INGEST_LATENCY) return;
+    if (last_swapped_guard == last_update_guard) swap_clock = last_update_swap;
+    foreach (pending[i])
+    if (pending[i].update && pending[i].guard == last_update_guard) begin
+      if (design_swaps.size() > i) swap_clock = design_swaps[i].cycle - 1;
+      if (swap_clock >= q) begin
+        pending[i].entered_track = 1'b0;
+        pending[i].entered_hold = 1'b0;
+        pending[i].state_after = pending[i].state_before;
+      end
+    end
+    if (swap_clock < q) return;
+    fsm.state = pre_update_state;
+    fsm.resume = pre_update_resume;
+    fsm.run = pre_update_run;
+    $display("[%0d] sb: abort in cycle %0d comes before the outcome of the update at guard %0d",
+             last_cycle, q, last_update_guard);
+  endfunction
+
+  // an abort from the update's commit point up to its swap, which may already be on the output
+  protected function bit abort_before_outcome(commit_t c, int unsigned swap_clock);
+    if (!c.update || c.accum_first > c.guard + GUARD_CLOCKS + 1) return 1'b0;
+    for (int unsigned q = c.guard + INGEST_LATENCY; q <= swap_clock; q++)
+    if (abort_probe.exists(q)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a commit that disables calibration takes its commit point by this clock
+  protected function bit off_due(int unsigned upto);
+    int unsigned point;
+    if (!sched_on) return 1'b0;
+    point = last_at + 1 + INGEST_LATENCY + ((seg_mode == MODE_8WAY) ? 1 : 0);
+    if (point > upto) return 1'b0;
+    foreach (requests[i])
+    if (requests[i].apply && !requests[i].applied.cal_en && requests[i].write_cycle < point)
+      return 1'b1;
+    return 1'b0;
   endfunction
 
   protected function void update_alone(int unsigned c);
@@ -1382,38 +1491,46 @@ class tic_scoreboard;
     bit rolled_back = 1'b0;
     bit applied_commit = 1'b0;
     string took_what = "";
+    request_t merged;
+    int unsigned point = c + INGEST_LATENCY + ((seg_mode == MODE_8WAY) ? 1 : 0);
 
     // HOST COMMITS AND ROLLBACKS
-    while (requests.size() != 0 && (requests[0].write_cycle < c || requests[0].at_release)) begin
+    // The commit point is the clock in which the first guard beat leaves the framer. Every
+    // request written before it merges into one rollback, then one load with the settings and
+    // OVR_* of that clock. A write in that clock or later waits for the next commit point.
+    while (requests.size() != 0 && (requests[0].write_cycle < point || requests[0].at_release))
+    begin
       request_t r = requests.pop_front();
-      if (!r.at_release && r.write_cycle + 8 >= c)
-        tb_fail($sformatf(
-                "sb: %s written in cycle %0d, within 8 clocks of the guard start at %0d, is not predicted",
-                r.what,
-                r.write_cycle,
-                c
-                ));
-      if (r.apply) begin
-        mode_change |= r.applied.mode != applied.mode;
-        disabled |= !r.applied.cal_en;
+      if (!took) merged = r;
+      else begin
+        merged.rollback |= r.rollback;
+        merged.at_release |= r.at_release;
+        merged.write_cycle = r.write_cycle;
+        if (r.apply) begin
+          merged.applied = r.applied;
+          merged.ovr = r.ovr;
+        end
+        merged.apply |= r.apply;
       end
       took_what = (took_what == "") ? r.what : {took_what, " + ", r.what};
-      entry.write_cycle = r.write_cycle;
-      // a rollback that waits for a mode switch acts in the drain with the load
-      take_request(r);
-      rolled_back |= r.rollback;
-      applied_commit |= r.apply;
       took = 1'b1;
+    end
+    if (took) begin
+      if (merged.apply) begin
+        image_at(point, merged);
+        mode_change = merged.applied.mode != applied.mode;
+        disabled = !merged.applied.cal_en;
+      end
+      entry.write_cycle = merged.write_cycle;
+      // a rollback that waits for a mode switch acts in the drain with the load
+      take_request(merged);
+      rolled_back = merged.rollback;
+      applied_commit = merged.apply;
+      last_point = point;
+      last_point_restart = mode_change || disabled;
     end
     entry.rollback = rolled_back;
     entry.commit_done = applied_commit;
-    if (requests.size() != 0 && requests[0].write_cycle < c + 8)
-      tb_fail($sformatf(
-              "sb: %s written in cycle %0d, within 8 clocks after the guard start at %0d, is not predicted",
-              requests[0].what,
-              requests[0].write_cycle,
-              c
-              ));
 
     foreach (settings[i])
     if (settings[i].cycle < c + 8 && (settings[i].cfg != live.cfg || settings[i].qual != live.qual))
@@ -1551,6 +1668,9 @@ class tic_scoreboard;
     entry.update = 1'b1;
     entry.batch = update_batch;
     entry.rejected = update.rejected;
+    pre_update_state = fsm.state;
+    pre_update_resume = fsm.resume;
+    pre_update_run = fsm.run;
     outcome = fsm.update(update.converged, update.rejected);
     entry.entered_track = outcome.entered_track;
     entry.entered_hold = outcome.entered_hold;
