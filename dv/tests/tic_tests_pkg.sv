@@ -114,6 +114,7 @@ package tic_tests_pkg;
   `include "test_irq.svh"
   `include "test_capture.svh"
   `include "test_duty.svh"
+  `include "test_soak_cal.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -172,6 +173,7 @@ package tic_tests_pkg;
       "capture_reset": test_capture_reset(env);
       "capture_slip": test_capture_slip(env);
       "duty": test_duty(env);
+      "soak_cal": test_soak_cal(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
