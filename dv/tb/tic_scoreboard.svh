@@ -956,10 +956,39 @@ class tic_scoreboard;
   // Requests are taken in order. With calibration off the commit point follows the write, so a
   // request is taken at once. While calibrating it waits for the next guard start, and while the
   // framer is held off it is taken when the model reaches its write.
-  protected function void take_idle_requests(int unsigned upto = 0);
+  // While the framer is held, every request written before the commit point acts at that point
+  // with one swap, together with the rollback of an abort that finds them pending. The commit
+  // point is given for the idle bound, when it comes later than the writes.
+  protected function void take_idle_requests(int unsigned upto = 0, bit abort_rollback = 1'b0,
+                                             int unsigned point = 0);
     while (requests.size() != 0 && !reset_pending &&
            (!applied.cal_en || (held && requests[0].write_cycle < upto))) begin
       request_t r = requests.pop_front();
+      if (held && applied.cal_en) begin
+        while (requests.size() != 0 && requests[0].write_cycle < upto) begin
+          request_t next = requests.pop_front();
+          next.what = {r.what, " + ", next.what};
+          if (next.apply) next.rollback |= r.rollback;
+          else begin
+            next.applied = r.applied;
+            next.ovr = r.ovr;
+            next.apply = r.apply;
+            next.rollback = 1'b1;
+            next.at_release = r.at_release;
+          end
+          r = next;
+        end
+        if (abort_rollback) r.what = {r.what, " + automatic rollback"};
+        r.rollback |= abort_rollback;
+        abort_rollback = 1'b0;
+        if (point > r.write_cycle) r.write_cycle = point;
+      end
+      take_one_request(r);
+    end
+  endfunction
+
+  protected function void take_one_request(request_t r);
+    begin
       commit_t c = blank_commit();
       bit was_enabled = applied.cal_en;
       bit mode_change = r.apply && r.applied.mode != applied.mode;
@@ -1255,6 +1284,8 @@ class tic_scoreboard;
     tic_ref_cal_pkg::ref_cal_events_t outcome;
     cal_state_e prior_state = fsm.state;
     cause_mask_t causes = abort_claim.exists(q) ? abort_claim[q] : '0;
+    int unsigned point;
+    bit merge_rollback;
     aborts_seen++;
     abort_origin = prior_state;
     if (!abort_claim.exists(q))
@@ -1300,7 +1331,11 @@ class tic_scoreboard;
     // ROLLBACK
     // The abort's rollback waits for an update that is still running, and a rejected update's own
     // rollback serves it.
-    if (applied.rollback_auto && !(running_update(q) && last_update_rolled_back)) begin
+    point = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
+    merge_rollback = requests.size() != 0 && requests[0].write_cycle < q && applied.rollback_auto &&
+        !(running_update(q) && last_update_rolled_back);
+    if (applied.rollback_auto && !(running_update(q) && last_update_rolled_back) &&
+        !merge_rollback) begin
       commit_t entry = blank_commit();
       entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
       entry.rollback = 1'b1;
@@ -1312,7 +1347,7 @@ class tic_scoreboard;
       set_fitness(entry);
       push_swap(entry);
     end
-    take_idle_requests(q);
+    take_idle_requests(q, merge_rollback, point);
   endfunction
 
   protected function void update_alone(int unsigned c);
@@ -1345,7 +1380,9 @@ class tic_scoreboard;
     int unsigned latest = last_dirty + GOCORR_LATENCY + 2 * GUARD_CLOCKS + 11;
     if (hold_probe.exists(probe) && hold_probe[probe])
       tb_fail($sformatf("sb: the framer starts a guard at input cycle %0d with the hold high", g));
-    if (g < last_dirty + GUARD_CLOCKS)
+    // A beat disturbed just before the guard reaches tic_qual after the framer has started it,
+    // and its abort then restarts that guard.
+    if (g < last_dirty + GUARD_CLOCKS && g >= last_dirty + GOCORR_LATENCY + 6)
       tb_fail($sformatf(
               "sb: the framer starts a guard at input cycle %0d, less than a clean sub-block after the disturbed beat at %0d",
               g,
@@ -1382,6 +1419,7 @@ class tic_scoreboard;
     bit rolled_back = 1'b0;
     bit applied_commit = 1'b0;
     string took_what = "";
+    request_t merged;
 
     // HOST COMMITS AND ROLLBACKS
     while (requests.size() != 0 && (requests[0].write_cycle < c || requests[0].at_release)) begin
@@ -1393,17 +1431,24 @@ class tic_scoreboard;
                 r.write_cycle,
                 c
                 ));
-      if (r.apply) begin
-        mode_change |= r.applied.mode != applied.mode;
-        disabled |= !r.applied.cal_en;
-      end
       took_what = (took_what == "") ? r.what : {took_what, " + ", r.what};
       entry.write_cycle = r.write_cycle;
-      // a rollback that waits for a mode switch acts in the drain with the load
-      take_request(r);
+      // Requests pending at one commit point act once, with the settings and override values
+      // of that clock, which are those of the last write.
+      if (r.apply || !took) merged = r;
       rolled_back |= r.rollback;
       applied_commit |= r.apply;
       took = 1'b1;
+    end
+    if (took) begin
+      merged.apply = applied_commit;
+      merged.rollback = rolled_back;
+      if (merged.apply) begin
+        mode_change = merged.applied.mode != applied.mode;
+        disabled = !merged.applied.cal_en;
+      end
+      // a rollback that waits for a mode switch acts in the drain with the load
+      take_request(merged);
     end
     entry.rollback = rolled_back;
     entry.commit_done = applied_commit;
