@@ -126,6 +126,20 @@ Top-level tests
        8-way mode
    * - ``soak``
      - a random mix of the above on two seeds
+   * - ``soak_cal``
+     - the loop from reset at depth 2^12 under a seeded random mix, placed at
+       random offsets from guard starts, batch ends and update swaps: commits
+       of random ``MU``, leakage, ``CONV``, ``QUAL_*``, bounds that include the
+       neutral values, slew limits, stage controls, ``BATCH.DUTY`` 0 to 3 and
+       ``ROLLBACK_AUTO``, merged commits, host rollbacks, ``APPLY`` with
+       ``ROLLBACK``, mode switches both ways, disables, interference pulses and
+       trains, clip bursts, impulses, the input switched off, phase slips and
+       glitches, ``adc_valid`` drops, ``test_mode_i`` toggles, each reset alone
+       with an APB transfer in the first clock after it, and host captures with
+       their words checked. Every beat is checked by the scoreboard, and
+       ``LIVE_*``, ``STATUS``, the counters and the interrupt bits are compared
+       with its model at quiet points. The limits of the mix are in
+       "Calibration soak" below.
    * - ``sb_selfcheck``
      - the scoreboard reports a deliberately wrong bank
    * - ``converge``
@@ -348,6 +362,30 @@ the specification bounds but does not fix, so the model follows the framer's
 Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
+
+Calibration soak
+----------------
+
+``soak_cal`` keeps to what the scoreboard's model can place. Where the
+specification defines an outcome that the model does not follow to the clock,
+the mix leaves the case out:
+
+* Every ``COMMIT`` write and every write of the batch settings keeps 12
+  clocks from a guard start, because the model fails a write within 8 clocks
+  of one.
+* Batch settings are written only while batches run or with calibration off,
+  never while the framer is held or before the first guard after an enable,
+  a reset or a drain, because that guard start is not predicted.
+* A commit is written while another is pending only while batches run and at
+  least 400 clocks before the next guard start, so that the register writes
+  before it cannot straddle the commit point. With calibration off or while
+  held, the next commit waits for the swap of the last.
+* The register file reset is placed only with no commit pending and no guard
+  start within 72 clocks, because it changes the batch settings at once.
+* Capture words are compared only when no commit is pending and no clock of
+  the capture's span has ``adc_valid`` low.
+* ``LIVE_*`` is compared only with no commit, rollback or update in flight,
+  no disturbance within 600 clocks and no guard start near the reads.
 
 Formal proofs
 -------------
