@@ -707,10 +707,13 @@ class tic_scoreboard;
     if (c.update) begin
       last_swapped_guard = c.guard;
       last_update_swap = popped_swap;
+      // the bank of an update whose outcome an abort overtook is never fit
       if (abort_before_outcome(c, popped_swap)) begin
         c.entered_track = 1'b0;
         c.entered_hold = 1'b0;
         c.state_after = c.state_before;
+        c.coef_ok = 0;
+        coef_ok_of_epoch[epoch] = 0;
       end
     end
     swap_events(c, stamp_cycle);
@@ -1056,6 +1059,8 @@ class tic_scoreboard;
         sched_wait_origin = 1'b1;
         origin_after_gap = mode_change;
         enable_cycle = r.write_cycle;
+        // the first period after an enable or a drain is active, also when a hold outlasts it
+        active_due = 1'b1;
       end
       if (mode_change) begin
         next_mode = applied.mode;
@@ -1081,8 +1086,36 @@ class tic_scoreboard;
   // rollback first and load second, both with the settings applied at that point
   protected function void take_request(request_t r);
     applied_t settings_in_force = r.apply ? r.applied : applied;
+    if (r.rollback && r.apply) begin
+      rollback_and_load(r);
+      return;
+    end
     if (r.rollback) rollback_store(settings_in_force, r.write_cycle);
     if (r.apply) load_store(r);
+  endfunction
+
+  // A rollback with a load gives every value once, from last-good, the override or the store,
+  // and clamps it once, so an override value replaces the present one before the clamp counts.
+  protected function void rollback_and_load(request_t r);
+    store_t result;
+    int clamps = 0;
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      chan_param_t value = store[m];
+      if (r.applied.stages.gain == STAGE_AUTO) value.gain = last_good[m].gain;
+      if (r.applied.stages.offset == STAGE_AUTO) value.offset = last_good[m].offset;
+      if (r.applied.stages.skew == STAGE_AUTO) value.skew = last_good[m].skew;
+      if (r.applied.stages.gain == STAGE_OVERRIDE) value.gain = r.ovr[m].gain;
+      if (r.applied.stages.offset == STAGE_OVERRIDE) value.offset = r.ovr[m].offset;
+      if (r.applied.stages.skew == STAGE_OVERRIDE) value.skew = r.ovr[m].skew;
+      result[m] = ref_clamp_param(value, r.applied.bounds);
+      clamps += int'(value.gain != result[m].gain) + int'(value.offset != result[m].offset) +
+          int'(value.skew != result[m].skew);
+    end
+    store = result;
+    applied = r.applied;
+    last_commit_clamps = clamps;
+    log_event(EV_CLAMP, r.write_cycle, r.write_cycle + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, clamps);
+    rollbacks_modelled++;
   endfunction
 
   protected function void rollback_store(applied_t settings_in_force, int unsigned lo);
@@ -1138,7 +1171,8 @@ class tic_scoreboard;
                 c,
                 segment_first_clock
                 ));
-      else if (!origin_after_gap && (c < enable_cycle || c > enable_cycle + COMMIT_IDLE_CLOCKS + 8))
+      else if (!origin_after_gap && (c + INGEST_LATENCY < enable_cycle ||
+                                     c > enable_cycle + COMMIT_IDLE_CLOCKS + 8))
         tb_fail($sformatf(
                 "sb: first batch after enabling calibration in cycle %0d starts at input cycle %0d",
                 enable_cycle,
@@ -1423,6 +1457,7 @@ class tic_scoreboard;
         pending[i].entered_track = 1'b0;
         pending[i].entered_hold = 1'b0;
         pending[i].state_after = pending[i].state_before;
+        pending[i].coef_ok = 0;
       end
     end
     if (swap_clock < q) return;
@@ -1553,7 +1588,9 @@ class tic_scoreboard;
         disabled = !merged.applied.cal_en;
       end
       entry.write_cycle = merged.write_cycle;
-      // a rollback that waits for a mode switch acts in the drain with the load
+      // a rollback that waits for a mode switch acts in the drain with the load, and its clamps
+      // count from the commit point
+      merged.write_cycle = c;
       take_request(merged);
       rolled_back = merged.rollback;
       applied_commit = merged.apply;
