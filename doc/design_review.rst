@@ -120,9 +120,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        accumulation.
      - minor
      - Host commits are deferred to the next guard and merged.
-     - ``test_cal_commit``, ``dv/unit/regs``, ``test_cal_collide`` (commit,
-       override, stage and rollback writes from two clocks before to two
-       after the commit point, each with the outcome of its own clock)
+     - ``test_cal_commit``, ``dv/unit/regs``, ``test_cal_collide`` (commits,
+       rollbacks and override and stage writes around the commit point, each
+       with the outcome of its own clock)
    * - 12
      - An impulse spreads through the cascade into neighbours sent as
        qualified.
@@ -176,7 +176,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        through the two-batch convergence test after a reset or mode change.
      - ``test_cal_track_rule`` (a hold from acquire and each mode switch
        need two converged updates), ``test_cal_hold`` (an abort in acquire
-       returns to acquire), ``test_mode_switch`` (after each switch no beat
+       returns to acquire), ``test_cal_collide_abort`` (an abort up to the
+       clock of the swap of the update that would enter track returns to
+       acquire), ``test_mode_switch`` (after each switch no beat
        is qualified before the bank of the second converged update in the
        new mode), each with the state and the qualified flag checked
        against the model
@@ -213,7 +215,8 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - With no batch accumulating, commits apply within the idle bound.
      - ``dv/unit/regs`` (idle bound with calibration off),
        ``test_cal_commit_held`` (a commit and a rollback during a held-off
-       framer)
+       framer), ``test_cal_collide_merge`` (an abort's rollback merged with a
+       pending host rollback)
    * - 23
      - Duty cycling gates the impulse detector, so impulses in idle periods
        leave as qualified.

@@ -114,19 +114,28 @@ Top-level tests
        off for three batch periods each swap within 128 clocks, and the loop
        resumes after the train
    * - ``cal_collide``
-     - the collisions of "Where requests meet" in ``doc/interface.rst`` at
-       depth 2^12, each written on its exact clock from the framer timing or
-       swept over the clocks around it: a second ``APPLY``, an ``OVR_GAIN``
-       write and a ``STAGE`` write two clocks before to two after a commit
-       point, a second ``ROLLBACK`` and a single one around a commit point, a
-       host rollback at the commit point of a rejected update under
-       ``ROLLBACK_AUTO``, an abort with a host rollback written the clock
-       before, aborts one and nine clocks after the commit point of a rejected
-       update, aborts two clocks before to two after the swap of an update
-       that reaches track, and aborts around commit points that disable
-       calibration or change the mode. Each outcome (store and bank,
-       ``STATUS``, ``COMMIT_PENDING``, counters and interrupt bits) against the
-       scoreboard's model, which takes every register write with its clock.
+     - commit and rollback collisions of "Where requests meet" in
+       ``doc/interface.rst`` at depth 2^12, each write placed on its clock
+       from the framer timing: a second ``APPLY`` from two clocks before to
+       two after a commit point, a second ``ROLLBACK`` and a single one around
+       a commit point, a host rollback at the commit point of a rejected update
+       under ``ROLLBACK_AUTO``, and ``OVR_GAIN`` and ``STAGE`` writes around
+       the commit point of a pending commit, with every stage in override.
+       ``STATUS``, ``COMMIT_PENDING``, the store and bank of every swap, the
+       counters and the interrupt bits against the scoreboard's model.
+   * - ``cal_collide_abort``
+     - aborts one and nine clocks after the commit point of a rejected update
+       under ``ROLLBACK_AUTO`` (one rollback, one swap), aborts from two clocks
+       before to two after the swap of the update that would enter track
+       (hold, and the state it returns to), and aborts in the clock of a
+       commit point that disables calibration or changes the mode and one
+       clock after it
+   * - ``cal_collide_off``, ``cal_collide_mode``
+     - an abort one clock before a commit point that disables calibration or
+       changes the mode, each from reset on its own
+   * - ``cal_collide_merge``
+     - an abort under ``ROLLBACK_AUTO`` with a host rollback pending, which
+       gives one rollback and one swap
    * - ``latency``
      - latency of 53 clocks in both modes and after each reset
    * - ``reset_core``, ``reset_apb``

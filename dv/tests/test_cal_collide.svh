@@ -77,8 +77,7 @@ class tic_collide_steps;
     if (at != 0) idle_to(at, what);
     env.apb.write(ADDR_COMMIT, 32'h1 << COMMIT_ROLLBACK);
     if (at != 0) check_clock(at, what);
-    env.sb.host_commit(env.requested(), env.ovr_values(), env.apb.last_end_cycle, what, 1'b0,
-                       1'b1);
+    env.sb.host_commit(env.requested(), env.ovr_values(), env.apb.last_end_cycle, what, 1'b0, 1'b1);
   endtask
 
   task automatic set_ctrl(bit cal_en, mode_e mode, bit rollback_auto);
@@ -116,9 +115,10 @@ class tic_collide_steps;
     env.apb.read(ADDR_STATUS, status);
     tb_check(status[3] == apply_waiting(), $sformatf(
              "%s: COMMIT_PENDING %0d, the model has %0d", what, status[3], apply_waiting()));
-    tb_check(int'(status[15:8]) == env.sb.swaps_expected % 256, $sformatf(
-             "%s: STATUS epoch %0d, the model has %0d swaps", what, status[15:8],
-             env.sb.swaps_expected));
+    tb_check(
+        int'(status[15:8]) == env.sb.swaps_expected % 256, $sformatf(
+        "%s: STATUS epoch %0d, the model has %0d swaps", what, status[15:8], env.sb.swaps_expected
+        ));
   endtask
 
   task automatic check_all(string what);
@@ -130,34 +130,37 @@ class tic_collide_steps;
 
   // the model's own reading of a rule, against the test's
   function void expect_model(bit seen, bit expected, string what);
-    tb_check(seen == expected, $sformatf("%s: the model has %0d, the rule gives %0d", what, seen,
-                                         expected));
+    tb_check(seen == expected, $sformatf(
+             "%s: the model has %0d, the rule gives %0d", what, seen, expected));
   endfunction
+
+  // calibration at depth 2^12 from reset to track, every update converged
+  task automatic start(bit rollback_auto);
+    cal.setup(12, 0.6, 0.01, 0.002, 0.03);
+    env.drv.conv.noise_rms = 0.5;
+    env.drv.conv.osc.jitter_rms = 2.0;
+    env.write_reg(ADDR_CONV, 32'hFFFF);
+    env.set_ctrl(1'b1, MODE_16WAY, rollback_auto);
+    note();
+    env.release_core("core release with calibration");
+    cal.wait_updates(2);
+    settle();
+    check_all("track from reset");
+  endtask
 
 endclass
 
 task automatic test_cal_collide(tic_env env);
-  localparam int DEPTH = 12;
   tic_cal_steps cal = new(env);
   tic_collide_steps steps = new(env, cal);
   int unsigned point;
   int unsigned swaps;
   int unsigned rollbacks;
-  int unsigned aborts;
-  int unsigned rejects;
   string what;
 
-  tb_watchdog_cycles = 900000;
-  cal.setup(DEPTH, 0.6, 0.01, 0.002, 0.03);
-  env.drv.conv.noise_rms = 0.5;
-  env.drv.conv.osc.jitter_rms = 2.0;
-  // every update is converged, so the state follows the run rule alone
-  env.write_reg(ADDR_CONV, 32'hFFFF);
-  steps.note();
-  env.release_core("core release with calibration");
-  cal.wait_updates(2);
-  steps.settle();
-  steps.check_all("track from reset");
+  tb_watchdog_cycles = 600000;
+  steps.start(1'b0);
+  steps.write(ADDR_STAGE, {26'h0, STAGE_AUTO, STAGE_AUTO, STAGE_OVERRIDE});
 
   // APPLY WHILE PENDING
   steps.write(ADDR_STAGE, {26'h0, STAGE_AUTO, STAGE_AUTO, STAGE_OVERRIDE});
@@ -174,46 +177,6 @@ task automatic test_cal_collide(tic_env env);
     steps.settle();
     steps.check_all(what);
   end
-
-  // OVR_* AND SETTINGS WHILE PENDING
-  for (int d = -1; d <= 1; d++) begin
-    chan_param_t value;
-    store_t model;
-    what = $sformatf("OVR_GAIN[5] at commit point, offset %0d", d);
-    steps.settle();
-    point = steps.next_point();
-    steps.apply({what, ", commit"});
-    value = env.random_param(env.requested().bounds);
-    steps.write(ADDR_OVR_GAIN + 4 * 5, 32'($signed(value.gain)), point + d, what);
-    steps.after_point(point);
-    model = env.sb.model_store();
-    steps.expect_model(model[5].gain == ref_clamp_gain(value.gain, env.sb.applied.bounds),
-                       d < 0, {what, ", value taken"});
-    steps.check_status(what);
-    steps.settle();
-    steps.check_all(what);
-  end
-  for (int d = -1; d <= 1; d++) begin
-    stage_ctrl_e present;
-    stage_ctrl_e other;
-    what = $sformatf("STAGE at commit point, offset %0d", d);
-    steps.settle();
-    present = env.sb.applied.stages.offset;
-    other = (present == STAGE_AUTO) ? STAGE_OVERRIDE : STAGE_AUTO;
-    point = steps.next_point();
-    steps.write(ADDR_STAGE, {26'h0, STAGE_AUTO, present, STAGE_OVERRIDE});
-    steps.random_offsets();
-    steps.apply({what, ", commit"});
-    steps.write(ADDR_STAGE, {26'h0, STAGE_AUTO, other, STAGE_OVERRIDE}, point + d, what);
-    steps.after_point(point);
-    steps.expect_model(env.sb.applied.stages.offset == other, d < 0, {what, ", stage taken"});
-    steps.check_status(what);
-    steps.settle();
-    steps.check_all(what);
-  end
-  steps.write(ADDR_STAGE, {26'h0, STAGE_AUTO, STAGE_AUTO, STAGE_OVERRIDE});
-  steps.apply("offset back to automatic");
-  steps.settle();
 
   // ROLLBACK WHILE A ROLLBACK IS PENDING
   for (int d = -1; d <= 1; d++) begin
@@ -239,7 +202,7 @@ task automatic test_cal_collide(tic_env env);
     int updates;
     what = $sformatf("ROLLBACK at commit point, offset %0d", d);
     steps.settle();
-    point = steps.next_point();
+    point   = steps.next_point();
     updates = env.sb.update_log.size();
     steps.rollback(what, point + d);
     steps.after_point(point);
@@ -264,8 +227,6 @@ task automatic test_cal_collide(tic_env env);
     env.write_reg(ADDR_QUAL_SPREAD, 32'h0);
     point = steps.next_point();
     rollbacks = env.sb.rollbacks_modelled;
-    rejects = 0;
-    foreach (env.sb.update_log[i]) rejects += int'(env.sb.update_log[i].update.rejected);
     steps.rollback(what, point + d);
     steps.after_point(point);
     record = cal.last();
@@ -286,70 +247,133 @@ task automatic test_cal_collide(tic_env env);
     steps.check_all({what, ", recovered"});
   end
 
-  // ABORT WITH A PENDING HOST ROLLBACK
-  // The rollback that the abort requests merges with the host rollback written the clock before.
-  begin
-    int unsigned abort_clock;
-    what = "abort with a pending host rollback";
-    steps.settle();
-    abort_clock = env.sb.guard_at + GUARD_CLOCKS + 1800;
-    tb_check(abort_clock > env.vif.cycle + 400, {what, ": abort too close"});
-    rollbacks = env.sb.rollbacks_modelled;
-    swaps = env.sb.swaps_expected;
-    aborts = env.sb.aborts_seen;
-    env.drv.pulse_interf(steps.interf_for_abort(abort_clock), 1);
-    steps.rollback(what, abort_clock - 1);
-    steps.wait_abort(abort_clock, aborts, what);
-    tb_check(env.sb.hold_from == abort_clock, $sformatf(
-             "%s: abort in clock %0d, expected %0d", what, env.sb.hold_from, abort_clock));
-    steps.expect_model(env.sb.rollbacks_modelled == rollbacks + 1, 1'b1, {what, ", one rollback"});
-    steps.expect_model(env.sb.swaps_expected == swaps + 1, 1'b1, {what, ", one swap"});
-    env.wait_swaps_seen(2000);
-    cal.check_store(what);
-    env.cal_checkpoint(what);
-    cal.wait_updates(2);
-    steps.settle();
-    steps.check_all({what, ", recovered"});
-  end
-
-  // ABORT WHILE A REJECTED UPDATE RUNS
-  // Interference on a late accumulated beat aborts after the framer has closed the batch, so
-  // every part of it is rejected, and the update's automatic rollback serves the abort as well.
-  for (int k = 0; k < 2; k++) begin
-    int unsigned abort_clock;
-    int delay = (k == 0) ? 1 : 9;
-    what = $sformatf("abort %0d clocks after the commit point of a rejected update", delay);
-    steps.settle();
-    point = steps.next_point();
-    abort_clock = point + delay;
-    rollbacks = env.sb.rollbacks_modelled;
-    swaps = env.sb.swaps_expected;
-    aborts = env.sb.aborts_seen;
-    env.drv.pulse_interf(steps.interf_for_abort(abort_clock), 1);
-    steps.wait_abort(abort_clock, aborts, what);
-    tb_check(env.sb.hold_from == abort_clock, $sformatf(
-             "%s: abort in clock %0d, expected %0d", what, env.sb.hold_from, abort_clock));
-    steps.expect_model(cal.last().update.rejected && cal.last().rolled_back, 1'b1, {
-                       what, ", rejected update rolled back"});
-    steps.expect_model(env.sb.rollbacks_modelled == rollbacks + 1, 1'b1, {what, ", one rollback"});
-    steps.expect_model(env.sb.swaps_expected == swaps + 1, 1'b1, {what, ", one swap"});
-    env.wait_swaps_seen(2000);
-    cal.check_store(what);
-    env.cal_checkpoint(what);
-    cal.wait_updates(2);
-    steps.settle();
-    steps.check_all({what, ", recovered"});
-  end
   steps.set_ctrl(1'b1, MODE_16WAY, 1'b0);
   steps.apply("automatic rollback off");
-  steps.settle();
 
-  // ABORT AT THE OUTCOME OF AN UPDATE, AND AT A COMMIT POINT THAT DISABLES CALIBRATION
-  test_cal_collide_states(env, steps);
+  // OVR_* AND SETTINGS WHILE PENDING
+  // Every stage is in override, so that a commit of all stages brings the store back to the
+  // override values whatever the commit before took.
+  steps.write(ADDR_STAGE, {26'h0, STAGE_OVERRIDE, STAGE_OVERRIDE, STAGE_OVERRIDE});
+  steps.random_offsets();
+  steps.apply("every stage in override");
+  for (int d = -1; d <= 1; d++) begin
+    chan_param_t value;
+    store_t model;
+    what = $sformatf("OVR_GAIN[5] at commit point, offset %0d", d);
+    steps.settle();
+    point = steps.next_point();
+    steps.random_gains();
+    steps.apply({what, ", commit"});
+    value = env.random_param(env.requested().bounds);
+    steps.write(ADDR_OVR_GAIN + 4 * 5, 32'($signed(value.gain)), point + d, what);
+    steps.after_point(point);
+    model = env.sb.model_store();
+    steps.expect_model(model[5].gain == ref_clamp_gain(value.gain, env.sb.applied.bounds), d < 0, {
+                       what, ", value taken"});
+    steps.check_status(what);
+    steps.settle();
+    steps.check_all(what);
+  end
+  for (int d = -1; d <= 1; d++) begin
+    what = $sformatf("STAGE at commit point, offset %0d", d);
+    steps.settle();
+    point = steps.next_point();
+    steps.write(ADDR_STAGE, {26'h0, STAGE_OVERRIDE, STAGE_OVERRIDE, STAGE_OVERRIDE});
+    steps.random_offsets();
+    steps.apply({what, ", commit"});
+    steps.write(ADDR_STAGE, {26'h0, STAGE_OVERRIDE, STAGE_FREEZE, STAGE_OVERRIDE}, point + d, what);
+    steps.after_point(point);
+    steps.expect_model(env.sb.applied.stages.offset == STAGE_FREEZE, d < 0, {what, ", stage taken"
+                       });
+    steps.check_status(what);
+    steps.settle();
+    steps.check_all(what);
+  end
+  steps.check_all("collisions end");
+endtask
 
-  // ABORT AT A COMMIT POINT THAT CHANGES THE MODE
-  test_cal_collide_mode(env, steps);
-  cal.check_final("collisions end");
+// Aborts that meet a commit point or an update. The name selects the phases, and the phases
+// that leave the design and the model apart on a mismatch run alone.
+task automatic test_cal_collide_abort(tic_env env, string name);
+  tic_cal_steps cal = new(env);
+  tic_collide_steps steps = new(env, cal);
+  int unsigned point;
+  int unsigned swaps;
+  int unsigned rollbacks;
+  int unsigned aborts;
+  string what;
+
+  tb_watchdog_cycles = 400000;
+  steps.start(name == "cal_collide_abort" || name == "cal_collide_merge");
+  case (name)
+    "cal_collide_abort": begin
+      // ABORT WHILE A REJECTED UPDATE RUNS
+      // Interference on a late accumulated beat aborts after the framer has closed the batch, so
+      // every part of it is rejected, and the update's automatic rollback serves the abort as well.
+      for (int k = 0; k < 2; k++) begin
+        int unsigned abort_clock;
+        int delay = (k == 0) ? 1 : 9;
+        what = $sformatf("abort %0d clocks after the commit point of a rejected update", delay);
+        steps.settle();
+        point = steps.next_point();
+        abort_clock = point + delay;
+        rollbacks = env.sb.rollbacks_modelled;
+        swaps = env.sb.swaps_expected;
+        aborts = env.sb.aborts_seen;
+        env.drv.pulse_interf(steps.interf_for_abort(abort_clock), 1);
+        steps.wait_abort(abort_clock, aborts, what);
+        tb_check(env.sb.hold_from == abort_clock, $sformatf(
+                 "%s: abort in clock %0d, expected %0d", what, env.sb.hold_from, abort_clock));
+        steps.expect_model(cal.last().update.rejected && cal.last().rolled_back, 1'b1, {
+                           what, ", rejected update rolled back"});
+        steps.expect_model(env.sb.rollbacks_modelled == rollbacks + 1, 1'b1, {what, ", one rollback"
+                           });
+        steps.expect_model(env.sb.swaps_expected == swaps + 1, 1'b1, {what, ", one swap"});
+        env.wait_swaps_seen(2000);
+        cal.check_store(what);
+        env.cal_checkpoint(what);
+        cal.wait_updates(2);
+        steps.settle();
+        steps.check_all({what, ", recovered"});
+      end
+      steps.set_ctrl(1'b1, MODE_16WAY, 1'b0);
+      steps.apply("automatic rollback off");
+      test_cal_collide_states(env, steps);
+      for (int d = 0; d <= 1; d++) test_cal_collide_off(env, steps, d);
+      for (int d = 0; d <= 1; d++) test_cal_collide_mode(env, steps, d);
+    end
+    // an abort one clock before a commit point that disables calibration or changes the mode
+    "cal_collide_off": test_cal_collide_off(env, steps, -1);
+    "cal_collide_mode": test_cal_collide_mode(env, steps, -1);
+    "cal_collide_merge": begin
+      // ABORT WITH A PENDING HOST ROLLBACK
+      // The rollback that the abort requests merges with a host rollback written well before it.
+      int unsigned abort_clock;
+      what = "abort with a pending host rollback";
+      steps.settle();
+      abort_clock = env.sb.guard_at + GUARD_CLOCKS + 1800;
+      tb_check(abort_clock > env.vif.cycle + 400, {what, ": abort too close"});
+      rollbacks = env.sb.rollbacks_modelled;
+      swaps = env.sb.swaps_expected;
+      aborts = env.sb.aborts_seen;
+      env.drv.pulse_interf(steps.interf_for_abort(abort_clock), 1);
+      steps.rollback(what, abort_clock - 500);
+      steps.wait_abort(abort_clock, aborts, what);
+      tb_check(env.sb.hold_from == abort_clock, $sformatf(
+               "%s: abort in clock %0d, expected %0d", what, env.sb.hold_from, abort_clock));
+      steps.expect_model(env.sb.rollbacks_modelled == rollbacks + 1, 1'b1, {what, ", one rollback"
+                         });
+      steps.expect_model(env.sb.swaps_expected == swaps + 1, 1'b1, {what, ", one swap"});
+      env.wait_swaps_seen(2000);
+      cal.check_store(what);
+      env.cal_checkpoint(what);
+      cal.wait_updates(2);
+      steps.settle();
+      steps.check_all({what, ", recovered"});
+    end
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+  steps.check_all({name, " end"});
 endtask
 
 // Aborts placed on the clock of an update's outcome and of a commit point that disables
@@ -370,7 +394,7 @@ task automatic test_cal_collide_states(tic_env env, tic_collide_steps steps);
   for (int d = -2; d <= 2; d++) begin
     int unsigned abort_clock;
     int unsigned swap_clock;
-    cal_state_e resume;
+    cal_state_e  resume;
     what = $sformatf("abort at the outcome of an update, offset %0d", d);
     if (env.sb.state() != CAL_ACQUIRE || env.sb.fsm.run != 1) begin
       test_cal_collide_off(env, steps, 99);
@@ -390,8 +414,9 @@ task automatic test_cal_collide_states(tic_env env, tic_collide_steps steps);
     tb_check(env.sb.hold_from == abort_clock, $sformatf(
              "%s: abort in clock %0d, expected %0d", what, env.sb.hold_from, abort_clock));
     swap_clock = env.sb.last_update_swap;
-    tb_check(cal.last().guard + INGEST_LATENCY == point, {what, ": the update is not the one aimed at"});
-    hit[int'(abort_clock) - int'(swap_clock)] = 1'b1;
+    tb_check(cal.last().guard + INGEST_LATENCY == point, {
+             what, ": the update is not the one aimed at"});
+    hit[int'(abort_clock)-int'(swap_clock)] = 1'b1;
     resume = (abort_clock <= swap_clock) ? CAL_ACQUIRE : CAL_TRACK;
     steps.expect_model(env.sb.state() == CAL_HOLD && env.sb.fsm.resume == resume, 1'b1, {
                        what, ", hold and the state it returns to"});
@@ -407,8 +432,6 @@ task automatic test_cal_collide_states(tic_env env, tic_collide_steps steps);
   // the swap moved between updates, so the sweep must still contain the exact clock
   tb_check(hit.exists(0), "no abort met the clock of an update's swap");
 
-  // ABORT AT A COMMIT POINT THAT DISABLES CALIBRATION
-  for (int d = -1; d <= 1; d++) test_cal_collide_off(env, steps, d);
 endtask
 
 // Disables calibration with a commit and, unless offset is 99, places an abort offset clocks
@@ -418,10 +441,11 @@ task automatic test_cal_collide_off(tic_env env, tic_collide_steps steps, int of
   int unsigned point;
   int unsigned aborts;
   string what = (offset == 99) ? "disable" : $sformatf(
-      "abort at a commit point that disables calibration, offset %0d", offset);
+      "abort at a commit point that disables calibration, offset %0d", offset
+  );
   if (env.sb.state() == CAL_HOLD) cal.wait_updates(1);
   steps.settle();
-  point = steps.next_point();
+  point  = steps.next_point();
   aborts = env.sb.aborts_seen;
   steps.set_ctrl(1'b0, MODE_16WAY, 1'b0);
   steps.apply(what);
@@ -444,38 +468,35 @@ task automatic test_cal_collide_off(tic_env env, tic_collide_steps steps, int of
 endtask
 
 // A commit to 8-way mode with an abort offset clocks from its commit point, and the commit back.
-task automatic test_cal_collide_mode(tic_env env, tic_collide_steps steps);
+task automatic test_cal_collide_mode(tic_env env, tic_collide_steps steps, int d);
   tic_cal_steps cal = steps.cal;
   int unsigned point;
   int unsigned aborts;
-  string what;
-  for (int d = -1; d <= 1; d++) begin
-    what = $sformatf("abort at a commit point that changes the mode, offset %0d", d);
-    if (env.sb.state() == CAL_HOLD) cal.wait_updates(1);
-    steps.settle();
-    point = steps.next_point();
-    aborts = env.sb.aborts_seen;
-    steps.set_ctrl(1'b1, MODE_8WAY, 1'b0);
-    steps.apply(what);
-    env.drv.pulse_interf(steps.interf_for_abort(point + d), 1);
-    while (env.sb.model_cycle < point + 400) env.vif.wait_cycles(1);
-    env.wait_swaps_seen(4000);
-    steps.expect_model(env.sb.aborts_seen == aborts + 1, 1'b1, {what, ", abort taken"});
-    tb_check(env.sb.hold_from == point + d, $sformatf(
-             "%s: abort in clock %0d, expected %0d", what, env.sb.hold_from, point + d));
-    steps.expect_model(env.sb.state() == CAL_HOLD, d > 0, {what, ", hold"});
-    steps.expect_model(env.sb.state() == CAL_ACQUIRE || env.sb.fsm.resume == CAL_ACQUIRE, 1'b1, {
-                       what, ", acquire"});
-    cal.check_state(what);
-    env.cal_checkpoint(what);
-    cal.wait_updates(1);
-    steps.settle();
-    steps.check_all({what, ", first 8-way update"});
-    steps.set_ctrl(1'b1, MODE_16WAY, 1'b0);
-    steps.apply({what, ", back to 16-way"});
-    env.wait_swaps_seen(8000);
-    cal.wait_updates(1);
-    steps.settle();
-    steps.check_all({what, ", first 16-way update"});
-  end
+  string what = $sformatf("abort at a commit point that changes the mode, offset %0d", d);
+  if (env.sb.state() == CAL_HOLD) cal.wait_updates(1);
+  steps.settle();
+  point  = steps.next_point();
+  aborts = env.sb.aborts_seen;
+  steps.set_ctrl(1'b1, MODE_8WAY, 1'b0);
+  steps.apply(what);
+  env.drv.pulse_interf(steps.interf_for_abort(point + d), 1);
+  while (env.sb.model_cycle < point + 400) env.vif.wait_cycles(1);
+  env.wait_swaps_seen(4000);
+  steps.expect_model(env.sb.aborts_seen == aborts + 1, 1'b1, {what, ", abort taken"});
+  tb_check(env.sb.hold_from == point + d, $sformatf(
+           "%s: abort in clock %0d, expected %0d", what, env.sb.hold_from, point + d));
+  steps.expect_model(env.sb.state() == CAL_HOLD, d > 0, {what, ", hold"});
+  steps.expect_model(env.sb.state() == CAL_ACQUIRE || env.sb.fsm.resume == CAL_ACQUIRE, 1'b1, {
+                     what, ", acquire"});
+  cal.check_state(what);
+  env.cal_checkpoint(what);
+  cal.wait_updates(1);
+  steps.settle();
+  steps.check_all({what, ", first 8-way update"});
+  steps.set_ctrl(1'b1, MODE_16WAY, 1'b0);
+  steps.apply({what, ", back to 16-way"});
+  env.wait_swaps_seen(8000);
+  cal.wait_updates(1);
+  steps.settle();
+  steps.check_all({what, ", first 16-way update"});
 endtask

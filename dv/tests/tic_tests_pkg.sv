@@ -153,6 +153,8 @@ package tic_tests_pkg;
       "cal_offset_track": test_cal_offset_track(env);
       "cal_commit_held": test_cal_commit_held(env);
       "cal_collide": test_cal_collide(env);
+      "cal_collide_abort", "cal_collide_off", "cal_collide_mode", "cal_collide_merge":
+      test_cal_collide_abort(env, name);
       "converge": test_converge(env);
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);
