@@ -386,7 +386,6 @@ Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
 
-<<<<<<< HEAD
 Host requests are modelled to the clock. The commit point of a guard is the
 clock in which its first beat leaves the framer (``INGEST_LATENCY`` after the
 beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
@@ -397,8 +396,10 @@ but does not fix it. An abort whose clock is not later than that swap comes
 first, so the state the hold returns to is the one before the update. An
 abort in the clock of a commit point that disables calibration or changes the
 mode leaves the state to the commit, and no abort may follow a disabling
-commit point.
-=======
+commit point. The rollback that an abort requests under ``ROLLBACK_AUTO``
+merges with a pending host rollback, while a pending commit without one
+swaps first and the rollback then swaps on its own.
+
 Calibration soak
 ----------------
 
@@ -422,7 +423,6 @@ the mix leaves the case out:
   the capture's span has ``adc_valid`` low.
 * ``LIVE_*`` is compared only with no commit, rollback or update in flight,
   no disturbance within 600 clocks and no guard start near the reads.
->>>>>>> vsoak
 
 Formal proofs
 -------------

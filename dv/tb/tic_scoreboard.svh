@@ -27,6 +27,7 @@ class tic_scoreboard;
     bit entered_hold;
     bit rollback;  // the swap carries a rollback
     bit commit_done;  // the swap carries COMMIT.APPLY
+    int unsigned bound_from;  // a held commit's idle bound counts from here when later than its write
     string what;
   } commit_t;
 
@@ -175,6 +176,7 @@ class tic_scoreboard;
   bit sched_on;
   bit sched_wait_origin;
   int unsigned enable_cycle;  // write of the commit that enabled calibration
+  int unsigned off_until;  // calibration may still be off up to this clock after that write
   int unsigned guard_at;
   int unsigned accum_at;
   int unsigned last_at;
@@ -460,6 +462,7 @@ class tic_scoreboard;
     c.entered_hold = 1'b0;
     c.rollback = 1'b0;
     c.commit_done = 1'b0;
+    c.bound_from = 0;
     c.what = "";
     return c;
   endfunction
@@ -727,8 +730,8 @@ class tic_scoreboard;
               c.write_cycle
               ));
     // a mode change adds the drain between the swap and the first beat of the new bank
-    if (!c.cal_en && stamp_cycle > c.write_cycle + COMMIT_IDLE_CLOCKS +
-                                   (c.mode_change ? MODE_DRAIN_CLOCKS + 2 : 0))
+    if (!c.cal_en && stamp_cycle > ((c.bound_from > c.write_cycle) ? c.bound_from : c.write_cycle) +
+                                   COMMIT_IDLE_CLOCKS + (c.mode_change ? MODE_DRAIN_CLOCKS + 2 : 0))
       tb_fail($sformatf(
               "sb: %s written in cycle %0d swapped at input cycle %0d, later than %0d",
               c.what,
@@ -1039,6 +1042,9 @@ class tic_scoreboard;
       bit was_enabled = applied.cal_en;
       bit mode_change = r.apply && r.applied.mode != applied.mode;
       c.write_cycle = r.write_cycle;
+      // while held, the idle bound counts from the swap of an update still running at the write
+      if (held && was_enabled && running_update(r.write_cycle))
+        c.bound_from = last_update_guard + INGEST_LATENCY + UPDATE_SWAP_CLOCKS;
       c.host = 1'b1;
       c.commit_done = r.apply;
       c.rollback = r.rollback;
@@ -1059,6 +1065,7 @@ class tic_scoreboard;
         sched_wait_origin = 1'b1;
         origin_after_gap = mode_change;
         enable_cycle = r.write_cycle;
+        if (!was_enabled) off_until = r.write_cycle + COMMIT_IDLE_CLOCKS + 1;
         // the first period after an enable or a drain is active, also when a hold outlasts it
         active_due = 1'b1;
       end
@@ -1336,6 +1343,9 @@ class tic_scoreboard;
     end
     for (int unsigned q = c + 2; q <= c + ABORT_DELAY_MAX; q++)
     if (hold_probe.exists(q) && hold_probe[q]) hold_in_force = 1'b1;
+    // The model takes an enabling commit at its write, ahead of the beats it checks, and the
+    // state leaves off only after the commit point, so a cause up to then may find it off.
+    if (c + ABORT_DELAY_MIN <= off_until && c + ABORT_DELAY_MAX >= enable_cycle) matched = 1'b1;
     if (!matched && !hold_in_force && !off_due(c + ABORT_DELAY_MAX))
       tb_fail($sformatf(
               "sb: causes %b in the beat of input cycle %0d, no abort or hold follows by cycle %0d",
@@ -1425,9 +1435,12 @@ class tic_scoreboard;
     // ROLLBACK
     // The abort's rollback waits for an update that is still running, and a rejected update's own
     // rollback serves it.
+    // It merges with a pending host rollback only, and a pending commit without one swaps first.
     point = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
-    merge_rollback = requests.size() != 0 && requests[0].write_cycle < q && applied.rollback_auto &&
-        !(running_update(q) && last_update_rolled_back);
+    merge_rollback = 1'b0;
+    foreach (requests[i]) if (requests[i].rollback && requests[i].write_cycle < q) merge_rollback = 1'b1;
+    merge_rollback &= applied.rollback_auto && !(running_update(q) && last_update_rolled_back);
+    if (!merge_rollback) take_idle_requests(q);
     if (applied.rollback_auto && !(running_update(q) && last_update_rolled_back) &&
         !merge_rollback) begin
       commit_t entry = blank_commit();
@@ -1441,7 +1454,7 @@ class tic_scoreboard;
       set_fitness(entry);
       push_swap(entry);
     end
-    take_idle_requests(q, merge_rollback, point);
+    if (merge_rollback) take_idle_requests(q, 1'b1, point);
   endfunction
 
   // The outcome of an update takes effect in the clock after its swap, so an abort whose own
