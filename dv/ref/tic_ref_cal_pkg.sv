@@ -842,6 +842,56 @@ package tic_ref_cal_pkg;
 
   endclass
 
+  // DUTY CYCLE
+  // Active and idle batch periods of the framer. The count holds the idle periods that reached
+  // their last sample since the last active batch reached its last beat.
+  class tic_ref_duty;
+
+    bit active;  // the period in progress
+    protected int idle_count;
+    protected bit force_next;  // the next period is active whatever the count
+
+    function new();
+      restart();
+    endfunction
+
+    // enable, core reset or drain, so the first period is active
+    function void restart();
+      active = 0;
+      idle_count = 0;
+      force_next = 1;
+    endfunction
+
+    // decision at a guard start, with the DUTY latched there
+    function bit guard_start(int duty);
+      active = force_next || idle_count >= duty;
+      force_next = 0;
+      return active;
+    endfunction
+
+    // the period reached its last sample
+    function void period_end();
+      if (active) idle_count = 0;
+      else if (idle_count < 15) idle_count++;
+    endfunction
+
+    // An abandoned idle period is not counted, an abandoned active one is retried.
+    function void period_abandoned();
+      if (active) force_next = 1;
+    endfunction
+
+    // rejected update, 1 when it turns the idle period in progress active
+    function bit retry(bit in_guard, bit stopped);
+      if (stopped || (!active && !in_guard)) force_next = 1;
+      else if (!active) begin
+        active = 1;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+  endclass
+
   // WHOLE LOOP
   // Statistics close on the beat with batch_last and the skew sums on the last accumulation clock.
   // The update runs once both have closed, and its bank corrects every later beat.

@@ -184,6 +184,8 @@ class tic_scoreboard;
   update_record_t update_log[$];
   bit origin_after_gap;  // the next origin must be the first beat of the next segment
   int unsigned segment_first_clock;
+  tic_ref_cal_pkg::tic_ref_duty duty;
+  bit update_retry;  // the last update had a rejected part
 
   // QUALIFICATION AND ROLLBACK MODEL
   // Cleared, the model expects no abort, hold, qualification reject or CNT_ABORT_* and
@@ -261,6 +263,7 @@ class tic_scoreboard;
     stats = new();
     skew_est = new();
     fsm = new();
+    duty = new();
     qual_check = new();
     last_good = ref_neutral_store();
     batch_copy = ref_neutral_store();
@@ -865,6 +868,7 @@ class tic_scoreboard;
     after_reset_requests.delete();
     if (applied.cal_en) begin
       fsm.restart();
+      duty.restart();
       sched_wait_origin = 1'b1;
       origin_after_gap = 1'b1;
       enable_cycle = release_cycle;
@@ -976,6 +980,7 @@ class tic_scoreboard;
       end else if (applied.cal_en && (!was_enabled || mode_change)) begin
         // enabled, the first batch starts with the first beat after the commit point
         fsm.restart();
+        duty.restart();
         sched_wait_origin = 1'b1;
         origin_after_gap = mode_change;
         enable_cycle = r.write_cycle;
@@ -1103,7 +1108,7 @@ class tic_scoreboard;
       end
 
     // the batch copy of the store is taken with the first accumulated beat
-    if (first_beat) begin
+    if (first_beat && duty.active) begin
       batch_copy = store;
       batch_hit  = 1'b0;
     end
@@ -1125,7 +1130,8 @@ class tic_scoreboard;
       );
       guard_first_due = 1'b0;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
-      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+      if (qual_connected && qual_beat.causes != '0)
+        model_cause(c, qual_beat.causes, accum && duty.active);
     end
 
     // The estimators are idle while calibration is off, and the guard before the first
@@ -1139,7 +1145,8 @@ class tic_scoreboard;
     vec.phase = phases[c];
     clock_first = 1'b0;
     slips_before = skew_est.slips_so_far();
-    skew_closed = skew_est.push_clock(vec, accum, last, skew_abort_due, skew_result);
+    skew_closed = skew_est.push_clock(vec, accum && duty.active, last && duty.active,
+                                      skew_abort_due, skew_result);
     skew_abort_due = 1'b0;
     slips_now = (skew_closed ? skew_result.slips : skew_est.slips_so_far()) - slips_before;
     if (slips_now > 0) log_event(EV_SLIP, c, c + 16, slips_now);
@@ -1153,12 +1160,20 @@ class tic_scoreboard;
       beat.side.slot = 1'b1;
       beat.side.mode = seg_mode;
       beat.side.guard = guard;
-      beat.side.batch_first = first_beat;
-      beat.side.batch_last = last;
+      beat.side.batch_first = first_beat && duty.active;
+      beat.side.batch_last = last && duty.active;
       stats_closed = stats.push_beat(beat, batch_stats);
     end
 
-    if (last) begin
+    // IDLE PERIOD
+    if (last && !duty.active) begin
+      if (last_probe.exists(probe))
+        tb_fail($sformatf("sb: the framer ends an idle period with batch_last at input cycle %0d", c));
+      duty.period_end();
+    end
+
+    if (last && duty.active) begin
+      duty.period_end();
       if (!skew_closed || !stats_closed)
         tb_fail($sformatf("sb: model statistics did not close at input cycle %0d", c));
       if (!last_probe.exists(probe))
@@ -1266,6 +1281,7 @@ class tic_scoreboard;
     if (update_ready) update_alone(q - INGEST_LATENCY);
     if (sched_on && !(c == last_at && last_probe.exists(c + INGEST_LATENCY))) begin
       if (c <= last_at) begin
+        duty.period_abandoned();
         stats.abort();
         skew_abort_due = 1'b1;
         qual_check.end_batch();
@@ -1305,6 +1321,8 @@ class tic_scoreboard;
     entry.accum_first = c + 1000000;
     entry.write_cycle = c;
     entry.what = $sformatf("update of batch %0d after an abort", entry.batch);
+    if (update_retry) void'(duty.retry(1'b0, 1'b1));
+    update_retry = 1'b0;
     entry.state_after = fsm.state;
     entry.store = store;
     entry.bank = ref_build_bank(store, applied);
@@ -1433,14 +1451,18 @@ class tic_scoreboard;
 
     // NEXT BATCH
     if (!disabled && !mode_change) begin
-      batch_index++;
       batch_cfg = live.cfg;
+      if (duty.guard_start(int'(batch_cfg.duty))) batch_index++;
       batch_qual = live.qual;
       guard_at = c;
       accum_at = c + GUARD_CLOCKS;
       last_at = accum_at + (1 << int'(batch_cfg.depth_log2)) - 1;
       batch_period = GUARD_CLOCKS + (1 << int'(batch_cfg.depth_log2));
+
+      // a rejected update ends in this guard and retries an idle period at once
+      if (update_retry && duty.retry(1'b1, 1'b0)) batch_index++;
     end
+    update_retry = 1'b0;
 
     if (took || entry.update) begin
       entry.host = took;
@@ -1468,6 +1490,7 @@ class tic_scoreboard;
       sched_on = 1'b0;
       sched_wait_origin = !disabled;
       origin_after_gap = 1'b1;
+      duty.restart();
       if (mode_change) begin
         next_mode = applied.mode;
         mode_done_due = 1'b1;
@@ -1527,6 +1550,7 @@ class tic_scoreboard;
     entry.update = 1'b1;
     entry.batch = update_batch;
     entry.rejected = update.rejected;
+    update_retry = update.rejected;
     outcome = fsm.update(update.converged, update.rejected);
     entry.entered_track = outcome.entered_track;
     entry.entered_hold = outcome.entered_hold;

@@ -890,6 +890,32 @@ module tic_ref_cal_selftest;
     check(loop.converged, "converged after the last update");
   endtask
 
+  // DUTY CYCLE
+  // Each letter is one period: a completes, i is abandoned, r has a rejected update in its guard.
+  // The expected pattern lists A for active and I for idle periods.
+  task automatic duty_run(int duty, string steps, string expected, string what);
+    tic_ref_duty framer = new();
+    string seen = "";
+    for (int k = 0; k < steps.len(); k++) begin
+      bit active = framer.guard_start(duty);
+      if (steps[k] == "r") active |= framer.retry(1'b1, 1'b0);
+      seen = {seen, active ? "A" : "I"};
+      if (steps[k] == "i") framer.period_abandoned();
+      else framer.period_end();
+    end
+    check(seen == expected, $sformatf("duty %s: %s, expected %s", what, seen, expected));
+  endtask
+
+  task automatic test_duty();
+    duty_run(0, "aaaa", "AAAA", "0 runs every period");
+    duty_run(3, "aaaaaaaaa", "AIIIAIIIA", "3 from the enable");
+    duty_run(3, "aaiaaaa", "AIIIIAI", "3, abandoned idle period not counted");
+    duty_run(3, "iaaaaa", "AAIIIA", "3, abandoned active period retried");
+    duty_run(3, "aaraaaaa", "AIAIIIAI", "3, retry turns the idle guard active");
+    duty_run(3, "aaaara", "AIIIAI", "3, retry in an active period changes nothing");
+    duty_run(15, "aaa", "AII", "15 from the enable");
+  endtask
+
   initial begin
     test_divider();
     test_stats_16();
@@ -904,6 +930,7 @@ module tic_ref_cal_selftest;
     test_rollback();
     test_spread();
     test_qual_check();
+    test_duty();
     // Gain and offset halve at mu = 1/2, so seven updates leave at most 1/128 of the largest
     // initial spread (6 % and 2 % of full scale), and skew is one batch's estimate, within a
     // few times the 6e-5 Ts rms of the float model's worst channel.
