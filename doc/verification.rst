@@ -206,10 +206,13 @@ Top-level tests
        glitched one
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
-       every four batch periods, track, two spur windows in track one active
-       batch apart, a clipped sample in an idle period that clears the
-       qualified bits of exactly the six beats either side, with
-       ``test_mode_i`` toggled through the run and every beat bit-exact
+       every four batch periods (one more for each rejected update), track,
+       two spur windows in track one active batch apart, a clipped sample in
+       an idle period that clears the qualified bits of exactly the six beats
+       either side, an interference pulse in an active batch and a rejected
+       update in track (``QUAL_SPREAD.OFFSET_TRACK = 1``) that each retry the
+       batch in the next period, with ``test_mode_i`` toggled through the run
+       and the framing and every beat bit-exact against the scoreboard
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``

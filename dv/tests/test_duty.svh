@@ -9,6 +9,7 @@ localparam int DUTY_CYCLE = 3;
 localparam int DUTY_RATE_PERIODS = 4 * (DUTY_CYCLE + 1);  // span of the rate count
 localparam int DUTY_MAX_ACTIVE = 10;  // active batches allowed to reach track
 localparam int DUTY_TEST_MODE_CLOCKS = 2900;  // test_mode_i toggles this often
+localparam int DUTY_HOLD_CLOCKS = 600;  // hold after a single disturbed beat, with margin
 
 class tic_duty_steps;
 
@@ -58,13 +59,19 @@ task automatic test_duty(tic_env env);
   tic_cal_steps cal = new(env);
   tic_src_tone tone;
   logic [31:0] batches_before, batches_after, swaps_before, swaps_after;
+  logic [31:0] rejects_before, rejects_after;
+  int unsigned retries;
+  logic [31:0] aborts_before, aborts_after;
+  int unsigned guard_estimate;
+  int unsigned interf_at;
+  int unsigned reject_at;
   cal_state_e state;
   int epoch;
   int active;
   int unsigned swap_at;
   int unsigned clip_at;
 
-  tb_watchdog_cycles = 400000;
+  tb_watchdog_cycles = 500000;
   tone = new(0.7, tic_src_tone::coherent_freq(SWITCH_TONE_BIN, WINDOW_POINTS), 0.2);
   env.drv.kind = tic_adc_driver::SRC_MODEL;
   env.drv.set_source(tone);
@@ -80,18 +87,26 @@ task automatic test_duty(tic_env env);
 
   // RATE
   // One batch and one swap in every DUTY + 1 periods, counted over a whole number of cycles.
+  // An update with a rejected part retries its batch in the next period and restarts the count
+  // there, so every reject in the span can add one batch.
   steps.wait_swap(2 * (DUTY_CYCLE + 1) * steps.period, swap_at);
   tb_check(swap_at != 0, "duty: no update within two duty cycles");
   env.read_counter(CNT_BATCH, batches_before);
   env.read_counter(CNT_SWAP, swaps_before);
+  env.read_counter(CNT_REJECT, rejects_before);
   env.vif.wait_cycles(DUTY_RATE_PERIODS * steps.period);
   env.read_counter(CNT_BATCH, batches_after);
   env.read_counter(CNT_SWAP, swaps_after);
-  tb_check(batches_after - batches_before == DUTY_RATE_PERIODS / (DUTY_CYCLE + 1), $sformatf(
-           "duty: %0d batches in %0d batch periods with DUTY %0d, expected %0d",
+  env.read_counter(CNT_REJECT, rejects_after);
+  retries = rejects_after - rejects_before;
+  tb_check(batches_after - batches_before >= DUTY_RATE_PERIODS / (DUTY_CYCLE + 1) &&
+           batches_after - batches_before <= DUTY_RATE_PERIODS / (DUTY_CYCLE + 1) + retries,
+           $sformatf(
+           "duty: %0d batches in %0d batch periods with DUTY %0d and %0d rejects, expected %0d",
            batches_after - batches_before,
            DUTY_RATE_PERIODS,
            DUTY_CYCLE,
+           retries,
            DUTY_RATE_PERIODS / (DUTY_CYCLE + 1)
            ));
   tb_check(swaps_after - swaps_before == batches_after - batches_before, $sformatf(
@@ -132,6 +147,59 @@ task automatic test_duty(tic_env env);
            "duty: %0d batches ended around the idle clip, the period was not idle",
            batches_after - batches_before));
   check_qual_window(env, clip_at, "clip in an idle period");
+
+  // RETRY AFTER AN ABORT
+  // An interference pulse in the middle of an active batch aborts it, so the batch runs again in
+  // the first period after the hold instead of a whole duty cycle later. The swap comes about 210
+  // clocks after the guard start of the idle period that follows the active batch.
+  steps.wait_swap((DUTY_CYCLE + 1) * steps.period + 400, swap_at);
+  guard_estimate = swap_at - 210;
+  interf_at = guard_estimate + DUTY_CYCLE * steps.period + GUARD_CLOCKS + 2000;
+  env.drv.pulse_interf(interf_at, 1);
+  env.vif.wait_cycles(interf_at - env.vif.cycle - 200);
+  env.read_counter(CNT_BATCH, batches_before);
+  env.read_counter(CNT_ABORT_INTERF, aborts_before);
+  env.vif.wait_cycles(200 + DUTY_HOLD_CLOCKS + steps.period + 400);
+  env.read_counter(CNT_BATCH, batches_after);
+  env.read_counter(CNT_ABORT_INTERF, aborts_after);
+  tb_check(aborts_after - aborts_before == 1, $sformatf(
+           "duty: %0d interference aborts for one pulse in an active batch",
+           aborts_after - aborts_before));
+  tb_check(batches_after - batches_before == 1, $sformatf(
+           "duty: %0d batches in the period after the abort, expected the retried one",
+           batches_after - batches_before));
+  steps.read_state(state, epoch);
+  tb_check(state == CAL_TRACK, $sformatf("duty: state %0d after the retried batch", state));
+
+  // RETRY AFTER A REJECT
+  // OFFSET_TRACK at 1/16 LSB rejects the offset part of an update in track, and the next period
+  // must carry the retried batch even though the count says idle.
+  env.wait_quiet(64);
+  env.write_reg(ADDR_QUAL_SPREAD, {8'd1, 24'h0});
+  env.read_counter(CNT_REJECT, rejects_before);
+  reject_at = 0;
+  for (int unsigned waited = 0; waited < 3 * (DUTY_CYCLE + 1) * steps.period; waited += 64) begin
+    env.read_counter(CNT_REJECT, rejects_after);
+    if (rejects_after != rejects_before) begin
+      reject_at = env.vif.cycle;
+      break;
+    end
+    env.vif.wait_cycles(64);
+  end
+  tb_check(reject_at != 0, "duty: no update rejected with OFFSET_TRACK at 1/16 LSB");
+  if (reject_at != 0) begin
+    env.read_counter(CNT_BATCH, batches_before);
+    env.vif.wait_cycles(steps.period + 300);
+    env.read_counter(CNT_BATCH, batches_after);
+    tb_check(batches_after - batches_before == 1, $sformatf(
+             "duty: %0d batches in the period after a rejected update, expected the retried one",
+             batches_after - batches_before));
+  end
+  env.wait_quiet(64);
+  env.write_reg(ADDR_QUAL_SPREAD, 32'h0);
+  env.vif.wait_cycles(2 * (DUTY_CYCLE + 1) * steps.period);
+  steps.read_state(state, epoch);
+  tb_check(state == CAL_TRACK, $sformatf("duty: state %0d after the rejects", state));
   cal.check_store("duty, end");
   env.vif.wait_cycles(200);
 endtask
