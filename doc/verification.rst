@@ -349,6 +349,15 @@ Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
 
+The duty cycle is predicted from the rules of "Duty cycle" in
+``doc/calibration.rst``. The model decides at every guard start whether the
+period is active, feeds the estimators and the update only in active periods,
+and runs qualification in both kinds. It expects ``batch_last`` and a
+``CNT_BATCH`` step only at the end of an active batch, and a guard start from
+the framer at every period. An abandoned active period and a rejected update
+make the next period active, and a rejected update in the guard of an idle
+period turns that period active at once.
+
 Formal proofs
 -------------
 

@@ -120,9 +120,6 @@ uninitialized variables start from random values drawn from the test's seed.
 - The top-level reference model does not predict rollbacks yet, so host and
   automatic rollback are tested only in the tic_coef and register file unit
   testbenches, not at the top level.
-- The estimator duty cycle (`BATCH.DUTY`) is built and checked in the ingest
-  unit testbench, but the top-level reference model does not model idle
-  periods, so no top-level test runs with `DUTY` above 0.
 - Mode switches while tracking are exercised only by cal_states (one 16-to-8
   switch while calibrating); the 8-to-16 switch with odd channels converging
   again is not tested at the top level.
