@@ -1168,7 +1168,7 @@ class tic_scoreboard;
     // IDLE PERIOD
     if (last && !duty.active) begin
       if (last_probe.exists(probe))
-        tb_fail($sformatf("sb: the framer ends an idle period with batch_last at input cycle %0d", c));
+        tb_fail($sformatf("sb: batch_last in an idle period at input cycle %0d", c));
       duty.period_end();
     end
 
