@@ -208,10 +208,13 @@ Top-level tests
        glitched one
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
-       every four batch periods, track, two spur windows in track one active
-       batch apart, a clipped sample in an idle period that clears the
-       qualified bits of exactly the six beats either side, with
-       ``test_mode_i`` toggled through the run and every beat bit-exact
+       every four batch periods (one more for each rejected update), track,
+       two spur windows in track one active batch apart, a clipped sample in
+       an idle period that clears the qualified bits of exactly the six beats
+       either side, an interference pulse in an active batch and a rejected
+       update in track (``QUAL_SPREAD.OFFSET_TRACK = 1``) that each retry the
+       batch in the next period, with ``test_mode_i`` toggled through the run
+       and the framing and every beat bit-exact against the scoreboard
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``
@@ -332,10 +335,8 @@ The scoreboard's model forms the impulse flags, the abort causes, the clip and
 impulse counts of a batch and of every sub-block and the tone and power tests
 of every sub-block from the gocorr output that it predicts, and the batch-end
 rejects from its own statistics. The first slip of an accumulated batch in its
-own skew estimator is a sample cause of the beat of that clock. The model also
-frames idle batch periods under ``BATCH.DUTY`` and decides each period's
-activity by the rules of "Duty cycle" in ``doc/calibration.rst``. The time at which a hold ends depends on sub-block boundaries that
-the specification bounds but does not fix, so the model follows the framer's
+own skew estimator is a sample cause of the beat of that clock. The time at
+which a hold ends depends on sub-block boundaries that the specification bounds but does not fix, so the model follows the framer's
 ``abort_i`` and ``hold_i`` and checks them instead of predicting them:
 
 * every cause of the model while calibration is on must meet an abort within
@@ -348,6 +349,15 @@ the specification bounds but does not fix, so the model follows the framer's
 Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
+
+The duty cycle is predicted from the rules of "Duty cycle" in
+``doc/calibration.rst``. The model decides at every guard start whether the
+period is active, feeds the estimators and the update only in active periods,
+and runs qualification in both kinds. It expects ``batch_last`` and a
+``CNT_BATCH`` step only at the end of an active batch, and a guard start from
+the framer at every period. An abandoned active period and a rejected update
+make the next period active, and a rejected update in the guard of an idle
+period turns that period active at once.
 
 Formal proofs
 -------------

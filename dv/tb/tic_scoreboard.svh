@@ -172,9 +172,6 @@ class tic_scoreboard;
   int unsigned last_at;
   batch_cfg_t batch_cfg;
   int batch_index;
-  bit period_active;  // the batch period in progress accumulates
-  bit active_due;  // the next period is active whatever the duty cycle
-  int idle_run;  // idle periods ended since the last active batch ended
   int unsigned guard_probe[int unsigned];  // guard starts seen at the framer, by input clock
   bit update_ready;
   tic_ref_cal_pkg::ref_stats_t update_stats;
@@ -187,6 +184,8 @@ class tic_scoreboard;
   update_record_t update_log[$];
   bit origin_after_gap;  // the next origin must be the first beat of the next segment
   int unsigned segment_first_clock;
+  tic_ref_cal_pkg::tic_ref_duty duty;
+  bit update_retry;  // the last update had a rejected part
 
   // QUALIFICATION AND ROLLBACK MODEL
   // Cleared, the model expects no abort, hold, qualification reject or CNT_ABORT_* and
@@ -265,6 +264,7 @@ class tic_scoreboard;
     stats = new();
     skew_est = new();
     fsm = new();
+    duty = new();
     qual_check = new();
     last_good = ref_neutral_store();
     batch_copy = ref_neutral_store();
@@ -870,6 +870,7 @@ class tic_scoreboard;
     after_reset_requests.delete();
     if (applied.cal_en) begin
       fsm.restart();
+      duty.restart();
       sched_wait_origin = 1'b1;
       origin_after_gap = 1'b1;
       enable_cycle = release_cycle;
@@ -981,6 +982,7 @@ class tic_scoreboard;
       end else if (applied.cal_en && (!was_enabled || mode_change)) begin
         // enabled, the first batch starts with the first beat after the commit point
         fsm.restart();
+        duty.restart();
         sched_wait_origin = 1'b1;
         origin_after_gap = mode_change;
         enable_cycle = r.write_cycle;
@@ -1042,7 +1044,7 @@ class tic_scoreboard;
     tic_ref_cal_pkg::ref_skew_result_t skew_result;
     tic_ref_cal_pkg::ref_stats_t batch_stats;
     tic_ref_cal_pkg::ref_qual_beat_t qual_beat;
-    bit guard, accum, last, first_beat;
+    bit guard, accum, last, period_last, first_beat;
     bit stats_closed, skew_closed;
     longint slips_before, slips_now;
     int unsigned first_beat_clock;
@@ -1072,7 +1074,6 @@ class tic_scoreboard;
                 enable_cycle,
                 c
                 ));
-      if (!origin_after_hold) active_due = 1'b1;
       sched_wait_origin = 1'b0;
       origin_after_hold = 1'b0;
       held = 1'b0;
@@ -1091,9 +1092,9 @@ class tic_scoreboard;
       tb_fail($sformatf("sb: the framer does not start the expected guard at input cycle %0d", c));
 
     guard = sched_on && c < accum_at;
-    accum = sched_on && period_active && c >= accum_at && c <= last_at;
-    if (sched_on && !period_active && c == last_at) idle_run++;
+    accum = sched_on && duty.active && c >= accum_at && c <= last_at;
     last = accum && c == last_at;
+    period_last = sched_on && c == last_at;
     first_beat_clock = accum_at + ((seg_mode == MODE_8WAY) ? 1 : 0);
     first_beat = accum && beat_done && c == first_beat_clock;
 
@@ -1177,13 +1178,20 @@ class tic_scoreboard;
       stats_closed = stats.push_beat(beat, batch_stats);
     end
 
-    if (last) begin
+    // IDLE PERIOD
+    if (period_last && !duty.active) begin
+      if (last_probe.exists(probe))
+        tb_fail($sformatf("sb: batch_last in an idle period at input cycle %0d", c));
+      duty.period_end();
+    end
+
+    if (last && duty.active) begin
+      duty.period_end();
       if (!skew_closed || !stats_closed)
         tb_fail($sformatf("sb: model statistics did not close at input cycle %0d", c));
       if (!last_probe.exists(probe))
         tb_fail($sformatf("sb: the framer does not end the batch at input cycle %0d", c));
       log_event(EV_BATCH, c, c + 16);
-      idle_run = 0;
       update_ready = 1'b1;
       update_stats = batch_stats;
       update_skew = skew_result;
@@ -1284,7 +1292,7 @@ class tic_scoreboard;
     if (update_ready) update_alone(q - INGEST_LATENCY);
     if (sched_on && !(c == last_at && last_probe.exists(c + INGEST_LATENCY))) begin
       if (c <= last_at) begin
-        if (period_active) active_due = 1'b1;
+        duty.period_abandoned();
         stats.abort();
         skew_abort_due = 1'b1;
         qual_check.end_batch();
@@ -1324,7 +1332,8 @@ class tic_scoreboard;
     entry.accum_first = c + 1000000;
     entry.write_cycle = c;
     entry.what = $sformatf("update of batch %0d after an abort", entry.batch);
-    if (entry.rejected) active_due = 1'b1;
+    if (update_retry) void'(duty.retry(1'b0, 1'b1));
+    update_retry = 1'b0;
     entry.state_after = fsm.state;
     entry.store = store;
     entry.bank = ref_build_bank(store, applied);
@@ -1452,19 +1461,19 @@ class tic_scoreboard;
     end else if (mode_change) fsm.restart();
 
     // NEXT BATCH
-    // A rejected update asks for a retry, which turns an idle period active.
     if (!disabled && !mode_change) begin
       batch_cfg = live.cfg;
-      period_active = active_due || idle_run >= int'(batch_cfg.duty) ||
-          (entry.update && entry.rejected);
-      active_due = 1'b0;
-      if (period_active) batch_index++;
+      if (duty.guard_start(int'(batch_cfg.duty))) batch_index++;
       batch_qual = live.qual;
       guard_at = c;
       accum_at = c + GUARD_CLOCKS;
       last_at = accum_at + (1 << int'(batch_cfg.depth_log2)) - 1;
       batch_period = GUARD_CLOCKS + (1 << int'(batch_cfg.depth_log2));
+
+      // a rejected update ends in this guard and retries an idle period at once
+      if (update_retry && duty.retry(1'b1, 1'b0)) batch_index++;
     end
+    update_retry = 1'b0;
 
     if (took || entry.update) begin
       entry.host = took;
@@ -1492,6 +1501,7 @@ class tic_scoreboard;
       sched_on = 1'b0;
       sched_wait_origin = !disabled;
       origin_after_gap = 1'b1;
+      duty.restart();
       if (mode_change) begin
         next_mode = applied.mode;
         mode_done_due = 1'b1;
@@ -1551,6 +1561,7 @@ class tic_scoreboard;
     entry.update = 1'b1;
     entry.batch = update_batch;
     entry.rejected = update.rejected;
+    update_retry = update.rejected;
     outcome = fsm.update(update.converged, update.rejected);
     entry.entered_track = outcome.entered_track;
     entry.entered_hold = outcome.entered_hold;
