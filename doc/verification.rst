@@ -335,16 +335,33 @@ The scoreboard's model forms the impulse flags, the abort causes, the clip and
 impulse counts of a batch and of every sub-block and the tone and power tests
 of every sub-block from the gocorr output that it predicts, and the batch-end
 rejects from its own statistics. The first slip of an accumulated batch in its
-own skew estimator is a sample cause of the beat of that clock. The time at
-which a hold ends depends on sub-block boundaries that the specification bounds but does not fix, so the model follows the framer's
-``abort_i`` and ``hold_i`` and checks them instead of predicting them:
+own skew estimator is a sample cause of the beat of that clock.
 
-* every cause of the model while calibration is on must meet an abort within
-  34 clocks or a hold in force, and every abort must have such a cause,
-* the first guard after a hold must start at least one sub-block and at most
-  ``GOCORR_LATENCY + 523`` clocks after the last disturbed beat, with the
-  hold low,
-* a batch counts as aborted only when the framer does not show its last beat.
+The model predicts the framer's ``abort_i`` and ``hold_i`` in every clock and
+compares them with the design, and it frames the batches from its own
+prediction. The timing follows "Aborts and holds" in ``doc/calibration.rst``
+and the latencies of tic_qual in ``doc/units.rst``, read as follows where the
+specification leaves a clock open.
+
+* A beat reaches tic_qual in the clock in which it leaves gocorr. Its sample
+  causes act 5 clocks later, and a sub-block's tone and power result 11
+  clocks after the sub-block's last beat.
+* The abort comes in the clock of the first cause while the state is not off
+  and no hold is in force, and it carries every cause of that clock.
+* The hold falls in the clock of the result of a clean sub-block, unless a
+  beat of the next sub-block has acted by that clock. A beat acts 5 clocks
+  after it arrives, whether it carries a sample cause or brings the
+  sub-block's own clip or impulse count to its limit.
+* The framer abandons the period in progress from the first beat that it
+  shows after the abort, and starts a guard with the first beat that it shows
+  after the hold has fallen.
+* Within eight clocks of a change of the state to or from off the two are not
+  compared, because the commit point of a commit while calibration is off or
+  held can fall one or two clocks after the write.
+
+The first guard after a hold is also checked against the bound of the
+specification, at least one sub-block and at most ``GOCORR_LATENCY + 523``
+clocks after the last disturbed beat.
 
 Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they

@@ -744,6 +744,125 @@ package tic_ref_cal_pkg;
 
   endclass
 
+  // ABORT AND HOLD
+  // Clocks count on tic_qual's input, where a beat arrives as it leaves gocorr. A sample cause
+  // raises the abort 5 clocks after its beat, and a sub-block's tone and power result comes 11
+  // clocks after the sub-block's last beat.
+  localparam int QUAL_CAUSE_CLOCKS = 5;
+  localparam int QUAL_BLOCK_CLOCKS = 11;
+
+  typedef struct {
+    longint at;  // clock of the test result
+    cause_mask_t causes;  // tone and power
+    bit clean;
+    longint block;
+  } ref_block_result_t;
+
+  typedef struct {
+    bit abort;
+    cause_mask_t causes;  // every cause of the abort's clock
+    bit hold;  // level in the clock
+    bit hold_end;  // the hold falls in the clock
+  } ref_hold_step_t;
+
+  // The abort is raised by the first cause while the state is not off, and the hold falls with
+  // the result of a clean sub-block unless the sub-block after it has already raised a cause.
+  class tic_ref_hold;
+
+    bit hold;
+    protected cause_mask_t sample_at[longint];
+    protected ref_block_result_t results[$];
+    protected longint block;  // sub-block in progress
+    protected int block_beats;
+    protected bit dirty[longint];
+    protected longint first_event[longint];  // clock of a sub-block's first cause
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      hold = 0;
+      sample_at.delete();
+      results.delete();
+      dirty.delete();
+      first_event.delete();
+      block = 0;
+      block_beats = 0;
+    endfunction
+
+    // a guard or accumulation start or a bubble drops the partial sub-block
+    function void restart_block();
+      if (block_beats != 0) next_block();
+    endfunction
+
+    protected function void next_block();
+      block++;
+      block_beats = 0;
+      if (dirty.exists(block - 4)) dirty.delete(block - 4);
+      if (first_event.exists(block - 4)) first_event.delete(block - 4);
+    endfunction
+
+    // One beat at tic_qual's input. Sample causes include a slip and the batch's clip and impulse
+    // limits, and block_hit is the sub-block's own clip or impulse count reaching a limit.
+    function void push_beat(longint at, cause_mask_t causes, bit block_hit, bit block_done,
+                            cause_mask_t block_causes);
+      block_beats++;
+      if (causes != '0 || block_hit) begin
+        dirty[block] = 1;
+        if (!first_event.exists(block)) first_event[block] = at + QUAL_CAUSE_CLOCKS;
+      end
+      if (causes != '0) begin
+        if (!sample_at.exists(at + QUAL_CAUSE_CLOCKS)) sample_at[at+QUAL_CAUSE_CLOCKS] = '0;
+        sample_at[at+QUAL_CAUSE_CLOCKS] |= causes;
+      end
+      if (block_done) begin
+        ref_block_result_t result;
+        result.at = at + QUAL_BLOCK_CLOCKS;
+        result.causes = block_causes;
+        result.clean = !dirty.exists(block) && block_causes == '0;
+        result.block = block;
+        results.push_back(result);
+        next_block();
+      end
+    endfunction
+
+    // one clock, in order, after every beat that can act in it has been pushed
+    function ref_hold_step_t step(longint t, bit cal_on);
+      ref_hold_step_t out = '{default: 0};
+      bit have_result = 0;
+      ref_block_result_t result;
+      cause_mask_t causes = '0;
+
+      if (sample_at.exists(t)) begin
+        causes = sample_at[t];
+        sample_at.delete(t);
+      end
+      while (results.size() != 0 && results[0].at <= t) begin
+        result = results.pop_front();
+        have_result = result.at == t;
+      end
+      if (have_result) causes |= result.causes;
+
+      if (!cal_on) hold = 0;
+      else begin
+        if (causes != '0 && !hold) begin
+          out.abort = 1;
+          out.causes = causes;
+          hold = 1;
+        end
+        if (have_result && hold && result.clean &&
+            !(first_event.exists(result.block + 1) && first_event[result.block+1] <= t)) begin
+          out.hold_end = 1;
+          hold = 0;
+        end
+      end
+      out.hold = hold;
+      return out;
+    endfunction
+
+  endclass
+
   // STATE MACHINE
   typedef struct packed {
     logic entered_track;

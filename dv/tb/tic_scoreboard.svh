@@ -197,7 +197,6 @@ class tic_scoreboard;
   store_t batch_copy;
   bit held;  // the framer is held off after an abort
   bit origin_after_hold;  // the next origin ends a hold
-  int unsigned hold_from;  // cycle of the abort
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
   bit skew_abort_due;
@@ -205,16 +204,30 @@ class tic_scoreboard;
   bit guard_first_due;  // the next beat is the first of a guard and restarts the sub-block
   bit update_rejected_ready;
   bit [2:0] update_rejected;
-  int unsigned abort_scan;  // design aborts checked up to this cycle
   bit abort_probe[int unsigned];  // u_ingest.abort_i, by cycle
   bit hold_probe[int unsigned];  // u_ingest.hold_i
   bit last_probe[int unsigned];  // batch_last on u_ingest.beat_o
-  cause_mask_t abort_claim[int unsigned];  // the model's cause of each design abort
   int unsigned aborts_seen;
   cal_state_e abort_origin;  // state before the last abort
   int unsigned last_update_guard;  // input cycle at which the model took the last update
   bit last_update_rolled_back;
   int unsigned rollbacks_modelled;
+
+  // ABORT AND HOLD TIMING
+  // tic_qual's clocks equal the framer's, and its abort_o and hold_o are the framer's inputs.
+  tic_ref_cal_pkg::tic_ref_hold hold_model;
+  int unsigned hold_time;  // clocks modelled up to here
+  cause_mask_t abort_due[int unsigned];  // predicted aborts the framer has not shown yet
+  bit abort_expected[int unsigned];
+  bit hold_expected[int unsigned];
+  int unsigned abort_scan;  // compared with the framer up to this clock
+  int unsigned hold_scan;
+  int unsigned compare_from;  // first clock of the open segment at tic_qual
+  bit hold_mismatch;  // reported, not reported again until the levels agree
+  bit hold_released;  // the hold has ended and the framer's guard is due
+  int unsigned hold_end_at;
+  bit cal_on_before;  // state not off before the last change of the state to or from off
+  int unsigned cal_on_change;  // framer clock of that change
 
   // EXPECTED EVENTS
   event_t events[EV_COUNT][$];
@@ -266,6 +279,7 @@ class tic_scoreboard;
     fsm = new();
     duty = new();
     qual_check = new();
+    hold_model = new();
     last_good = ref_neutral_store();
     batch_copy = ref_neutral_store();
     core_reset_state();
@@ -803,6 +817,8 @@ class tic_scoreboard;
     stats.restart();
     qual_check.restart();
     segment_first_clock = cycle - LATENCY - ((seg_mode == MODE_8WAY) ? 1 : 0);
+    compare_from = segment_first_clock + INGEST_LATENCY + GOCORR_LATENCY;
+    hold_model.restart_block();
     if (mode_done_due)
       log_event(EV_MODE_DONE, segment_first_clock - 8, segment_first_clock + LATENCY + 8);
     mode_done_due = 1'b0;
@@ -850,6 +866,9 @@ class tic_scoreboard;
     batch_copy = ref_neutral_store();
     held = 1'b0;
     origin_after_hold = 1'b0;
+    hold_model.reset();
+    abort_due.delete();
+    hold_released = 1'b0;
     batch_hit = 1'b0;
     slip_due = 1'b0;
     qual_check.restart();
@@ -963,6 +982,7 @@ class tic_scoreboard;
       request_t r = requests.pop_front();
       commit_t c = blank_commit();
       bit was_enabled = applied.cal_en;
+      bit was_on = fsm.state != CAL_OFF;
       bit mode_change = r.apply && r.applied.mode != applied.mode;
       c.write_cycle = r.write_cycle;
       c.host = 1'b1;
@@ -987,6 +1007,7 @@ class tic_scoreboard;
         origin_after_gap = mode_change;
         enable_cycle = r.write_cycle;
       end
+      note_cal_on(was_on, r.write_cycle + 1);
       if (mode_change) begin
         next_mode = applied.mode;
         mode_done_due = 1'b1;
@@ -1055,14 +1076,40 @@ class tic_scoreboard;
     skew_est.nominal_min = longint'(live.nominal_min);
     skew_est.nominal_max = longint'(live.nominal_max);
 
-    // DESIGN ABORTS AND HOLDS
-    if (beat_done) design_aborts(c, probe);
+    // ABORTS AND HOLDS
+    qual_timing(c);
     if (held) take_idle_requests(probe);
 
     // BATCH FRAMING
-    if (sched_wait_origin && guard_seen(c)) begin
-      if (origin_after_hold) check_hold_origin(c);
-      else if (origin_after_gap && c != segment_first_clock)
+    // After a hold the framer starts a guard with the first beat that it shows after the hold
+    // falls, which in 8-way mode is a pair that starts at c.
+    if (sched_wait_origin && origin_after_hold) begin
+      if (hold_released && probe + ((seg_mode == MODE_8WAY) ? 1 : 0) > hold_end_at &&
+          (seg_mode == MODE_16WAY || !beat_done)) begin
+        if (!guard_seen(c))
+          tb_fail($sformatf(
+                  "sb: the hold falls in cycle %0d, the framer does not start a guard at input cycle %0d",
+                  hold_end_at,
+                  c
+                  ));
+        check_hold_origin(c);
+        hold_released = 1'b0;
+        sched_wait_origin = 1'b0;
+        origin_after_hold = 1'b0;
+        held = 1'b0;
+        sched_on = 1'b1;
+        batch_origin = c;
+        guard_start(c);
+        guard_first_due = 1'b1;
+      end else if (guard_seen(c)) begin
+        tb_fail($sformatf(
+                "sb: the framer starts a guard at input cycle %0d, the model holds it %s",
+                c,
+                hold_released ? $sformatf("up to cycle %0d", hold_end_at) : "still"
+                ));
+      end
+    end else if (sched_wait_origin && guard_seen(c)) begin
+      if (origin_after_gap && c != segment_first_clock)
         tb_fail($sformatf(
                 "sb: first batch after a reset or mode change starts at input cycle %0d, the first beat is at %0d",
                 c,
@@ -1120,6 +1167,7 @@ class tic_scoreboard;
     qual_beat.impulse = '0;
     if (beat_done) begin
       qual_cfg_t cfg = (fsm.state == CAL_OFF || held || !sched_on) ? live.qual : batch_qual;
+      if (guard_first_due || first_beat) hold_model.restart_block();
       qual_beat = qual_check.push_beat(
           seg_mode,
           cfg,
@@ -1133,13 +1181,12 @@ class tic_scoreboard;
       );
       guard_first_due = 1'b0;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
-      if (qual_connected && qual_beat.block_hit) last_dirty = c;
     end
 
     // The estimators are idle while calibration is off, and the guard before the first
     // accumulation refills everything they carry from one clock to the next.
     if (!sched_on && !sched_wait_origin) begin
-      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+      if (beat_done) push_qual(c, qual_beat, accum);
       return qual_beat.impulse;
     end
 
@@ -1161,7 +1208,7 @@ class tic_scoreboard;
     if (beat_done) begin
       if (slip_due) qual_beat.causes[CAUSE_SLIP] = 1'b1;
       slip_due = 1'b0;
-      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+      push_qual(c, qual_beat, accum);
     end
 
     // GAIN AND OFFSET STATISTICS
@@ -1217,57 +1264,111 @@ class tic_scoreboard;
     return qual_beat.impulse;
   endfunction
 
-  // A cause of the model is matched with an abort of the design within the clocks that tic_qual
-  // and the framer take, unless a hold is in force or calibration is off.
-  localparam int ABORT_DELAY_MIN = 4;
-  localparam int ABORT_DELAY_MAX = 34;
-
-  protected function void model_cause(int unsigned c, cause_mask_t causes, bit accum);
-    bit matched = 1'b0;
-    bit hold_in_force = 1'b0;
-    if (causes == '0) return;
-    last_dirty = c;
-    if (accum) batch_hit = 1'b1;
-    if (fsm.state == CAL_OFF) return;
-    for (int unsigned q = c + ABORT_DELAY_MIN; q <= c + ABORT_DELAY_MAX && !matched; q++) begin
-      if (abort_probe.exists(q) && !abort_claim.exists(q)) begin
-        abort_claim[q] = causes;
-        matched = 1'b1;
-      end
-      if (abort_claim.exists(q)) matched = 1'b1;
-    end
-    for (int unsigned q = c + 2; q <= c + ABORT_DELAY_MAX; q++)
-    if (hold_probe.exists(q) && hold_probe[q]) hold_in_force = 1'b1;
-    if (!matched && !hold_in_force)
-      tb_fail($sformatf(
-              "sb: causes %b in the beat of input cycle %0d, no abort or hold follows by cycle %0d",
-              causes,
-              c,
-              c + ABORT_DELAY_MAX
-              ));
+  // QUALIFICATION TIMING
+  // A beat reaches tic_qual as it leaves gocorr. Its causes go to the hold model, and a cause on
+  // an accumulated beat rejects the whole batch.
+  protected function void push_qual(int unsigned c, tic_ref_cal_pkg::ref_qual_beat_t qual_beat,
+                                    bit accum);
+    cause_mask_t block_mask = cause_mask_t'((1 << CAUSE_TONE) | (1 << CAUSE_POWER));
+    if (!qual_connected) return;
+    if (qual_beat.causes != '0 || qual_beat.block_hit) last_dirty = c;
+    if (qual_beat.causes != '0 && accum) batch_hit = 1'b1;
+    hold_model.push_beat(longint'(c) + INGEST_LATENCY + GOCORR_LATENCY,
+                         qual_beat.causes & ~block_mask, qual_beat.block_hit,
+                         qual_beat.block_done, qual_beat.causes & block_mask);
   endfunction
 
-  // design aborts that the framer has shown by this beat
-  protected function void design_aborts(int unsigned c, int unsigned probe);
-    // a registered framer shows an abort from the next beat on
-    while (abort_scan + 1 < probe) begin
+  // the state moved to or from off, as the framer sees it from clock at
+  protected function void note_cal_on(bit was_on, int unsigned at);
+    if (was_on == (fsm.state != CAL_OFF)) return;
+    cal_on_before = was_on;
+    cal_on_change = at;
+  endfunction
+
+  protected function bit cal_on_at(int unsigned t);
+    if (t < cal_on_change) return cal_on_before;
+    return fsm.state != CAL_OFF;
+  endfunction
+
+  // The specification leaves the clock of a change to or from off open by a few clocks, so the
+  // framer's abort and hold are not compared there.
+  protected function bit near_cal_change(int unsigned t);
+    return cal_on_change != 0 && t + 2 >= cal_on_change && t <= cal_on_change + 8;
+  endfunction
+
+  // Aborts and holds up to the clock in which the framer shows the beat of input clock c. Every
+  // beat that acts by then has been pushed, because a beat's causes take 13 clocks from its input
+  // clock. A predicted abort acts on the framer from the next beat on, which the model takes at
+  // the clock whose beat the framer shows after it.
+  protected function void qual_timing(int unsigned c);
+    int unsigned upto = c + INGEST_LATENCY;
+    int unsigned q;
+    while (hold_time < upto) begin
+      tic_ref_cal_pkg::ref_hold_step_t step;
+      hold_time++;
+      step = hold_model.step(longint'(hold_time), qual_connected && cal_on_at(hold_time));
+      hold_expected[hold_time] = step.hold;
+      if (step.abort) begin
+        abort_due[hold_time] = step.causes;
+        abort_expected[hold_time] = 1'b1;
+      end
+      if (step.hold_end) begin
+        hold_released = 1'b1;
+        hold_end_at = hold_time;
+      end
+      if (hold_time >= 4096) begin
+        if (hold_expected.exists(hold_time - 4096)) hold_expected.delete(hold_time - 4096);
+        if (abort_expected.exists(hold_time - 4096)) abort_expected.delete(hold_time - 4096);
+      end
+    end
+
+    // DESIGN AGAINST MODEL
+    while (abort_scan < upto - 1) begin
+      bit design_abort, model_abort;
       abort_scan++;
-      if (abort_probe.exists(abort_scan)) begin
-        if (qual_connected) take_abort(c, abort_scan);
-        else tb_fail($sformatf("sb: the design aborts in cycle %0d", abort_scan));
-      end
+      if (abort_scan < compare_from || near_cal_change(abort_scan)) continue;
+      design_abort = abort_probe.exists(abort_scan);
+      model_abort  = abort_expected.exists(abort_scan);
+      if (design_abort && !model_abort)
+        tb_fail($sformatf("sb: the design aborts in cycle %0d, the model predicts no abort there",
+                          abort_scan));
+      else if (model_abort && !design_abort)
+        tb_fail($sformatf(
+                "sb: the model predicts an abort in cycle %0d (causes %b), the design does not abort",
+                abort_scan,
+                abort_due.exists(abort_scan) ? abort_due[abort_scan] : '0
+                ));
+    end
+    while (hold_scan < upto - 1) begin
+      bit agree;
+      hold_scan++;
+      if (hold_scan < compare_from || near_cal_change(hold_scan) ||
+          !hold_probe.exists(hold_scan) || !hold_expected.exists(hold_scan))
+        continue;
+      agree = hold_probe[hold_scan] == hold_expected[hold_scan];
+      if (!agree && !hold_mismatch)
+        tb_fail($sformatf(
+                "sb: hold %0d in cycle %0d, the model expects %0d",
+                hold_probe[hold_scan],
+                hold_scan,
+                hold_expected[hold_scan]
+                ));
+      hold_mismatch = !agree;
+    end
+
+    // FRAMER
+    while (abort_due.first(q) && q <= upto - 1) begin
+      cause_mask_t causes = abort_due[q];
+      abort_due.delete(q);
+      take_abort(c, q, causes);
     end
   endfunction
 
-  protected function void take_abort(int unsigned c, int unsigned q);
+  protected function void take_abort(int unsigned c, int unsigned q, cause_mask_t causes);
     tic_ref_cal_pkg::ref_cal_events_t outcome;
     cal_state_e prior_state = fsm.state;
-    cause_mask_t causes = abort_claim.exists(q) ? abort_claim[q] : '0;
     aborts_seen++;
     abort_origin = prior_state;
-    if (!abort_claim.exists(q))
-      tb_fail($sformatf("sb: the design aborts in cycle %0d, the model has no cause before it", q));
-    if (held) tb_fail($sformatf("sb: the design aborts in cycle %0d while a hold is in force", q));
     $display("[%0d] sb: abort in cycle %0d, causes %b, state %s", last_cycle, q, causes,
              prior_state.name());
 
@@ -1289,21 +1390,20 @@ class tic_scoreboard;
 
     // FRAMER
     // A batch whose last beat has left the framer still gives its update, without a commit point.
+    // The period in progress is abandoned from the beat of clock c on.
     if (update_ready) update_alone(q - INGEST_LATENCY);
-    if (sched_on && !(c == last_at && last_probe.exists(c + INGEST_LATENCY))) begin
-      if (c <= last_at) begin
-        duty.period_abandoned();
-        stats.abort();
-        skew_abort_due = 1'b1;
-        qual_check.end_batch();
-        batch_hit = 1'b0;
-      end
+    if (sched_on && c <= last_at) begin
+      duty.period_abandoned();
+      stats.abort();
+      skew_abort_due = 1'b1;
+      qual_check.end_batch();
+      batch_hit = 1'b0;
     end
     sched_on = 1'b0;
     sched_wait_origin = 1'b1;
     origin_after_hold = 1'b1;
     held = 1'b1;
-    hold_from = q;
+    if (!(hold_released && hold_end_at > q)) hold_released = 1'b0;
 
     // ROLLBACK
     // The abort's rollback waits for an update that is still running, and a rejected update's own
@@ -1376,7 +1476,6 @@ class tic_scoreboard;
     if (batch_last) last_probe[cycle] = 1'b1;
     if (cycle >= 4096) begin
       if (abort_probe.exists(cycle - 4096)) abort_probe.delete(cycle - 4096);
-      if (abort_claim.exists(cycle - 4096)) abort_claim.delete(cycle - 4096);
       if (hold_probe.exists(cycle - 4096)) hold_probe.delete(cycle - 4096);
       if (last_probe.exists(cycle - 4096)) last_probe.delete(cycle - 4096);
     end
@@ -1454,7 +1553,9 @@ class tic_scoreboard;
     update_ready = 1'b0;
 
     if (disabled) begin
+      bit was_on = fsm.state != CAL_OFF;
       fsm.disable_cal();
+      note_cal_on(was_on, c + INGEST_LATENCY + 1);
       unfit_valid = 1'b1;
       unfit_from  = c;
       unfit_seq   = swaps_expected;

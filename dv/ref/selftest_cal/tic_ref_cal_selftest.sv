@@ -952,6 +952,77 @@ module tic_ref_cal_selftest;
     duty_run(15, "aaa", "AII", "15 from the enable");
   endtask
 
+  // ABORT AND HOLD
+  // Beats arrive one per clock from clock 0 in sub-blocks of 256. Each event is "c" for a sample
+  // cause, "t" for a failed tone test of the sub-block that the beat closes, "h" for a sub-block
+  // count reaching its limit, or "o" for calibration off in that clock. The run returns the
+  // clocks of the aborts and the hold ends.
+  typedef struct {
+    int unsigned beat;
+    byte kind;
+  } hold_event_t;
+
+  function automatic string hold_run(hold_event_t events[$], int unsigned clocks);
+    tic_ref_hold model = new();
+    string seen = "";
+    for (int unsigned t = 0; t < clocks; t++) begin
+      cause_mask_t causes = '0;
+      cause_mask_t block_causes = '0;
+      bit hit = 0;
+      bit off = 0;
+      bit done = t % SUBBLOCK_SAMPLES == SUBBLOCK_SAMPLES - 1;
+      ref_hold_step_t step;
+      foreach (events[i]) begin
+        if (events[i].beat != t) continue;
+        case (events[i].kind)
+          "c": causes[CAUSE_INTERF] = 1;
+          "t": block_causes[CAUSE_TONE] = 1;
+          "h": hit = 1;
+          default: off = 1;
+        endcase
+      end
+      model.push_beat(t, causes, hit, done, done ? block_causes : '0);
+      step = model.step(t, !off);
+      if (step.abort) seen = {seen, $sformatf("A%0d ", t)};
+      if (step.hold_end) seen = {seen, $sformatf("E%0d ", t)};
+    end
+    return seen;
+  endfunction
+
+  task automatic test_hold();
+    hold_event_t events[$];
+
+    // a sample cause at beat 10, the next sub-block is clean
+    events = '{'{10, "c"}};
+    check(hold_run(events, 1200) == "A15 E522 ", {"one cause: ", hold_run(events, 1200)});
+
+    // causes while held raise no abort, and a cause on the last beat of the dirty sub-block
+    events = '{'{10, "c"}, '{255, "c"}};
+    check(hold_run(events, 1200) == "A15 E522 ", {"two causes: ", hold_run(events, 1200)});
+
+    // a cause in the next sub-block that is raised by the clean result keeps the hold
+    events = '{'{10, "c"}, '{517, "c"}};
+    check(hold_run(events, 1200) == "A15 E1034 ", {"next sub-block, beat 6: ",
+                                                     hold_run(events, 1200)});
+
+    // a cause raised one clock after the clean result is a new abort
+    events = '{'{10, "c"}, '{518, "c"}};
+    check(hold_run(events, 1200) == "A15 E522 A523 E1034 ", {"next sub-block, beat 7: ",
+                                                              hold_run(events, 1200)});
+
+    // a failed tone test aborts 11 clocks after the sub-block, and the next one ends the hold
+    events = '{'{255, "t"}};
+    check(hold_run(events, 1200) == "A266 E522 ", {"tone: ", hold_run(events, 1200)});
+
+    // a sub-block count at its limit makes the sub-block dirty without an abort
+    events = '{'{10, "c"}, '{300, "h"}};
+    check(hold_run(events, 1200) == "A15 E778 ", {"sub-block count: ", hold_run(events, 1200)});
+
+    // calibration off ends the hold at once and stops aborts
+    events = '{'{10, "c"}, '{100, "o"}, '{200, "c"}, '{205, "o"}, '{300, "c"}};
+    check(hold_run(events, 1200) == "A15 A305 E778 ", {"off: ", hold_run(events, 1200)});
+  endtask
+
   initial begin
     test_divider();
     test_stats_16();
@@ -967,6 +1038,7 @@ module tic_ref_cal_selftest;
     test_spread();
     test_qual_check();
     test_duty();
+    test_hold();
     // Gain and offset halve at mu = 1/2, so seven updates leave at most 1/128 of the largest
     // initial spread (6 % and 2 % of full scale), and skew is one batch's estimate, within a
     // few times the 6e-5 Ts rms of the float model's worst channel.
