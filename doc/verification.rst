@@ -227,8 +227,9 @@ Top-level tests
        an idle period that clears the qualified bits of exactly the six beats
        either side, an interference pulse in an active batch and a rejected
        update in track (``QUAL_SPREAD.OFFSET_TRACK = 1``) that each retry the
-       batch in the next period, with ``test_mode_i`` toggled through the run
-       and the framing and every beat bit-exact against the scoreboard
+       batch in the next period, with ``test_mode_i`` toggled through the run,
+       the framing, the abort and the hold checked to the clock and every beat
+       bit-exact against the scoreboard
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``

@@ -136,12 +136,6 @@ uninitialized variables start from random values drawn from the test's seed.
 - `make formal` is not run in CI. On a loaded machine the bank-equals-store
   proof alone took about 34 minutes, and it is bounded at 60 clocks on lanes
   0 and 15 only; simulation checks all lanes.
-- The scoreboard takes the clock of each abort and of each hold's end from
-  the framer's inputs and checks them against the bounds of the
-  specification (an abort within 34 clocks of its cause, the first guard
-  after a hold within `GOCORR_LATENCY + 523` clocks of the last disturbed
-  beat), instead of predicting them exactly. Every store, bank and output
-  sample is still predicted.
 - At the top level the capture tests never make a history write collide with
   an APB read of the same RAM, and the rollback collisions of "Where requests
   meet" in `doc/interface.rst` are not exercised.
