@@ -226,6 +226,8 @@ class tic_scoreboard;
   bit hold_mismatch;  // reported, not reported again until the levels agree
   bit hold_released;  // the hold has ended and the framer's guard is due
   int unsigned hold_end_at;
+  int unsigned aborts_predicted;
+  int unsigned hold_ends_predicted;
   bit cal_on_before;  // state not off before the last change of the state to or from off
   int unsigned cal_on_change;  // framer clock of that change
 
@@ -1342,10 +1344,12 @@ class tic_scoreboard;
       if (step.abort) begin
         abort_due[hold_time] = step.causes;
         abort_expected[hold_time] = 1'b1;
+        aborts_predicted++;
       end
       if (step.hold_end) begin
         hold_released = 1'b1;
         hold_end_at = hold_time;
+        hold_ends_predicted++;
       end
       if (hold_time >= 4096) begin
         if (hold_expected.exists(hold_time - 4096)) hold_expected.delete(hold_time - 4096);
@@ -1750,6 +1754,8 @@ class tic_scoreboard;
               ));
     $display("sb: %0d updates modelled, %0d swaps checked against u_coef", updates_done,
              store_checks);
+    $display("sb: %0d aborts and %0d hold ends predicted and compared with the framer",
+             aborts_predicted, hold_ends_predicted);
   endfunction
 
 endclass
