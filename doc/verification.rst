@@ -105,6 +105,12 @@ Top-level tests
        input in track, and one abort for a train of pulses. The framer restarts
        within the hold bound, ``CNT_ABORT_*``, ``ABORT`` and ``HOLD`` match the
        model, and hold returns to the state it came from.
+   * - ``cal_hold_restart``
+     - an interference pulse in a batch, and a second one on the fifth beat
+       before the guard that follows the hold, whose cause comes after the
+       hold has fallen. The guard's first sub-block is clean and must end the
+       second hold, and both hold ends are checked against clocks computed by
+       hand in the test as well as by the scoreboard.
    * - ``cal_offset_track``
      - a tone at fs/16 of 0.5 % of full scale in track passes the tone test
        and is rejected by ``QUAL_SPREAD.OFFSET_TRACK``, the offsets keep their

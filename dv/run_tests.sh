@@ -38,6 +38,7 @@ TESTS=(
   "cal_rollback_auto 359"
   "cal_track_rule 367"
   "cal_hold 373"
+  "cal_hold_restart 391"
   "cal_rollback_abort 379"
   "cal_offset_track 383"
   "cal_commit_held 389"
