@@ -109,8 +109,9 @@ Top-level tests
      - an interference pulse in a batch, and a second one on the fifth beat
        before the guard that follows the hold, whose cause comes after the
        hold has fallen. The guard's first sub-block is clean and must end the
-       second hold, and both hold ends are checked against clocks computed by
-       hand in the test as well as by the scoreboard.
+       second hold. The test computes that clock by hand and checks the
+       model's prediction against it, and the scoreboard compares both holds
+       with the framer.
    * - ``cal_offset_track``
      - a tone at fs/16 of 0.5 % of full scale in track passes the tone test
        and is rejected by ``QUAL_SPREAD.OFFSET_TRACK``, the offsets keep their
