@@ -1496,7 +1496,9 @@ class tic_scoreboard;
     int unsigned probe = g + INGEST_LATENCY;
     int unsigned from = (segment_first_clock > last_dirty) ? segment_first_clock : last_dirty;
     int unsigned latest = from + GOCORR_LATENCY + 2 * GUARD_CLOCKS + 11;
-    if (hold_probe.exists(probe) && hold_probe[probe])
+    // The framer takes the hold in the clock before it shows the guard beat, and a new abort may
+    // raise it again in the clock that shows it.
+    if (hold_probe.exists(probe - 1) && hold_probe[probe-1])
       tb_fail($sformatf("sb: the framer starts a guard at input cycle %0d with the hold high", g));
     // A beat disturbed just before the guard reaches tic_qual after the framer has started it,
     // and its abort then restarts that guard.
