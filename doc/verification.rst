@@ -112,6 +112,12 @@ Top-level tests
        second hold. The test computes that clock by hand and checks the
        model's prediction against it, and the scoreboard compares both holds
        with the framer.
+   * - ``cal_hold_8way``
+     - one interference pulse in an 8-way batch. The abort clock, the hold end
+       and the guard after it, whose first beat the framer shows one clock
+       later than in 16-way mode, are computed by hand in the test and checked
+       against the model's prediction, which the scoreboard compares with the
+       framer. The retried batch returns the state.
    * - ``cal_offset_track``
      - a tone at fs/16 of 0.5 % of full scale in track passes the tone test
        and is rejected by ``QUAL_SPREAD.OFFSET_TRACK``, the offsets keep their

@@ -100,6 +100,7 @@ package tic_tests_pkg;
   `include "test_cal_track_rule.svh"
   `include "test_cal_hold.svh"
   `include "test_cal_hold_restart.svh"
+  `include "test_cal_hold_8way.svh"
   `include "test_cal_rollback_abort.svh"
   `include "test_cal_offset_track.svh"
   `include "test_cal_commit_held.svh"
@@ -150,6 +151,7 @@ package tic_tests_pkg;
       "cal_track_rule": test_cal_track_rule(env);
       "cal_hold": test_cal_hold(env);
       "cal_hold_restart": test_cal_hold_restart(env);
+      "cal_hold_8way": test_cal_hold_8way(env);
       "cal_rollback_abort": test_cal_rollback_abort(env);
       "cal_offset_track": test_cal_offset_track(env);
       "cal_commit_held": test_cal_commit_held(env);
