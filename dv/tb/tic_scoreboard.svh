@@ -823,6 +823,8 @@ class tic_scoreboard;
       ) begin
         if (!has_inputs(at)) break;
         push_slot(1'b1, input_beat(at), bank_of_epoch[last_epoch], coef_ok_of_epoch[last_epoch]);
+        // tic_qual may have counted the impulses of a beat that the reset kept from the output
+        if (qual_connected) log_event(EV_IMPULSE, at, at + 64, NUM_LANES, 1'b1);
         lost++;
       end
       finish_reset();
@@ -839,6 +841,19 @@ class tic_scoreboard;
   protected function void finish_reset();
     int unsigned old_run = reset_cycle + 3;
     reset_pending = 1'b0;
+    // A swap that the reset keeps from the output may still have been counted before it.
+    foreach (pending[i]) begin
+      int unsigned lo = (reset_cycle > 400) ? reset_cycle - 400 : 0;
+      log_event(EV_SWAP, lo, old_run, 1, 1'b1);
+      if (pending[i].commit_done) log_event(EV_COMMIT_DONE, lo, old_run, 1, 1'b1);
+      if (pending[i].rollback) log_event(EV_ROLLBACK, lo, old_run, 1, 1'b1);
+      if (pending[i].update) begin
+        log_event(EV_REJECT, lo, old_run, longint'(pending[i].rejected), 1'b1);
+        log_event(EV_ABORT, lo, old_run, longint'(pending[i].rejected), 1'b1);
+        log_event(EV_CONVERGED, lo, old_run, longint'(pending[i].entered_track), 1'b1);
+        log_event(EV_HOLD, lo, old_run, longint'(pending[i].entered_hold), 1'b1);
+      end
+    end
     core_reset_state();
     pending = after_reset;
     after_reset.delete();

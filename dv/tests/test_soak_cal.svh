@@ -55,6 +55,7 @@ class tic_soak_cal_run;
   int unsigned words_checked;
   int unsigned merges;
   logic [31:0] cap_ctrl;
+  bit no_rollback_auto;  // leaves CTRL.ROLLBACK_AUTO clear
 
   // SOURCES
   tic_src_tone tone;
@@ -71,6 +72,7 @@ class tic_soak_cal_run;
   task automatic setup();
     int unsigned clocks = SOAK_CLOCKS_DEFAULT;
     void'($value$plusargs("SOAK_CLOCKS=%d", clocks));
+    no_rollback_auto = $test$plusargs("SOAK_NO_ROLLBACK_AUTO");
     tb_watchdog_cycles = clocks + 60000;
     tone = new(SOAK_AMPLITUDE, tic_src_tone::coherent_freq(1237, 16384),
                env.drv.conv.generator().uniform_range(0.0, 2.0 * PI));
@@ -238,13 +240,15 @@ class tic_soak_cal_run;
   endfunction
 
   // The tone's own |h| reaches 0.3 of full scale, so a threshold above that sees only the
-  // injected pulses and one below it counts most samples.
+  // injected pulses. One below it flags most samples, and then has no limit, because every
+  // batch would abort.
   function logic [31:0] random_impulse();
-    int pick = $urandom_range(0, 9);
-    logic [15:0] thresh = 16'h0;
-    if (pick < 5) thresh = 16'($urandom_range(10500, 14000));
-    else if (pick < 6) thresh = 16'($urandom_range(2000, 8000));
-    return {16'(($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 16)), thresh};
+    int pick = $urandom_range(0, 19);
+    if (pick < 10)
+      return {16'(($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 16)),
+              16'($urandom_range(10500, 14000))};
+    if (pick < 11) return {16'h0, 16'($urandom_range(2000, 8000))};
+    return 32'h0;
   endfunction
 
   // A fraction above the tone's highpass share of 0.37 would fail every sub-block.
@@ -272,6 +276,10 @@ class tic_soak_cal_run;
       env.write_reg(ADDR_QUAL_FLOOR, ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1000, 100000));
       env.write_reg(ADDR_QUAL_SPREAD, random_spread());
     end
+    $display("[%0d] soak_cal: BATCH %h MU %h CONV %h QUAL %h %h %h %h %h", env.apb.last_end_cycle,
+             env.image[ADDR_BATCH], env.image[ADDR_MU], env.image[ADDR_CONV],
+             env.image[ADDR_QUAL_CLIP], env.image[ADDR_QUAL_IMPULSE], env.image[ADDR_QUAL_TONE],
+             env.image[ADDR_QUAL_FLOOR], env.image[ADDR_QUAL_SPREAD]);
   endtask
 
   // CTRL, stages, bounds, slew and override values, applied by the next commit
@@ -280,6 +288,7 @@ class tic_soak_cal_run;
     if (change_mode) ctrl[CTRL_MODE] = !ctrl[CTRL_MODE];
     if (toggle_enable) ctrl[CTRL_CAL_EN] = !ctrl[CTRL_CAL_EN];
     if ($urandom_range(0, 2) == 0) ctrl[CTRL_ROLLBACK_AUTO] = !ctrl[CTRL_ROLLBACK_AUTO];
+    if (no_rollback_auto) ctrl[CTRL_ROLLBACK_AUTO] = 1'b0;
     env.write_reg(ADDR_CTRL, ctrl);
     if ($urandom_range(0, 1)) env.set_stages(random_stage(), random_stage(), random_stage());
     if ($urandom_range(0, 2) == 0) begin
@@ -466,12 +475,15 @@ class tic_soak_cal_run;
 
   // The reset puts the batch settings back to their reset values at once, so it is placed
   // where no guard start can meet that change or the automatic commit after it.
+  // With calibration off, the reset's commit would enable it and start a batch at once, at the
+  // reset depth, so the reset is placed only while batches run.
   task automatic apb_reset();
     bit ok;
+    if (cal_idle() || !env.image[ADDR_CTRL][CTRL_CAL_EN]) return;
     if (commit_in_flight()) wait_commit_done("register file reset");
     random_timing();
     wait_settings_free(60, ok);
-    if (!ok || commit_in_flight()) begin
+    if (!ok || commit_in_flight() || cal_idle()) begin
       $display("[%0d] soak_cal: register file reset skipped", env.vif.cycle);
       return;
     end
@@ -556,14 +568,22 @@ class tic_soak_cal_run;
     end
     env.apb.read(ADDR_STATUS, status);
     tb_check(!status[3], $sformatf("soak_cal: %s, COMMIT_PENDING set", what));
-    tb_check(int'(status[15:8]) == env.sb.swaps_expected % 256, $sformatf(
-             "soak_cal: %s, STATUS epoch %0d, the model has %0d swaps",
-             what,
-             status[15:8],
-             env.sb.swaps_expected
-             ));
+    tb_check(int'(status[15:8]) == env.sb.last_epoch, $sformatf(
+             "soak_cal: %s, STATUS epoch %0d, the model has %0d", what, status[15:8],
+             env.sb.last_epoch));
     env.cal_checkpoint(what);
     live_checks++;
+  endtask
+
+  // Prints every swap of u_coef with channel 0 of its store, to place a failure in the log.
+  task automatic trace_swaps();
+    forever begin
+      env.vif.wait_cycles(1);
+      if (env.vif.coef_swap === 1'b1 && env.vif.rst_n === 1'b1)
+        $display("[%0d] soak_cal: u_coef swap, epoch %0d before it, channel 0 gain %0d offset %0d skew %0d",
+                 env.vif.cycle, env.vif.coef_epoch, int'(env.vif.coef_store[0].gain),
+                 int'(env.vif.coef_store[0].offset), int'(env.vif.coef_store[0].skew));
+    end
   endtask
 
   // MAIN LOOP
@@ -582,6 +602,9 @@ class tic_soak_cal_run;
 
   task automatic run();
     int k = 0;
+    fork
+      trace_swaps();
+    join_none
     while (env.vif.cycle < end_cycle) begin
       soak_action_e action = pick_action();
       string what = $sformatf("action %0d %s", k, action.name());
