@@ -120,7 +120,8 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        accumulation.
      - minor
      - Host commits are deferred to the next guard and merged.
-     - ``test_cal_commit``, ``dv/unit/regs``
+     - ``test_cal_commit``, ``dv/unit/regs``, ``test_soak_cal`` (commits and
+       merged commits at random offsets from guard starts and swaps)
    * - 12
      - An impulse spreads through the cascade into neighbours sent as
        qualified.
@@ -203,7 +204,8 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - Reset assertion is synchronized too, and the running domain isolates
        the other one a clock before its reset asserts.
      - ``dv/unit/lib`` (synchronizer timing and isolation order),
-       ``test_reset_core``, ``test_reset_apb``
+       ``test_reset_core``, ``test_reset_apb``, ``test_soak_cal`` (each reset
+       alone while the loop runs)
    * - 22
      - While a disturbance holds the framer off there is no guard, so host
        commits and rollbacks wait for the whole disturbance.
@@ -211,7 +213,8 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - With no batch accumulating, commits apply within the idle bound.
      - ``dv/unit/regs`` (idle bound with calibration off),
        ``test_cal_commit_held`` (a commit and a rollback during a held-off
-       framer)
+       framer), ``test_soak_cal`` (random commits and rollbacks during
+       random disturbances)
    * - 23
      - Duty cycling gates the impulse detector, so impulses in idle periods
        leave as qualified.

@@ -366,7 +366,20 @@ cause is compared with u_coef and the output stream like any other.
 Calibration soak
 ----------------
 
-``soak_cal`` keeps to what the scoreboard's model can place. Where the
+``soak_cal`` runs 150,000 clocks after the reset commit, which takes about
+half a minute, and ``+SOAK_CLOCKS=n`` sets another length. Longer runs on many
+seeds are made by calling the testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO``
+leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a run can look past the
+known issue of automatic rollbacks.
+
+The converter carries a tone of half full scale, whose own highpass reaches
+0.3 of full scale and 37 % of its power. The random ``QUAL_IMPULSE`` and
+``QUAL_TONE`` values therefore stay above it, except for a threshold below it
+without a limit, which flags most samples but aborts nothing. The register
+file reset is placed only while batches run, because with calibration off its
+commit would start a batch at once at the reset depth.
+
+The mix keeps to what the scoreboard's model can place. Where the
 specification defines an outcome that the model does not follow to the clock,
 the mix leaves the case out:
 
