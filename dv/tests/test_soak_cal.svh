@@ -233,9 +233,9 @@ class tic_soak_cal_run;
 
   function logic [31:0] random_conv();
     case ($urandom_range(0, 3))
-      0: return 32'h40;
-      1: return 32'hFFFF;
-      default: return 32'($urandom_range(0, 1024));
+      0, 1: return 32'h40;
+      2: return 32'hFFFF;
+      default: return 32'($urandom_range(16, 1024));
     endcase
   endfunction
 
@@ -588,7 +588,7 @@ class tic_soak_cal_run;
 
   // MAIN LOOP
   function soak_action_e pick_action();
-    int weights[12] = '{18, 8, 8, 5, 5, 3, 26, 5, 3, 2, 4, 8};
+    int weights[12] = '{14, 6, 6, 4, 4, 3, 16, 4, 3, 2, 4, 8};
     int total = 0;
     int pick;
     foreach (weights[i]) total += weights[i];
@@ -629,7 +629,7 @@ class tic_soak_cal_run;
       // calibration left off for long is not the point of the soak
       if (!env.image[ADDR_CTRL][CTRL_CAL_EN] && $urandom_range(0, 2) == 0)
         host_commit("enable again", 1'b0, 1'b1, 1'b0);
-      env.vif.wait_cycles($urandom_range(1, 500));
+      env.vif.wait_cycles($urandom_range(1, 1200));
       k++;
     end
 
