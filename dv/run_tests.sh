@@ -69,7 +69,8 @@ TESTS=(
   "capture_reset 443"
   "capture_slip 457"
   "duty 449"
-  "soak_cal 461"
+  "soak_cal 6"
+  "soak_cal 8"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
