@@ -816,6 +816,10 @@ class tic_scoreboard;
     if (reset_pending && cycle + 8 >= reset_cycle) begin
       int step = (seg_mode == MODE_8WAY) ? 2 : 1;
       int lost = 0;
+      // tic_qual may have counted the impulses of the beats between gocorr and the output
+      if (qual_connected)
+        log_event(EV_IMPULSE, reset_cycle - LATENCY, reset_cycle + 64,
+                  NUM_LANES * (SKEWCORR_LATENCY + 4), 1'b1);
       for (
           int unsigned at = last_valid_cycle - LATENCY + step;
           at <= reset_cycle + 2 && lost <= tic_ref_stream::lag_slots() + QUAL_REACH_BEATS;
@@ -823,8 +827,6 @@ class tic_scoreboard;
       ) begin
         if (!has_inputs(at)) break;
         push_slot(1'b1, input_beat(at), bank_of_epoch[last_epoch], coef_ok_of_epoch[last_epoch]);
-        // tic_qual may have counted the impulses of a beat that the reset kept from the output
-        if (qual_connected) log_event(EV_IMPULSE, at, at + 64, NUM_LANES, 1'b1);
         lost++;
       end
       finish_reset();
