@@ -1,8 +1,4 @@
 // CALIBRATION SOAK
-// The loop runs at depth 2^12 from reset while a seeded random mix of host actions, disturbances
-// and resets lands at random offsets from guard starts, batch ends and swaps. Every output beat
-// goes through the scoreboard, and the live store, STATUS, the counters and the interrupt bits
-// are compared with its model at quiet points.
 localparam int SOAK_DEPTH = 12;
 localparam int SOAK_PERIOD = GUARD_CLOCKS + (1 << SOAK_DEPTH);
 localparam int SOAK_CLOCKS_DEFAULT = 150000;
