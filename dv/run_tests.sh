@@ -71,6 +71,7 @@ TESTS=(
   "duty 449"
   "soak_cal 6"
   "soak_cal 8"
+  "soak_cal 53"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
