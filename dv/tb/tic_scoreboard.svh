@@ -834,6 +834,10 @@ class tic_scoreboard;
     if (reset_pending && cycle + 8 >= reset_cycle) begin
       int step = (seg_mode == MODE_8WAY) ? 2 : 1;
       int lost = 0;
+      // tic_qual may have counted the impulses of the beats between gocorr and the output
+      if (qual_connected)
+        log_event(EV_IMPULSE, reset_cycle - LATENCY, reset_cycle + 64,
+                  NUM_LANES * (SKEWCORR_LATENCY + 4), 1'b1);
       for (
           int unsigned at = last_valid_cycle - LATENCY + step;
           at <= reset_cycle + 2 && lost <= tic_ref_stream::lag_slots() + QUAL_REACH_BEATS;
@@ -857,6 +861,19 @@ class tic_scoreboard;
   protected function void finish_reset();
     int unsigned old_run = reset_cycle + 3;
     reset_pending = 1'b0;
+    // A swap that the reset keeps from the output may still have been counted before it.
+    foreach (pending[i]) begin
+      int unsigned lo = (reset_cycle > 400) ? reset_cycle - 400 : 0;
+      log_event(EV_SWAP, lo, old_run, 1, 1'b1);
+      if (pending[i].commit_done) log_event(EV_COMMIT_DONE, lo, old_run, 1, 1'b1);
+      if (pending[i].rollback) log_event(EV_ROLLBACK, lo, old_run, 1, 1'b1);
+      if (pending[i].update) begin
+        log_event(EV_REJECT, lo, old_run, longint'(pending[i].rejected), 1'b1);
+        log_event(EV_ABORT, lo, old_run, longint'(pending[i].rejected), 1'b1);
+        log_event(EV_CONVERGED, lo, old_run, longint'(pending[i].entered_track), 1'b1);
+        log_event(EV_HOLD, lo, old_run, longint'(pending[i].entered_hold), 1'b1);
+      end
+    end
     core_reset_state();
     pending = after_reset;
     after_reset.delete();
