@@ -105,6 +105,19 @@ Top-level tests
        input in track, and one abort for a train of pulses. The framer restarts
        within the hold bound, ``CNT_ABORT_*``, ``ABORT`` and ``HOLD`` match the
        model, and hold returns to the state it came from.
+   * - ``cal_hold_restart``
+     - an interference pulse in a batch, and a second one on the fifth beat
+       before the guard that follows the hold, whose cause comes after the
+       hold has fallen. The guard's first sub-block is clean and must end the
+       second hold. The test computes that clock by hand and checks the
+       model's prediction against it, and the scoreboard compares both holds
+       with the framer.
+   * - ``cal_hold_8way``
+     - one interference pulse in an 8-way batch. The abort clock, the hold end
+       and the guard after it, whose first beat the framer shows one clock
+       later than in 16-way mode, are computed by hand in the test and checked
+       against the model's prediction, which the scoreboard compares with the
+       framer. The retried batch returns the state.
    * - ``cal_offset_track``
      - a tone at fs/16 of 0.5 % of full scale in track passes the tone test
        and is rejected by ``QUAL_SPREAD.OFFSET_TRACK``, the offsets keep their
@@ -245,10 +258,14 @@ Top-level tests
        glitched one
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
-       every four batch periods, track, two spur windows in track one active
-       batch apart, a clipped sample in an idle period that clears the
-       qualified bits of exactly the six beats either side, with
-       ``test_mode_i`` toggled through the run and every beat bit-exact
+       every four batch periods (one more for each rejected update), track,
+       two spur windows in track one active batch apart, a clipped sample in
+       an idle period that clears the qualified bits of exactly the six beats
+       either side, an interference pulse in an active batch and a rejected
+       update in track (``QUAL_SPREAD.OFFSET_TRACK = 1``) that each retry the
+       batch in the next period, with ``test_mode_i`` toggled through the run,
+       the framing, the abort and the hold checked to the clock and every beat
+       bit-exact against the scoreboard
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``
@@ -369,18 +386,33 @@ The scoreboard's model forms the impulse flags, the abort causes, the clip and
 impulse counts of a batch and of every sub-block and the tone and power tests
 of every sub-block from the gocorr output that it predicts, and the batch-end
 rejects from its own statistics. The first slip of an accumulated batch in its
-own skew estimator is a sample cause of the beat of that clock. The model also
-frames idle batch periods under ``BATCH.DUTY`` and decides each period's
-activity by the rules of "Duty cycle" in ``doc/calibration.rst``. The time at which a hold ends depends on sub-block boundaries that
-the specification bounds but does not fix, so the model follows the framer's
-``abort_i`` and ``hold_i`` and checks them instead of predicting them:
+own skew estimator is a sample cause of the beat of that clock.
 
-* every cause of the model while calibration is on must meet an abort within
-  34 clocks or a hold in force, and every abort must have such a cause,
-* the first guard after a hold must start at least one sub-block and at most
-  ``GOCORR_LATENCY + 523`` clocks after the last disturbed beat, with the
-  hold low,
-* a batch counts as aborted only when the framer does not show its last beat.
+The model predicts the framer's ``abort_i`` and ``hold_i`` in every clock and
+compares them with the design, and it frames the batches from its own
+prediction. The timing follows "Aborts and holds" in ``doc/calibration.rst``
+and the latencies of tic_qual in ``doc/units.rst``, read as follows where the
+specification leaves a clock open.
+
+* A beat reaches tic_qual in the clock in which it leaves gocorr. Its sample
+  causes act 5 clocks later, and a sub-block's tone and power result 11
+  clocks after the sub-block's last beat.
+* The abort comes in the clock of the first cause while the state is not off
+  and no hold is in force, and it carries every cause of that clock.
+* The hold falls in the clock of the result of a clean sub-block, unless a
+  beat of the next sub-block has acted by that clock. A beat acts 5 clocks
+  after it arrives, whether it carries a sample cause or brings the
+  sub-block's own clip or impulse count to its limit.
+* The framer abandons the period in progress from the first beat that it
+  shows after the abort, and starts a guard with the first beat that it shows
+  after the hold has fallen.
+* Within eight clocks of a change of the state to or from off the two are not
+  compared, because the commit point of a commit while calibration is off or
+  held can fall one or two clocks after the write.
+
+The first guard after a hold is also checked against the bound of the
+specification, at least one sub-block and at most ``GOCORR_LATENCY + 523``
+clocks after the last disturbed beat.
 
 Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
@@ -400,10 +432,32 @@ commit point. The rollback that an abort requests under ``ROLLBACK_AUTO``
 merges with a pending host rollback, while a pending commit without one
 swaps first and the rollback then swaps on its own.
 
+The duty cycle is predicted from the rules of "Duty cycle" in
+``doc/calibration.rst``. The model decides at every guard start whether the
+period is active, feeds the estimators and the update only in active periods,
+and runs qualification in both kinds. It expects ``batch_last`` and a
+``CNT_BATCH`` step only at the end of an active batch, and a guard start from
+the framer at every period. An abandoned active period and a rejected update
+make the next period active, and a rejected update in the guard of an idle
+period turns that period active at once.
+
 Calibration soak
 ----------------
 
-``soak_cal`` keeps to what the scoreboard's model can place. Where the
+``soak_cal`` runs 150,000 clocks after the reset commit, which takes about
+half a minute, and ``+SOAK_CLOCKS=n`` sets another length. Longer runs on many
+seeds are made by calling the testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO``
+leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a run can look past the
+known issue of automatic rollbacks.
+
+The converter carries a tone of half full scale, whose own highpass reaches
+0.3 of full scale and 37 % of its power. The random ``QUAL_IMPULSE`` and
+``QUAL_TONE`` values therefore stay above it, except for a threshold below it
+without a limit, which flags most samples but aborts nothing. The register
+file reset is placed only while batches run, because with calibration off its
+commit would start a batch at once at the reset depth.
+
+The mix keeps to what the scoreboard's model can place. Where the
 specification defines an outcome that the model does not follow to the clock,
 the mix leaves the case out:
 

@@ -38,10 +38,12 @@ TESTS=(
   "cal_rollback_auto 359"
   "cal_track_rule 367"
   "cal_hold 373"
+  "cal_hold_restart 391"
+  "cal_hold_8way 397"
   "cal_rollback_abort 379"
   "cal_offset_track 383"
   "cal_commit_held 389"
-  "cal_collide 397"
+  "cal_collide 499"
   "cal_collide_abort 487"
   "cal_collide_off 463"
   "cal_collide_mode 467"
@@ -74,7 +76,9 @@ TESTS=(
   "capture_reset 443"
   "capture_slip 457"
   "duty 449"
-  "soak_cal 461"
+  "soak_cal 6"
+  "soak_cal 8"
+  "soak_cal 53"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -176,15 +176,11 @@ class tic_scoreboard;
   bit sched_on;
   bit sched_wait_origin;
   int unsigned enable_cycle;  // write of the commit that enabled calibration
-  int unsigned off_until;  // calibration may still be off up to this clock after that write
   int unsigned guard_at;
   int unsigned accum_at;
   int unsigned last_at;
   batch_cfg_t batch_cfg;
   int batch_index;
-  bit period_active;  // the batch period in progress accumulates
-  bit active_due;  // the next period is active whatever the duty cycle
-  int idle_run;  // idle periods ended since the last active batch ended
   int unsigned guard_probe[int unsigned];  // guard starts seen at the framer, by input clock
   bit update_ready;
   tic_ref_cal_pkg::ref_stats_t update_stats;
@@ -197,6 +193,8 @@ class tic_scoreboard;
   update_record_t update_log[$];
   bit origin_after_gap;  // the next origin must be the first beat of the next segment
   int unsigned segment_first_clock;
+  tic_ref_cal_pkg::tic_ref_duty duty;
+  bit update_retry;  // the last update had a rejected part
 
   // QUALIFICATION AND ROLLBACK MODEL
   // Cleared, the model expects no abort, hold, qualification reject or CNT_ABORT_* and
@@ -208,7 +206,6 @@ class tic_scoreboard;
   store_t batch_copy;
   bit held;  // the framer is held off after an abort
   bit origin_after_hold;  // the next origin ends a hold
-  int unsigned hold_from;  // cycle of the abort
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
   bit skew_abort_due;
@@ -216,13 +213,12 @@ class tic_scoreboard;
   bit guard_first_due;  // the next beat is the first of a guard and restarts the sub-block
   bit update_rejected_ready;
   bit [2:0] update_rejected;
-  int unsigned abort_scan;  // design aborts checked up to this cycle
   bit abort_probe[int unsigned];  // u_ingest.abort_i, by cycle
   bit hold_probe[int unsigned];  // u_ingest.hold_i
   bit last_probe[int unsigned];  // batch_last on u_ingest.beat_o
-  cause_mask_t abort_claim[int unsigned];  // the model's cause of each design abort
   int unsigned aborts_seen;
   cal_state_e abort_origin;  // state before the last abort
+  int unsigned hold_from;  // cycle of the last abort
   int unsigned last_update_guard;  // input cycle at which the model took the last update
   bit last_update_rolled_back;
   int unsigned rollbacks_modelled;
@@ -234,6 +230,24 @@ class tic_scoreboard;
   int unsigned popped_swap;  // swap clock of the last swap taken from the design probe
   int unsigned last_swapped_guard;  // guard of the last update seen on the output
   int unsigned last_update_swap;  // and the clock of its swap
+
+  // ABORT AND HOLD TIMING
+  // tic_qual's clocks equal the framer's, and its abort_o and hold_o are the framer's inputs.
+  tic_ref_cal_pkg::tic_ref_hold hold_model;
+  int unsigned hold_time;  // clocks modelled up to here
+  cause_mask_t abort_due[int unsigned];  // predicted aborts the framer has not shown yet
+  bit abort_expected[int unsigned];
+  bit hold_expected[int unsigned];
+  int unsigned abort_scan;  // compared with the framer up to this clock
+  int unsigned hold_scan;
+  int unsigned compare_from;  // first clock of the open segment at tic_qual
+  bit hold_mismatch;  // reported, not reported again until the levels agree
+  bit hold_released;  // the hold has ended and the framer's guard is due
+  int unsigned hold_end_at;
+  int unsigned aborts_predicted;
+  int unsigned hold_ends_predicted;
+  bit cal_on_before;  // state not off before the last change of the state to or from off
+  int unsigned cal_on_change;  // framer clock of that change
 
   // EXPECTED EVENTS
   event_t events[EV_COUNT][$];
@@ -283,7 +297,9 @@ class tic_scoreboard;
     stats = new();
     skew_est = new();
     fsm = new();
+    duty = new();
     qual_check = new();
+    hold_model = new();
     last_good = ref_neutral_store();
     batch_copy = ref_neutral_store();
     core_reset_state();
@@ -852,6 +868,8 @@ class tic_scoreboard;
     stats.restart();
     qual_check.restart();
     segment_first_clock = cycle - LATENCY - ((seg_mode == MODE_8WAY) ? 1 : 0);
+    compare_from = segment_first_clock + INGEST_LATENCY + GOCORR_LATENCY;
+    hold_model.restart_block();
     if (mode_done_due)
       log_event(EV_MODE_DONE, segment_first_clock - 8, segment_first_clock + LATENCY + 8);
     mode_done_due = 1'b0;
@@ -865,6 +883,10 @@ class tic_scoreboard;
     if (reset_pending && cycle + 8 >= reset_cycle) begin
       int step = (seg_mode == MODE_8WAY) ? 2 : 1;
       int lost = 0;
+      // tic_qual may have counted the impulses of the beats between gocorr and the output
+      if (qual_connected)
+        log_event(EV_IMPULSE, reset_cycle - LATENCY, reset_cycle + 64,
+                  NUM_LANES * (SKEWCORR_LATENCY + 4), 1'b1);
       for (
           int unsigned at = last_valid_cycle - LATENCY + step;
           at <= reset_cycle + 2 && lost <= tic_ref_stream::lag_slots() + QUAL_REACH_BEATS;
@@ -888,6 +910,19 @@ class tic_scoreboard;
   protected function void finish_reset();
     int unsigned old_run = reset_cycle + 3;
     reset_pending = 1'b0;
+    // A swap that the reset keeps from the output may still have been counted before it.
+    foreach (pending[i]) begin
+      int unsigned lo = (reset_cycle > 400) ? reset_cycle - 400 : 0;
+      log_event(EV_SWAP, lo, old_run, 1, 1'b1);
+      if (pending[i].commit_done) log_event(EV_COMMIT_DONE, lo, old_run, 1, 1'b1);
+      if (pending[i].rollback) log_event(EV_ROLLBACK, lo, old_run, 1, 1'b1);
+      if (pending[i].update) begin
+        log_event(EV_REJECT, lo, old_run, longint'(pending[i].rejected), 1'b1);
+        log_event(EV_ABORT, lo, old_run, longint'(pending[i].rejected), 1'b1);
+        log_event(EV_CONVERGED, lo, old_run, longint'(pending[i].entered_track), 1'b1);
+        log_event(EV_HOLD, lo, old_run, longint'(pending[i].entered_hold), 1'b1);
+      end
+    end
     core_reset_state();
     pending = after_reset;
     after_reset.delete();
@@ -899,6 +934,9 @@ class tic_scoreboard;
     batch_copy = ref_neutral_store();
     held = 1'b0;
     origin_after_hold = 1'b0;
+    hold_model.reset();
+    abort_due.delete();
+    hold_released = 1'b0;
     batch_hit = 1'b0;
     slip_due = 1'b0;
     qual_check.restart();
@@ -919,6 +957,7 @@ class tic_scoreboard;
     after_reset_requests.delete();
     if (applied.cal_en) begin
       fsm.restart();
+      duty.restart();
       sched_wait_origin = 1'b1;
       origin_after_gap = 1'b1;
       enable_cycle = release_cycle;
@@ -1040,6 +1079,7 @@ class tic_scoreboard;
     begin
       commit_t c = blank_commit();
       bit was_enabled = applied.cal_en;
+      bit was_on = fsm.state != CAL_OFF;
       bit mode_change = r.apply && r.applied.mode != applied.mode;
       c.write_cycle = r.write_cycle;
       // while held, the idle bound counts from the swap of an update still running at the write
@@ -1056,19 +1096,20 @@ class tic_scoreboard;
         fsm.disable_cal();
         held = 1'b0;
         sched_wait_origin = 1'b0;
+        origin_after_hold = 1'b0;
+        hold_released = 1'b0;
         unfit_valid = 1'b1;
         unfit_from = r.write_cycle;
         unfit_seq = swaps_expected;
       end else if (applied.cal_en && (!was_enabled || mode_change)) begin
         // enabled, the first batch starts with the first beat after the commit point
         fsm.restart();
+        duty.restart();
         sched_wait_origin = 1'b1;
         origin_after_gap = mode_change;
         enable_cycle = r.write_cycle;
-        if (!was_enabled) off_until = r.write_cycle + COMMIT_IDLE_CLOCKS + 1;
-        // the first period after an enable or a drain is active, also when a hold outlasts it
-        active_due = 1'b1;
       end
+      note_cal_on(was_on, r.write_cycle + 1);
       if (mode_change) begin
         next_mode = applied.mode;
         mode_done_due = 1'b1;
@@ -1154,7 +1195,7 @@ class tic_scoreboard;
     tic_ref_cal_pkg::ref_skew_result_t skew_result;
     tic_ref_cal_pkg::ref_stats_t batch_stats;
     tic_ref_cal_pkg::ref_qual_beat_t qual_beat;
-    bit guard, accum, last, first_beat;
+    bit guard, accum, last, period_last, first_beat;
     bit stats_closed, skew_closed;
     longint slips_before, slips_now;
     int unsigned first_beat_clock;
@@ -1165,14 +1206,40 @@ class tic_scoreboard;
     skew_est.nominal_min = longint'(live.nominal_min);
     skew_est.nominal_max = longint'(live.nominal_max);
 
-    // DESIGN ABORTS AND HOLDS
-    if (beat_done) design_aborts(c, probe);
+    // ABORTS AND HOLDS
+    qual_timing(c);
     if (held) take_idle_requests(probe);
 
     // BATCH FRAMING
-    if (sched_wait_origin && guard_seen(c)) begin
-      if (origin_after_hold) check_hold_origin(c);
-      else if (origin_after_gap && c != segment_first_clock)
+    // After a hold the framer starts a guard with the first beat that it shows after the hold
+    // falls, which in 8-way mode is a pair that starts at c.
+    if (sched_wait_origin && origin_after_hold) begin
+      if (hold_released && probe + ((seg_mode == MODE_8WAY) ? 1 : 0) > hold_end_at &&
+          (seg_mode == MODE_16WAY || !beat_done)) begin
+        if (!guard_seen(c))
+          tb_fail($sformatf(
+                  "sb: the hold falls in cycle %0d, the framer does not start a guard at input cycle %0d",
+                  hold_end_at,
+                  c
+                  ));
+        check_hold_origin(c);
+        hold_released = 1'b0;
+        sched_wait_origin = 1'b0;
+        origin_after_hold = 1'b0;
+        held = 1'b0;
+        sched_on = 1'b1;
+        batch_origin = c;
+        guard_start(c);
+        guard_first_due = 1'b1;
+      end else if (guard_seen(c)) begin
+        tb_fail($sformatf(
+                "sb: the framer starts a guard at input cycle %0d, the model holds it %s",
+                c,
+                hold_released ? $sformatf("up to cycle %0d", hold_end_at) : "still"
+                ));
+      end
+    end else if (sched_wait_origin && guard_seen(c)) begin
+      if (origin_after_gap && c != segment_first_clock)
         tb_fail($sformatf(
                 "sb: first batch after a reset or mode change starts at input cycle %0d, the first beat is at %0d",
                 c,
@@ -1185,7 +1252,6 @@ class tic_scoreboard;
                 enable_cycle,
                 c
                 ));
-      if (!origin_after_hold) active_due = 1'b1;
       sched_wait_origin = 1'b0;
       origin_after_hold = 1'b0;
       held = 1'b0;
@@ -1204,9 +1270,9 @@ class tic_scoreboard;
       tb_fail($sformatf("sb: the framer does not start the expected guard at input cycle %0d", c));
 
     guard = sched_on && c < accum_at;
-    accum = sched_on && period_active && c >= accum_at && c <= last_at;
-    if (sched_on && !period_active && c == last_at) idle_run++;
+    accum = sched_on && duty.active && c >= accum_at && c <= last_at;
     last = accum && c == last_at;
+    period_last = sched_on && c == last_at;
     first_beat_clock = accum_at + ((seg_mode == MODE_8WAY) ? 1 : 0);
     first_beat = accum && beat_done && c == first_beat_clock;
 
@@ -1232,6 +1298,7 @@ class tic_scoreboard;
     qual_beat.impulse = '0;
     if (beat_done) begin
       qual_cfg_t cfg = (fsm.state == CAL_OFF || held || !sched_on) ? live.qual : batch_qual;
+      if (guard_first_due || first_beat) hold_model.restart_block();
       qual_beat = qual_check.push_beat(
           seg_mode,
           cfg,
@@ -1245,13 +1312,12 @@ class tic_scoreboard;
       );
       guard_first_due = 1'b0;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
-      if (qual_connected && qual_beat.block_hit) last_dirty = c;
     end
 
     // The estimators are idle while calibration is off, and the guard before the first
     // accumulation refills everything they carry from one clock to the next.
     if (!sched_on && !sched_wait_origin) begin
-      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+      if (beat_done) push_qual(c, qual_beat, accum);
       return qual_beat.impulse;
     end
 
@@ -1273,7 +1339,7 @@ class tic_scoreboard;
     if (beat_done) begin
       if (slip_due) qual_beat.causes[CAUSE_SLIP] = 1'b1;
       slip_due = 1'b0;
-      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+      push_qual(c, qual_beat, accum);
     end
 
     // GAIN AND OFFSET STATISTICS
@@ -1290,13 +1356,20 @@ class tic_scoreboard;
       stats_closed = stats.push_beat(beat, batch_stats);
     end
 
-    if (last) begin
+    // IDLE PERIOD
+    if (period_last && !duty.active) begin
+      if (last_probe.exists(probe))
+        tb_fail($sformatf("sb: batch_last in an idle period at input cycle %0d", c));
+      duty.period_end();
+    end
+
+    if (last && duty.active) begin
+      duty.period_end();
       if (!skew_closed || !stats_closed)
         tb_fail($sformatf("sb: model statistics did not close at input cycle %0d", c));
       if (!last_probe.exists(probe))
         tb_fail($sformatf("sb: the framer does not end the batch at input cycle %0d", c));
       log_event(EV_BATCH, c, c + 16);
-      idle_run = 0;
       update_ready = 1'b1;
       update_stats = batch_stats;
       update_skew = skew_result;
@@ -1322,62 +1395,116 @@ class tic_scoreboard;
     return qual_beat.impulse;
   endfunction
 
-  // A cause of the model is matched with an abort of the design within the clocks that tic_qual
-  // and the framer take, unless a hold is in force or calibration is off.
-  localparam int ABORT_DELAY_MIN = 4;
-  localparam int ABORT_DELAY_MAX = 34;
-
-  protected function void model_cause(int unsigned c, cause_mask_t causes, bit accum);
-    bit matched = 1'b0;
-    bit hold_in_force = 1'b0;
-    if (causes == '0) return;
-    last_dirty = c;
-    if (accum) batch_hit = 1'b1;
-    if (fsm.state == CAL_OFF) return;
-    for (int unsigned q = c + ABORT_DELAY_MIN; q <= c + ABORT_DELAY_MAX && !matched; q++) begin
-      if (abort_probe.exists(q) && !abort_claim.exists(q)) begin
-        abort_claim[q] = causes;
-        matched = 1'b1;
-      end
-      if (abort_claim.exists(q)) matched = 1'b1;
-    end
-    for (int unsigned q = c + 2; q <= c + ABORT_DELAY_MAX; q++)
-    if (hold_probe.exists(q) && hold_probe[q]) hold_in_force = 1'b1;
-    // The model takes an enabling commit at its write, ahead of the beats it checks, and the
-    // state leaves off only after the commit point, so a cause up to then may find it off.
-    if (c + ABORT_DELAY_MIN <= off_until && c + ABORT_DELAY_MAX >= enable_cycle) matched = 1'b1;
-    if (!matched && !hold_in_force && !off_due(c + ABORT_DELAY_MAX))
-      tb_fail($sformatf(
-              "sb: causes %b in the beat of input cycle %0d, no abort or hold follows by cycle %0d",
-              causes,
-              c,
-              c + ABORT_DELAY_MAX
-              ));
+  // QUALIFICATION TIMING
+  // A beat reaches tic_qual as it leaves gocorr. Its causes go to the hold model, and a cause on
+  // an accumulated beat rejects the whole batch.
+  protected function void push_qual(int unsigned c, tic_ref_cal_pkg::ref_qual_beat_t qual_beat,
+                                    bit accum);
+    cause_mask_t block_mask = cause_mask_t'((1 << CAUSE_TONE) | (1 << CAUSE_POWER));
+    if (!qual_connected) return;
+    if (qual_beat.causes != '0 || qual_beat.block_hit) last_dirty = c;
+    if (qual_beat.causes != '0 && accum) batch_hit = 1'b1;
+    hold_model.push_beat(longint'(c) + INGEST_LATENCY + GOCORR_LATENCY,
+                         qual_beat.causes & ~block_mask, qual_beat.block_hit,
+                         qual_beat.block_done, qual_beat.causes & block_mask);
   endfunction
 
-  // design aborts that the framer has shown by this beat
-  protected function void design_aborts(int unsigned c, int unsigned probe);
-    // a registered framer shows an abort from the next beat on
-    while (abort_scan + 1 < probe) begin
+  // the state moved to or from off, as the framer sees it from clock at
+  protected function void note_cal_on(bit was_on, int unsigned at);
+    if (was_on == (fsm.state != CAL_OFF)) return;
+    cal_on_before = was_on;
+    cal_on_change = at;
+  endfunction
+
+  protected function bit cal_on_at(int unsigned t);
+    if (t < cal_on_change) return cal_on_before;
+    return fsm.state != CAL_OFF;
+  endfunction
+
+  // The specification leaves the clock of a change to or from off open by a few clocks, so the
+  // framer's abort and hold are not compared there.
+  protected function bit near_cal_change(int unsigned t);
+    return cal_on_change != 0 && t + 2 >= cal_on_change && t <= cal_on_change + 8;
+  endfunction
+
+  // Aborts and holds up to the clock in which the framer shows the beat of input clock c. Every
+  // beat that acts by then has been pushed, because a beat's causes take 13 clocks from its input
+  // clock. A predicted abort acts on the framer from the next beat on, which the model takes at
+  // the clock whose beat the framer shows after it.
+  protected function void qual_timing(int unsigned c);
+    int unsigned upto = c + INGEST_LATENCY;
+    int unsigned q;
+    while (hold_time < upto) begin
+      tic_ref_cal_pkg::ref_hold_step_t step;
+      hold_time++;
+      step = hold_model.step(longint'(hold_time), qual_connected && cal_on_at(hold_time));
+      hold_expected[hold_time] = step.hold;
+      if (step.abort) begin
+        abort_due[hold_time] = step.causes;
+        abort_expected[hold_time] = 1'b1;
+        aborts_predicted++;
+      end
+      if (step.hold_end) begin
+        hold_released = 1'b1;
+        hold_end_at = hold_time;
+        hold_ends_predicted++;
+      end
+      if (hold_time >= 4096) begin
+        if (hold_expected.exists(hold_time - 4096)) hold_expected.delete(hold_time - 4096);
+        if (abort_expected.exists(hold_time - 4096)) abort_expected.delete(hold_time - 4096);
+      end
+    end
+
+    // DESIGN AGAINST MODEL
+    while (abort_scan < upto - 1) begin
+      bit design_abort, model_abort;
       abort_scan++;
-      if (abort_probe.exists(abort_scan)) begin
-        if (qual_connected) take_abort(c, abort_scan);
-        else tb_fail($sformatf("sb: the design aborts in cycle %0d", abort_scan));
-      end
+      if (abort_scan < compare_from || near_cal_change(abort_scan)) continue;
+      design_abort = abort_probe.exists(abort_scan);
+      model_abort  = abort_expected.exists(abort_scan);
+      if (design_abort && !model_abort)
+        tb_fail($sformatf("sb: the design aborts in cycle %0d, the model predicts no abort there",
+                          abort_scan));
+      else if (model_abort && !design_abort)
+        tb_fail($sformatf(
+                "sb: the model predicts an abort in cycle %0d (causes %b), the design does not abort",
+                abort_scan,
+                abort_due.exists(abort_scan) ? abort_due[abort_scan] : '0
+                ));
+    end
+    while (hold_scan < upto - 1) begin
+      bit agree;
+      hold_scan++;
+      if (hold_scan < compare_from || near_cal_change(hold_scan) ||
+          !hold_probe.exists(hold_scan) || !hold_expected.exists(hold_scan))
+        continue;
+      agree = hold_probe[hold_scan] == hold_expected[hold_scan];
+      if (!agree && !hold_mismatch)
+        tb_fail($sformatf(
+                "sb: hold %0d in cycle %0d, the model expects %0d",
+                hold_probe[hold_scan],
+                hold_scan,
+                hold_expected[hold_scan]
+                ));
+      hold_mismatch = !agree;
+    end
+
+    // FRAMER
+    while (abort_due.first(q) && q <= upto - 1) begin
+      cause_mask_t causes = abort_due[q];
+      abort_due.delete(q);
+      take_abort(c, q, causes);
     end
   endfunction
 
-  protected function void take_abort(int unsigned c, int unsigned q);
+  protected function void take_abort(int unsigned c, int unsigned q, cause_mask_t causes);
     tic_ref_cal_pkg::ref_cal_events_t outcome;
     cal_state_e prior_state = fsm.state;
-    cause_mask_t causes = abort_claim.exists(q) ? abort_claim[q] : '0;
     int unsigned point;
     bit merge_rollback;
     aborts_seen++;
     abort_origin = prior_state;
-    if (!abort_claim.exists(q))
-      tb_fail($sformatf("sb: the design aborts in cycle %0d, the model has no cause before it", q));
-    if (held) tb_fail($sformatf("sb: the design aborts in cycle %0d while a hold is in force", q));
+    hold_from = q;
     $display("[%0d] sb: abort in cycle %0d, causes %b, state %s", last_cycle, q, causes,
              prior_state.name());
 
@@ -1393,7 +1520,6 @@ class tic_scoreboard;
     if (!applied.cal_en) begin
       if (q != last_point || !last_point_restart)
         tb_fail($sformatf("sb: the design aborts in cycle %0d with calibration off", q));
-      hold_from = q;
       return;
     end
     if (q == last_point && last_point_restart) outcome = '0;
@@ -1416,21 +1542,20 @@ class tic_scoreboard;
 
     // FRAMER
     // A batch whose last beat has left the framer still gives its update, without a commit point.
+    // The period in progress is abandoned from the beat of clock c on.
     if (update_ready) update_alone(q - INGEST_LATENCY);
-    if (sched_on && !(c == last_at && last_probe.exists(c + INGEST_LATENCY))) begin
-      if (c <= last_at) begin
-        if (period_active) active_due = 1'b1;
-        stats.abort();
-        skew_abort_due = 1'b1;
-        qual_check.end_batch();
-        batch_hit = 1'b0;
-      end
+    if (sched_on && c <= last_at) begin
+      duty.period_abandoned();
+      stats.abort();
+      skew_abort_due = 1'b1;
+      qual_check.end_batch();
+      batch_hit = 1'b0;
     end
     sched_on = 1'b0;
     sched_wait_origin = 1'b1;
     origin_after_hold = 1'b1;
     held = 1'b1;
-    hold_from = q;
+    if (!(hold_released && hold_end_at > q)) hold_released = 1'b0;
 
     // ROLLBACK
     // The abort's rollback waits for an update that is still running, and a rejected update's own
@@ -1489,18 +1614,6 @@ class tic_scoreboard;
     return 1'b0;
   endfunction
 
-  // a commit that disables calibration takes its commit point by this clock
-  protected function bit off_due(int unsigned upto);
-    int unsigned point;
-    if (!sched_on) return 1'b0;
-    point = last_at + 1 + INGEST_LATENCY + ((seg_mode == MODE_8WAY) ? 1 : 0);
-    if (point > upto) return 1'b0;
-    foreach (requests[i])
-    if (requests[i].apply && !requests[i].applied.cal_en && requests[i].write_cycle < point)
-      return 1'b1;
-    return 1'b0;
-  endfunction
-
   protected function void update_alone(int unsigned c);
     commit_t entry = blank_commit();
     cal_update(entry, c);
@@ -1510,7 +1623,8 @@ class tic_scoreboard;
     entry.accum_first = c + 1000000;
     entry.write_cycle = c;
     entry.what = $sformatf("update of batch %0d after an abort", entry.batch);
-    if (entry.rejected) active_due = 1'b1;
+    if (update_retry) void'(duty.retry(1'b0, 1'b1));
+    update_retry = 1'b0;
     entry.state_after = fsm.state;
     entry.store = store;
     entry.bank = ref_build_bank(store, applied);
@@ -1526,10 +1640,15 @@ class tic_scoreboard;
   endfunction
 
   // the first guard after a hold, against the bound after the last disturbed beat
+  // A drain in the hold drops the partial sub-block, so the bound counts from the first beat
+  // after it.
   protected function void check_hold_origin(int unsigned g);
     int unsigned probe = g + INGEST_LATENCY;
-    int unsigned latest = last_dirty + GOCORR_LATENCY + 2 * GUARD_CLOCKS + 11;
-    if (hold_probe.exists(probe) && hold_probe[probe])
+    int unsigned from = (segment_first_clock > last_dirty) ? segment_first_clock : last_dirty;
+    int unsigned latest = from + GOCORR_LATENCY + 2 * GUARD_CLOCKS + 11;
+    // The framer takes the hold in the clock before it shows the guard beat, and a new abort may
+    // raise it again in the clock that shows it.
+    if (hold_probe.exists(probe - 1) && hold_probe[probe-1])
       tb_fail($sformatf("sb: the framer starts a guard at input cycle %0d with the hold high", g));
     // A beat disturbed just before the guard reaches tic_qual after the framer has started it,
     // and its abort then restarts that guard.
@@ -1543,7 +1662,7 @@ class tic_scoreboard;
       tb_fail($sformatf(
               "sb: the framer starts a guard at input cycle %0d after the hold, the disturbed beat at %0d allows %0d",
               g,
-              last_dirty,
+              from,
               latest
               ));
   endfunction
@@ -1555,7 +1674,6 @@ class tic_scoreboard;
     if (batch_last) last_probe[cycle] = 1'b1;
     if (cycle >= 4096) begin
       if (abort_probe.exists(cycle - 4096)) abort_probe.delete(cycle - 4096);
-      if (abort_claim.exists(cycle - 4096)) abort_claim.delete(cycle - 4096);
       if (hold_probe.exists(cycle - 4096)) hold_probe.delete(cycle - 4096);
       if (last_probe.exists(cycle - 4096)) last_probe.delete(cycle - 4096);
     end
@@ -1643,26 +1761,28 @@ class tic_scoreboard;
     update_ready = 1'b0;
 
     if (disabled) begin
+      bit was_on = fsm.state != CAL_OFF;
       fsm.disable_cal();
+      note_cal_on(was_on, c + INGEST_LATENCY + 1);
       unfit_valid = 1'b1;
       unfit_from  = c;
       unfit_seq   = swaps_expected;
     end else if (mode_change) fsm.restart();
 
     // NEXT BATCH
-    // A rejected update asks for a retry, which turns an idle period active.
     if (!disabled && !mode_change) begin
       batch_cfg = live.cfg;
-      period_active = active_due || idle_run >= int'(batch_cfg.duty) ||
-          (entry.update && entry.rejected);
-      active_due = 1'b0;
-      if (period_active) batch_index++;
+      if (duty.guard_start(int'(batch_cfg.duty))) batch_index++;
       batch_qual = live.qual;
       guard_at = c;
       accum_at = c + GUARD_CLOCKS;
       last_at = accum_at + (1 << int'(batch_cfg.depth_log2)) - 1;
       batch_period = GUARD_CLOCKS + (1 << int'(batch_cfg.depth_log2));
+
+      // a rejected update ends in this guard and retries an idle period at once
+      if (update_retry && duty.retry(1'b1, 1'b0)) batch_index++;
     end
+    update_retry = 1'b0;
 
     if (took || entry.update) begin
       entry.host = took;
@@ -1690,6 +1810,7 @@ class tic_scoreboard;
       sched_on = 1'b0;
       sched_wait_origin = !disabled;
       origin_after_gap = 1'b1;
+      duty.restart();
       if (mode_change) begin
         next_mode = applied.mode;
         mode_done_due = 1'b1;
@@ -1752,6 +1873,7 @@ class tic_scoreboard;
     pre_update_state = fsm.state;
     pre_update_resume = fsm.resume;
     pre_update_run = fsm.run;
+    update_retry = update.rejected;
     outcome = fsm.update(update.converged, update.rejected);
     entry.entered_track = outcome.entered_track;
     entry.entered_hold = outcome.entered_hold;
@@ -1789,6 +1911,8 @@ class tic_scoreboard;
               ));
     $display("sb: %0d updates modelled, %0d swaps checked against u_coef", updates_done,
              store_checks);
+    $display("sb: %0d aborts and %0d hold ends predicted and compared with the framer",
+             aborts_predicted, hold_ends_predicted);
   endfunction
 
 endclass
