@@ -72,7 +72,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        ``test_interf_tone1``, ``test_interf_tone3``, ``test_interf_clip``,
        ``test_interf_impulse``, ``test_interf_off`` and ``test_interf_slip``
        (clocks from the end of each disturbance to the swap that returns the
-       state to track, against ``N + 961``), ``test_interf_fs16_reset``
+       state to track, against ``N + 961``), ``test_interf_fs16_reset``,
+       ``test_cal_hold`` (the scoreboard predicts every abort, hold end and
+       following guard start to the clock, in this and every other test)
    * - 6
      - After a 16-to-8 switch every difference looks like a slip, and 8-way
        measurements leave the odd channels inconsistent.
@@ -120,7 +122,10 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        accumulation.
      - minor
      - Host commits are deferred to the next guard and merged.
-     - ``test_cal_commit``, ``dv/unit/regs``
+     - ``test_cal_commit``, ``dv/unit/regs``, ``test_soak_cal`` (commits and
+       merged commits at random offsets from guard starts and swaps),
+       ``test_cal_collide`` (commits, rollbacks and override and stage writes
+       around the commit point, each with the outcome of its own clock)
    * - 12
      - An impulse spreads through the cascade into neighbours sent as
        qualified.
@@ -174,7 +179,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        through the two-batch convergence test after a reset or mode change.
      - ``test_cal_track_rule`` (a hold from acquire and each mode switch
        need two converged updates), ``test_cal_hold`` (an abort in acquire
-       returns to acquire), ``test_mode_switch`` (after each switch no beat
+       returns to acquire), ``test_cal_collide_abort`` (an abort up to the
+       clock of the swap of the update that would enter track returns to
+       acquire), ``test_mode_switch`` (after each switch no beat
        is qualified before the bank of the second converged update in the
        new mode), each with the state and the qualified flag checked
        against the model
@@ -203,7 +210,8 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - Reset assertion is synchronized too, and the running domain isolates
        the other one a clock before its reset asserts.
      - ``dv/unit/lib`` (synchronizer timing and isolation order),
-       ``test_reset_core``, ``test_reset_apb``
+       ``test_reset_core``, ``test_reset_apb``, ``test_soak_cal`` (each reset
+       alone while the loop runs)
    * - 22
      - While a disturbance holds the framer off there is no guard, so host
        commits and rollbacks wait for the whole disturbance.
@@ -211,7 +219,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - With no batch accumulating, commits apply within the idle bound.
      - ``dv/unit/regs`` (idle bound with calibration off),
        ``test_cal_commit_held`` (a commit and a rollback during a held-off
-       framer)
+       framer), ``test_soak_cal`` (random commits and rollbacks during
+       random disturbances), ``test_cal_collide_merge`` (an abort's rollback
+       merged with a pending host rollback)
    * - 23
      - Duty cycling gates the impulse detector, so impulses in idle periods
        leave as qualified.

@@ -38,9 +38,16 @@ TESTS=(
   "cal_rollback_auto 359"
   "cal_track_rule 367"
   "cal_hold 373"
+  "cal_hold_restart 391"
+  "cal_hold_8way 397"
   "cal_rollback_abort 379"
   "cal_offset_track 383"
   "cal_commit_held 389"
+  "cal_collide 499"
+  "cal_collide_abort 487"
+  "cal_collide_off 463"
+  "cal_collide_mode 467"
+  "cal_collide_merge 479"
   "converge 706"
   "converge 707"
   "converge 711"
@@ -73,6 +80,9 @@ TESTS=(
   "held_last_beat_mode 903"
   "apb_reset_batch 907"
   "abort_rollback_done 911"
+  "soak_cal 6"
+  "soak_cal 8"
+  "soak_cal 53"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
