@@ -105,6 +105,19 @@ Top-level tests
        input in track, and one abort for a train of pulses. The framer restarts
        within the hold bound, ``CNT_ABORT_*``, ``ABORT`` and ``HOLD`` match the
        model, and hold returns to the state it came from.
+   * - ``cal_hold_restart``
+     - an interference pulse in a batch, and a second one on the fifth beat
+       before the guard that follows the hold, whose cause comes after the
+       hold has fallen. The guard's first sub-block is clean and must end the
+       second hold. The test computes that clock by hand and checks the
+       model's prediction against it, and the scoreboard compares both holds
+       with the framer.
+   * - ``cal_hold_8way``
+     - one interference pulse in an 8-way batch. The abort clock, the hold end
+       and the guard after it, whose first beat the framer shows one clock
+       later than in 16-way mode, are computed by hand in the test and checked
+       against the model's prediction, which the scoreboard compares with the
+       framer. The retried batch returns the state.
    * - ``cal_offset_track``
      - a tone at fs/16 of 0.5 % of full scale in track passes the tone test
        and is rejected by ``QUAL_SPREAD.OFFSET_TRACK``, the offsets keep their
@@ -113,6 +126,29 @@ Top-level tests
      - a commit and a rollback while an interference train holds the framer
        off for three batch periods each swap within 128 clocks, and the loop
        resumes after the train
+   * - ``cal_collide``
+     - commit and rollback collisions of "Where requests meet" in
+       ``doc/interface.rst`` at depth 2^12, each write placed on its clock
+       from the framer timing: a second ``APPLY`` from two clocks before to
+       two after a commit point, a second ``ROLLBACK`` and a single one around
+       a commit point, a host rollback at the commit point of a rejected update
+       under ``ROLLBACK_AUTO``, and ``OVR_GAIN`` and ``STAGE`` writes around
+       the commit point of a pending commit, with every stage in override.
+       ``STATUS``, ``COMMIT_PENDING``, the store and bank of every swap, the
+       counters and the interrupt bits against the scoreboard's model.
+   * - ``cal_collide_abort``
+     - aborts one and nine clocks after the commit point of a rejected update
+       under ``ROLLBACK_AUTO`` (one rollback, one swap), aborts from two clocks
+       before to two after the swap of the update that would enter track
+       (hold, and the state it returns to), and aborts in the clock of a
+       commit point that disables calibration or changes the mode and one
+       clock after it
+   * - ``cal_collide_off``, ``cal_collide_mode``
+     - an abort one clock before a commit point that disables calibration or
+       changes the mode, each from reset on its own
+   * - ``cal_collide_merge``
+     - an abort under ``ROLLBACK_AUTO`` with a host rollback pending, which
+       gives one rollback and one swap
    * - ``latency``
      - latency of 53 clocks in both modes and after each reset
    * - ``reset_core``, ``reset_apb``
@@ -126,6 +162,20 @@ Top-level tests
        8-way mode
    * - ``soak``
      - a random mix of the above on two seeds
+   * - ``soak_cal``
+     - the loop from reset at depth 2^12 under a seeded random mix, placed at
+       random offsets from guard starts, batch ends and update swaps: commits
+       of random ``MU``, leakage, ``CONV``, ``QUAL_*``, bounds that include the
+       neutral values, slew limits, stage controls, ``BATCH.DUTY`` 0 to 3 and
+       ``ROLLBACK_AUTO``, merged commits, host rollbacks, ``APPLY`` with
+       ``ROLLBACK``, mode switches both ways, disables, interference pulses and
+       trains, clip bursts, impulses, the input switched off, phase slips and
+       glitches, ``adc_valid`` drops, ``test_mode_i`` toggles, each reset alone
+       with an APB transfer in the first clock after it, and host captures with
+       their words checked. Every beat is checked by the scoreboard, and
+       ``LIVE_*``, ``STATUS``, the counters and the interrupt bits are compared
+       with its model at quiet points. The limits of the mix are in
+       "Calibration soak" below.
    * - ``sb_selfcheck``
      - the scoreboard reports a deliberately wrong bank
    * - ``converge``
@@ -208,10 +258,14 @@ Top-level tests
        glitched one
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
-       every four batch periods, track, two spur windows in track one active
-       batch apart, a clipped sample in an idle period that clears the
-       qualified bits of exactly the six beats either side, with
-       ``test_mode_i`` toggled through the run and every beat bit-exact
+       every four batch periods (one more for each rejected update), track,
+       two spur windows in track one active batch apart, a clipped sample in
+       an idle period that clears the qualified bits of exactly the six beats
+       either side, an interference pulse in an active batch and a rejected
+       update in track (``QUAL_SPREAD.OFFSET_TRACK = 1``) that each retry the
+       batch in the next period, with ``test_mode_i`` toggled through the run,
+       the framing, the abort and the hold checked to the clock and every beat
+       bit-exact against the scoreboard
    * - ``held_last_beat_disable``, ``held_last_beat_mode``
      - a commit that disables calibration, or changes the mode, is pending
        when an interference abort reaches the framer in the clock of a
@@ -359,22 +413,97 @@ The scoreboard's model forms the impulse flags, the abort causes, the clip and
 impulse counts of a batch and of every sub-block and the tone and power tests
 of every sub-block from the gocorr output that it predicts, and the batch-end
 rejects from its own statistics. The first slip of an accumulated batch in its
-own skew estimator is a sample cause of the beat of that clock. The model also
-frames idle batch periods under ``BATCH.DUTY`` and decides each period's
-activity by the rules of "Duty cycle" in ``doc/calibration.rst``. The time at which a hold ends depends on sub-block boundaries that
-the specification bounds but does not fix, so the model follows the framer's
-``abort_i`` and ``hold_i`` and checks them instead of predicting them:
+own skew estimator is a sample cause of the beat of that clock.
 
-* every cause of the model while calibration is on must meet an abort within
-  34 clocks or a hold in force, and every abort must have such a cause,
-* the first guard after a hold must start at least one sub-block and at most
-  ``GOCORR_LATENCY + 523`` clocks after the last disturbed beat, with the
-  hold low,
-* a batch counts as aborted only when the framer does not show its last beat.
+The model predicts the framer's ``abort_i`` and ``hold_i`` in every clock and
+compares them with the design, and it frames the batches from its own
+prediction. The timing follows "Aborts and holds" in ``doc/calibration.rst``
+and the latencies of tic_qual in ``doc/units.rst``, read as follows where the
+specification leaves a clock open.
+
+* A beat reaches tic_qual in the clock in which it leaves gocorr. Its sample
+  causes act 5 clocks later, and a sub-block's tone and power result 11
+  clocks after the sub-block's last beat.
+* The abort comes in the clock of the first cause while the state is not off
+  and no hold is in force, and it carries every cause of that clock.
+* The hold falls in the clock of the result of a clean sub-block, unless a
+  beat of the next sub-block has acted by that clock. A beat acts 5 clocks
+  after it arrives, whether it carries a sample cause or brings the
+  sub-block's own clip or impulse count to its limit.
+* The framer abandons the period in progress from the first beat that it
+  shows after the abort, and starts a guard with the first beat that it shows
+  after the hold has fallen.
+* Within eight clocks of a change of the state to or from off the two are not
+  compared, because the commit point of a commit while calibration is off or
+  held can fall one or two clocks after the write.
+
+The first guard after a hold is also checked against the bound of the
+specification, at least one sub-block and at most ``GOCORR_LATENCY + 523``
+clocks after the last disturbed beat.
 
 Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
+
+Host requests are modelled to the clock. The commit point of a guard is the
+clock in which its first beat leaves the framer (``INGEST_LATENCY`` after the
+beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
+``ROLLBACK`` written before it as one rollback and one load, with the
+register image of that clock. An update's outcome is placed in the clock
+after the swap that u_coef shows, because the specification bounds that swap
+but does not fix it. An abort whose clock is not later than that swap comes
+first, so the state the hold returns to is the one before the update. An
+abort in the clock of a commit point that disables calibration or changes the
+mode leaves the state to the commit, and no abort may follow a disabling
+commit point. The rollback that an abort requests under ``ROLLBACK_AUTO``
+merges with a pending host rollback, while a pending commit without one
+swaps first and the rollback then swaps on its own.
+
+The duty cycle is predicted from the rules of "Duty cycle" in
+``doc/calibration.rst``. The model decides at every guard start whether the
+period is active, feeds the estimators and the update only in active periods,
+and runs qualification in both kinds. It expects ``batch_last`` and a
+``CNT_BATCH`` step only at the end of an active batch, and a guard start from
+the framer at every period. An abandoned active period and a rejected update
+make the next period active, and a rejected update in the guard of an idle
+period turns that period active at once.
+
+Calibration soak
+----------------
+
+``soak_cal`` runs 150,000 clocks after the reset commit, which takes about
+half a minute, and ``+SOAK_CLOCKS=n`` sets another length. Longer runs on many
+seeds are made by calling the testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO``
+leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a run can look past the
+known issue of automatic rollbacks.
+
+The converter carries a tone of half full scale, whose own highpass reaches
+0.3 of full scale and 37 % of its power. The random ``QUAL_IMPULSE`` and
+``QUAL_TONE`` values therefore stay above it, except for a threshold below it
+without a limit, which flags most samples but aborts nothing. The register
+file reset is placed only while batches run, because with calibration off its
+commit would start a batch at once at the reset depth.
+
+The mix keeps to what the scoreboard's model can place. Where the
+specification defines an outcome that the model does not follow to the clock,
+the mix leaves the case out:
+
+* Every ``COMMIT`` write and every write of the batch settings keeps 12
+  clocks from a guard start, because the model fails a write within 8 clocks
+  of one.
+* Batch settings are written only while batches run or with calibration off,
+  never while the framer is held or before the first guard after an enable,
+  a reset or a drain, because that guard start is not predicted.
+* A commit is written while another is pending only while batches run and at
+  least 400 clocks before the next guard start, so that the register writes
+  before it cannot straddle the commit point. With calibration off or while
+  held, the next commit waits for the swap of the last.
+* The register file reset is placed only with no commit pending and no guard
+  start within 72 clocks, because it changes the batch settings at once.
+* Capture words are compared only when no commit is pending and no clock of
+  the capture's span has ``adc_valid`` low.
+* ``LIVE_*`` is compared only with no commit, rollback or update in flight,
+  no disturbance within 600 clocks and no guard start near the reads.
 
 Formal proofs
 -------------

@@ -27,6 +27,7 @@ class tic_scoreboard;
     bit entered_hold;
     bit rollback;  // the swap carries a rollback
     bit commit_done;  // the swap carries COMMIT.APPLY
+    int unsigned bound_from;  // a held commit's idle bound counts from here when later than its write
     string what;
   } commit_t;
 
@@ -40,6 +41,13 @@ class tic_scoreboard;
     bit rollback;
     string what;
   } request_t;
+
+  // register image after a write whose access clock is cycle
+  typedef struct {
+    int unsigned cycle;
+    applied_t applied;
+    store_t ovr;
+  } image_t;
 
   typedef struct {
     int unsigned cycle;
@@ -149,6 +157,7 @@ class tic_scoreboard;
   store_t store;
   request_t requests[$];
   request_t after_reset_requests[$];
+  image_t image_log[$];  // requested settings and OVR_* by write, for clock-exact commits
   applied_t release_applied;
   int unsigned release_cycle;
   bit released;
@@ -172,9 +181,6 @@ class tic_scoreboard;
   int unsigned last_at;
   batch_cfg_t batch_cfg;
   int batch_index;
-  bit period_active;  // the batch period in progress accumulates
-  bit active_due;  // the next period is active whatever the duty cycle
-  int idle_run;  // idle periods ended since the last active batch ended
   int unsigned guard_probe[int unsigned];  // guard starts seen at the framer, by input clock
   bit update_ready;
   tic_ref_cal_pkg::ref_stats_t update_stats;
@@ -187,6 +193,8 @@ class tic_scoreboard;
   update_record_t update_log[$];
   bit origin_after_gap;  // the next origin must be the first beat of the next segment
   int unsigned segment_first_clock;
+  tic_ref_cal_pkg::tic_ref_duty duty;
+  bit update_retry;  // the last update had a rejected part
 
   // QUALIFICATION AND ROLLBACK MODEL
   // Cleared, the model expects no abort, hold, qualification reject or CNT_ABORT_* and
@@ -198,7 +206,6 @@ class tic_scoreboard;
   store_t batch_copy;
   bit held;  // the framer is held off after an abort
   bit origin_after_hold;  // the next origin ends a hold
-  int unsigned hold_from;  // cycle of the abort
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
   bit skew_abort_due;
@@ -206,16 +213,41 @@ class tic_scoreboard;
   bit guard_first_due;  // the next beat is the first of a guard and restarts the sub-block
   bit update_rejected_ready;
   bit [2:0] update_rejected;
-  int unsigned abort_scan;  // design aborts checked up to this cycle
   bit abort_probe[int unsigned];  // u_ingest.abort_i, by cycle
   bit hold_probe[int unsigned];  // u_ingest.hold_i
   bit last_probe[int unsigned];  // batch_last on u_ingest.beat_o
-  cause_mask_t abort_claim[int unsigned];  // the model's cause of each design abort
   int unsigned aborts_seen;
   cal_state_e abort_origin;  // state before the last abort
+  int unsigned hold_from;  // cycle of the last abort
   int unsigned last_update_guard;  // input cycle at which the model took the last update
   bit last_update_rolled_back;
   int unsigned rollbacks_modelled;
+  int unsigned last_point;  // commit point of the last host commit taken at a guard
+  bit last_point_restart;  // that commit disabled calibration or changed the mode
+  cal_state_e pre_update_state;  // state machine before the last update's outcome
+  cal_state_e pre_update_resume;
+  int pre_update_run;
+  int unsigned popped_swap;  // swap clock of the last swap taken from the design probe
+  int unsigned last_swapped_guard;  // guard of the last update seen on the output
+  int unsigned last_update_swap;  // and the clock of its swap
+
+  // ABORT AND HOLD TIMING
+  // tic_qual's clocks equal the framer's, and its abort_o and hold_o are the framer's inputs.
+  tic_ref_cal_pkg::tic_ref_hold hold_model;
+  int unsigned hold_time;  // clocks modelled up to here
+  cause_mask_t abort_due[int unsigned];  // predicted aborts the framer has not shown yet
+  bit abort_expected[int unsigned];
+  bit hold_expected[int unsigned];
+  int unsigned abort_scan;  // compared with the framer up to this clock
+  int unsigned hold_scan;
+  int unsigned compare_from;  // first clock of the open segment at tic_qual
+  bit hold_mismatch;  // reported, not reported again until the levels agree
+  bit hold_released;  // the hold has ended and the framer's guard is due
+  int unsigned hold_end_at;
+  int unsigned aborts_predicted;
+  int unsigned hold_ends_predicted;
+  bit cal_on_before;  // state not off before the last change of the state to or from off
+  int unsigned cal_on_change;  // framer clock of that change
 
   // EXPECTED EVENTS
   event_t events[EV_COUNT][$];
@@ -265,7 +297,9 @@ class tic_scoreboard;
     stats = new();
     skew_est = new();
     fsm = new();
+    duty = new();
     qual_check = new();
+    hold_model = new();
     last_good = ref_neutral_store();
     batch_copy = ref_neutral_store();
     core_reset_state();
@@ -377,6 +411,23 @@ class tic_scoreboard;
     end
   endfunction
 
+  // A test that writes registers close to a commit point logs every write here, and the
+  // commit point then takes the image of its own clock instead of the one given with the request.
+  function void image_write(int unsigned cycle, applied_t requested, store_t ovr);
+    image_t entry;
+    entry.cycle = cycle;
+    entry.applied = requested;
+    entry.ovr = ovr;
+    image_log.push_back(entry);
+  endfunction
+
+  protected function void image_at(int unsigned point, ref request_t r);
+    while (image_log.size() > 1 && image_log[1].cycle < point) void'(image_log.pop_front());
+    if (image_log.size() == 0 || image_log[0].cycle >= point) return;
+    r.applied = image_log[0].applied;
+    r.ovr = image_log[0].ovr;
+  endfunction
+
   function void set_batch_schedule(int unsigned origin, int unsigned period);
     cal_schedule = 1'b1;
     batch_origin = origin;
@@ -427,6 +478,7 @@ class tic_scoreboard;
     c.entered_hold = 1'b0;
     c.rollback = 1'b0;
     c.commit_done = 1'b0;
+    c.bound_from = 0;
     c.what = "";
     return c;
   endfunction
@@ -671,6 +723,18 @@ class tic_scoreboard;
              cycle, c.what, c.write_cycle);
     last_epoch = epoch;
     check_design_swap(c, epoch);
+    if (c.update) begin
+      last_swapped_guard = c.guard;
+      last_update_swap = popped_swap;
+      // the bank of an update whose outcome an abort overtook is never fit
+      if (abort_before_outcome(c, popped_swap)) begin
+        c.entered_track = 1'b0;
+        c.entered_hold = 1'b0;
+        c.state_after = c.state_before;
+        c.coef_ok = 0;
+        coef_ok_of_epoch[epoch] = 0;
+      end
+    end
     swap_events(c, stamp_cycle);
 
     // swap bound, measured on the input clock of the first beat of the new bank
@@ -682,8 +746,8 @@ class tic_scoreboard;
               c.write_cycle
               ));
     // a mode change adds the drain between the swap and the first beat of the new bank
-    if (!c.cal_en && stamp_cycle > c.write_cycle + COMMIT_IDLE_CLOCKS +
-                                   (c.mode_change ? MODE_DRAIN_CLOCKS + 2 : 0))
+    if (!c.cal_en && stamp_cycle > ((c.bound_from > c.write_cycle) ? c.bound_from : c.write_cycle) +
+                                   COMMIT_IDLE_CLOCKS + (c.mode_change ? MODE_DRAIN_CLOCKS + 2 : 0))
       tb_fail($sformatf(
               "sb: %s written in cycle %0d swapped at input cycle %0d, later than %0d",
               c.what,
@@ -726,6 +790,7 @@ class tic_scoreboard;
       return;
     end
     d = design_swaps.pop_front();
+    popped_swap = d.cycle - 1;
     store_checks++;
     if (d.epoch != epoch)
       tb_fail($sformatf(
@@ -803,6 +868,8 @@ class tic_scoreboard;
     stats.restart();
     qual_check.restart();
     segment_first_clock = cycle - LATENCY - ((seg_mode == MODE_8WAY) ? 1 : 0);
+    compare_from = segment_first_clock + INGEST_LATENCY + GOCORR_LATENCY;
+    hold_model.restart_block();
     if (mode_done_due)
       log_event(EV_MODE_DONE, segment_first_clock - 8, segment_first_clock + LATENCY + 8);
     mode_done_due = 1'b0;
@@ -816,6 +883,10 @@ class tic_scoreboard;
     if (reset_pending && cycle + 8 >= reset_cycle) begin
       int step = (seg_mode == MODE_8WAY) ? 2 : 1;
       int lost = 0;
+      // tic_qual may have counted the impulses of the beats between gocorr and the output
+      if (qual_connected)
+        log_event(EV_IMPULSE, reset_cycle - LATENCY, reset_cycle + 64,
+                  NUM_LANES * (SKEWCORR_LATENCY + 4), 1'b1);
       for (
           int unsigned at = last_valid_cycle - LATENCY + step;
           at <= reset_cycle + 2 && lost <= tic_ref_stream::lag_slots() + QUAL_REACH_BEATS;
@@ -839,6 +910,19 @@ class tic_scoreboard;
   protected function void finish_reset();
     int unsigned old_run = reset_cycle + 3;
     reset_pending = 1'b0;
+    // A swap that the reset keeps from the output may still have been counted before it.
+    foreach (pending[i]) begin
+      int unsigned lo = (reset_cycle > 400) ? reset_cycle - 400 : 0;
+      log_event(EV_SWAP, lo, old_run, 1, 1'b1);
+      if (pending[i].commit_done) log_event(EV_COMMIT_DONE, lo, old_run, 1, 1'b1);
+      if (pending[i].rollback) log_event(EV_ROLLBACK, lo, old_run, 1, 1'b1);
+      if (pending[i].update) begin
+        log_event(EV_REJECT, lo, old_run, longint'(pending[i].rejected), 1'b1);
+        log_event(EV_ABORT, lo, old_run, longint'(pending[i].rejected), 1'b1);
+        log_event(EV_CONVERGED, lo, old_run, longint'(pending[i].entered_track), 1'b1);
+        log_event(EV_HOLD, lo, old_run, longint'(pending[i].entered_hold), 1'b1);
+      end
+    end
     core_reset_state();
     pending = after_reset;
     after_reset.delete();
@@ -850,6 +934,9 @@ class tic_scoreboard;
     batch_copy = ref_neutral_store();
     held = 1'b0;
     origin_after_hold = 1'b0;
+    hold_model.reset();
+    abort_due.delete();
+    hold_released = 1'b0;
     batch_hit = 1'b0;
     slip_due = 1'b0;
     qual_check.restart();
@@ -870,6 +957,7 @@ class tic_scoreboard;
     after_reset_requests.delete();
     if (applied.cal_en) begin
       fsm.restart();
+      duty.restart();
       sched_wait_origin = 1'b1;
       origin_after_gap = 1'b1;
       enable_cycle = release_cycle;
@@ -956,14 +1044,47 @@ class tic_scoreboard;
   // Requests are taken in order. With calibration off the commit point follows the write, so a
   // request is taken at once. While calibrating it waits for the next guard start, and while the
   // framer is held off it is taken when the model reaches its write.
-  protected function void take_idle_requests(int unsigned upto = 0);
+  // While the framer is held, every request written before the commit point acts at that point
+  // with one swap, together with the rollback of an abort that finds them pending. The commit
+  // point is given for the idle bound, when it comes later than the writes.
+  protected function void take_idle_requests(int unsigned upto = 0, bit abort_rollback = 1'b0,
+                                             int unsigned point = 0);
     while (requests.size() != 0 && !reset_pending &&
            (!applied.cal_en || (held && requests[0].write_cycle < upto))) begin
       request_t r = requests.pop_front();
+      if (held && applied.cal_en) begin
+        while (requests.size() != 0 && requests[0].write_cycle < upto) begin
+          request_t next = requests.pop_front();
+          next.what = {r.what, " + ", next.what};
+          if (next.apply) next.rollback |= r.rollback;
+          else begin
+            next.applied = r.applied;
+            next.ovr = r.ovr;
+            next.apply = r.apply;
+            next.rollback = 1'b1;
+            next.at_release = r.at_release;
+          end
+          r = next;
+        end
+        if (abort_rollback) r.what = {r.what, " + automatic rollback"};
+        r.rollback |= abort_rollback;
+        abort_rollback = 1'b0;
+        if (point > r.write_cycle) r.write_cycle = point;
+      end
+      take_one_request(r);
+    end
+  endfunction
+
+  protected function void take_one_request(request_t r);
+    begin
       commit_t c = blank_commit();
       bit was_enabled = applied.cal_en;
+      bit was_on = fsm.state != CAL_OFF;
       bit mode_change = r.apply && r.applied.mode != applied.mode;
       c.write_cycle = r.write_cycle;
+      // while held, the idle bound counts from the swap of an update still running at the write
+      if (held && was_enabled && running_update(r.write_cycle))
+        c.bound_from = last_update_guard + INGEST_LATENCY + UPDATE_SWAP_CLOCKS;
       c.host = 1'b1;
       c.commit_done = r.apply;
       c.rollback = r.rollback;
@@ -975,16 +1096,20 @@ class tic_scoreboard;
         fsm.disable_cal();
         held = 1'b0;
         sched_wait_origin = 1'b0;
+        origin_after_hold = 1'b0;
+        hold_released = 1'b0;
         unfit_valid = 1'b1;
         unfit_from = r.write_cycle;
         unfit_seq = swaps_expected;
       end else if (applied.cal_en && (!was_enabled || mode_change)) begin
         // enabled, the first batch starts with the first beat after the commit point
         fsm.restart();
+        duty.restart();
         sched_wait_origin = 1'b1;
         origin_after_gap = mode_change;
         enable_cycle = r.write_cycle;
       end
+      note_cal_on(was_on, r.write_cycle + 1);
       if (mode_change) begin
         next_mode = applied.mode;
         mode_done_due = 1'b1;
@@ -1009,8 +1134,36 @@ class tic_scoreboard;
   // rollback first and load second, both with the settings applied at that point
   protected function void take_request(request_t r);
     applied_t settings_in_force = r.apply ? r.applied : applied;
+    if (r.rollback && r.apply) begin
+      rollback_and_load(r);
+      return;
+    end
     if (r.rollback) rollback_store(settings_in_force, r.write_cycle);
     if (r.apply) load_store(r);
+  endfunction
+
+  // A rollback with a load gives every value once, from last-good, the override or the store,
+  // and clamps it once, so an override value replaces the present one before the clamp counts.
+  protected function void rollback_and_load(request_t r);
+    store_t result;
+    int clamps = 0;
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      chan_param_t value = store[m];
+      if (r.applied.stages.gain == STAGE_AUTO) value.gain = last_good[m].gain;
+      if (r.applied.stages.offset == STAGE_AUTO) value.offset = last_good[m].offset;
+      if (r.applied.stages.skew == STAGE_AUTO) value.skew = last_good[m].skew;
+      if (r.applied.stages.gain == STAGE_OVERRIDE) value.gain = r.ovr[m].gain;
+      if (r.applied.stages.offset == STAGE_OVERRIDE) value.offset = r.ovr[m].offset;
+      if (r.applied.stages.skew == STAGE_OVERRIDE) value.skew = r.ovr[m].skew;
+      result[m] = ref_clamp_param(value, r.applied.bounds);
+      clamps += int'(value.gain != result[m].gain) + int'(value.offset != result[m].offset) +
+          int'(value.skew != result[m].skew);
+    end
+    store = result;
+    applied = r.applied;
+    last_commit_clamps = clamps;
+    log_event(EV_CLAMP, r.write_cycle, r.write_cycle + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, clamps);
+    rollbacks_modelled++;
   endfunction
 
   protected function void rollback_store(applied_t settings_in_force, int unsigned lo);
@@ -1042,7 +1195,7 @@ class tic_scoreboard;
     tic_ref_cal_pkg::ref_skew_result_t skew_result;
     tic_ref_cal_pkg::ref_stats_t batch_stats;
     tic_ref_cal_pkg::ref_qual_beat_t qual_beat;
-    bit guard, accum, last, first_beat;
+    bit guard, accum, last, period_last, first_beat;
     bit stats_closed, skew_closed;
     longint slips_before, slips_now;
     int unsigned first_beat_clock;
@@ -1053,26 +1206,52 @@ class tic_scoreboard;
     skew_est.nominal_min = longint'(live.nominal_min);
     skew_est.nominal_max = longint'(live.nominal_max);
 
-    // DESIGN ABORTS AND HOLDS
-    if (beat_done) design_aborts(c, probe);
+    // ABORTS AND HOLDS
+    qual_timing(c);
     if (held) take_idle_requests(probe);
 
     // BATCH FRAMING
-    if (sched_wait_origin && guard_seen(c)) begin
-      if (origin_after_hold) check_hold_origin(c);
-      else if (origin_after_gap && c != segment_first_clock)
+    // After a hold the framer starts a guard with the first beat that it shows after the hold
+    // falls, which in 8-way mode is a pair that starts at c.
+    if (sched_wait_origin && origin_after_hold) begin
+      if (hold_released && probe + ((seg_mode == MODE_8WAY) ? 1 : 0) > hold_end_at &&
+          (seg_mode == MODE_16WAY || !beat_done)) begin
+        if (!guard_seen(c))
+          tb_fail($sformatf(
+                  "sb: the hold falls in cycle %0d, the framer does not start a guard at input cycle %0d",
+                  hold_end_at,
+                  c
+                  ));
+        check_hold_origin(c);
+        hold_released = 1'b0;
+        sched_wait_origin = 1'b0;
+        origin_after_hold = 1'b0;
+        held = 1'b0;
+        sched_on = 1'b1;
+        batch_origin = c;
+        guard_start(c);
+        guard_first_due = 1'b1;
+      end else if (guard_seen(c)) begin
+        tb_fail($sformatf(
+                "sb: the framer starts a guard at input cycle %0d, the model holds it %s",
+                c,
+                hold_released ? $sformatf("up to cycle %0d", hold_end_at) : "still"
+                ));
+      end
+    end else if (sched_wait_origin && guard_seen(c)) begin
+      if (origin_after_gap && c != segment_first_clock)
         tb_fail($sformatf(
                 "sb: first batch after a reset or mode change starts at input cycle %0d, the first beat is at %0d",
                 c,
                 segment_first_clock
                 ));
-      else if (!origin_after_gap && (c < enable_cycle || c > enable_cycle + COMMIT_IDLE_CLOCKS + 8))
+      else if (!origin_after_gap && (c + INGEST_LATENCY < enable_cycle ||
+                                     c > enable_cycle + COMMIT_IDLE_CLOCKS + 8))
         tb_fail($sformatf(
                 "sb: first batch after enabling calibration in cycle %0d starts at input cycle %0d",
                 enable_cycle,
                 c
                 ));
-      if (!origin_after_hold) active_due = 1'b1;
       sched_wait_origin = 1'b0;
       origin_after_hold = 1'b0;
       held = 1'b0;
@@ -1091,9 +1270,9 @@ class tic_scoreboard;
       tb_fail($sformatf("sb: the framer does not start the expected guard at input cycle %0d", c));
 
     guard = sched_on && c < accum_at;
-    accum = sched_on && period_active && c >= accum_at && c <= last_at;
-    if (sched_on && !period_active && c == last_at) idle_run++;
+    accum = sched_on && duty.active && c >= accum_at && c <= last_at;
     last = accum && c == last_at;
+    period_last = sched_on && c == last_at;
     first_beat_clock = accum_at + ((seg_mode == MODE_8WAY) ? 1 : 0);
     first_beat = accum && beat_done && c == first_beat_clock;
 
@@ -1119,6 +1298,7 @@ class tic_scoreboard;
     qual_beat.impulse = '0;
     if (beat_done) begin
       qual_cfg_t cfg = (fsm.state == CAL_OFF || held || !sched_on) ? live.qual : batch_qual;
+      if (guard_first_due || first_beat) hold_model.restart_block();
       qual_beat = qual_check.push_beat(
           seg_mode,
           cfg,
@@ -1132,13 +1312,12 @@ class tic_scoreboard;
       );
       guard_first_due = 1'b0;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
-      if (qual_connected && qual_beat.block_hit) last_dirty = c;
     end
 
     // The estimators are idle while calibration is off, and the guard before the first
     // accumulation refills everything they carry from one clock to the next.
     if (!sched_on && !sched_wait_origin) begin
-      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+      if (beat_done) push_qual(c, qual_beat, accum);
       return qual_beat.impulse;
     end
 
@@ -1160,7 +1339,7 @@ class tic_scoreboard;
     if (beat_done) begin
       if (slip_due) qual_beat.causes[CAUSE_SLIP] = 1'b1;
       slip_due = 1'b0;
-      if (qual_connected && qual_beat.causes != '0) model_cause(c, qual_beat.causes, accum);
+      push_qual(c, qual_beat, accum);
     end
 
     // GAIN AND OFFSET STATISTICS
@@ -1177,13 +1356,20 @@ class tic_scoreboard;
       stats_closed = stats.push_beat(beat, batch_stats);
     end
 
-    if (last) begin
+    // IDLE PERIOD
+    if (period_last && !duty.active) begin
+      if (last_probe.exists(probe))
+        tb_fail($sformatf("sb: batch_last in an idle period at input cycle %0d", c));
+      duty.period_end();
+    end
+
+    if (last && duty.active) begin
+      duty.period_end();
       if (!skew_closed || !stats_closed)
         tb_fail($sformatf("sb: model statistics did not close at input cycle %0d", c));
       if (!last_probe.exists(probe))
         tb_fail($sformatf("sb: the framer does not end the batch at input cycle %0d", c));
       log_event(EV_BATCH, c, c + 16);
-      idle_run = 0;
       update_ready = 1'b1;
       update_stats = batch_stats;
       update_skew = skew_result;
@@ -1209,57 +1395,116 @@ class tic_scoreboard;
     return qual_beat.impulse;
   endfunction
 
-  // A cause of the model is matched with an abort of the design within the clocks that tic_qual
-  // and the framer take, unless a hold is in force or calibration is off.
-  localparam int ABORT_DELAY_MIN = 4;
-  localparam int ABORT_DELAY_MAX = 34;
-
-  protected function void model_cause(int unsigned c, cause_mask_t causes, bit accum);
-    bit matched = 1'b0;
-    bit hold_in_force = 1'b0;
-    if (causes == '0) return;
-    last_dirty = c;
-    if (accum) batch_hit = 1'b1;
-    if (fsm.state == CAL_OFF) return;
-    for (int unsigned q = c + ABORT_DELAY_MIN; q <= c + ABORT_DELAY_MAX && !matched; q++) begin
-      if (abort_probe.exists(q) && !abort_claim.exists(q)) begin
-        abort_claim[q] = causes;
-        matched = 1'b1;
-      end
-      if (abort_claim.exists(q)) matched = 1'b1;
-    end
-    for (int unsigned q = c + 2; q <= c + ABORT_DELAY_MAX; q++)
-    if (hold_probe.exists(q) && hold_probe[q]) hold_in_force = 1'b1;
-    if (!matched && !hold_in_force)
-      tb_fail($sformatf(
-              "sb: causes %b in the beat of input cycle %0d, no abort or hold follows by cycle %0d",
-              causes,
-              c,
-              c + ABORT_DELAY_MAX
-              ));
+  // QUALIFICATION TIMING
+  // A beat reaches tic_qual as it leaves gocorr. Its causes go to the hold model, and a cause on
+  // an accumulated beat rejects the whole batch.
+  protected function void push_qual(int unsigned c, tic_ref_cal_pkg::ref_qual_beat_t qual_beat,
+                                    bit accum);
+    cause_mask_t block_mask = cause_mask_t'((1 << CAUSE_TONE) | (1 << CAUSE_POWER));
+    if (!qual_connected) return;
+    if (qual_beat.causes != '0 || qual_beat.block_hit) last_dirty = c;
+    if (qual_beat.causes != '0 && accum) batch_hit = 1'b1;
+    hold_model.push_beat(longint'(c) + INGEST_LATENCY + GOCORR_LATENCY,
+                         qual_beat.causes & ~block_mask, qual_beat.block_hit,
+                         qual_beat.block_done, qual_beat.causes & block_mask);
   endfunction
 
-  // design aborts that the framer has shown by this beat
-  protected function void design_aborts(int unsigned c, int unsigned probe);
-    // a registered framer shows an abort from the next beat on
-    while (abort_scan + 1 < probe) begin
+  // the state moved to or from off, as the framer sees it from clock at
+  protected function void note_cal_on(bit was_on, int unsigned at);
+    if (was_on == (fsm.state != CAL_OFF)) return;
+    cal_on_before = was_on;
+    cal_on_change = at;
+  endfunction
+
+  protected function bit cal_on_at(int unsigned t);
+    if (t < cal_on_change) return cal_on_before;
+    return fsm.state != CAL_OFF;
+  endfunction
+
+  // The specification leaves the clock of a change to or from off open by a few clocks, so the
+  // framer's abort and hold are not compared there.
+  protected function bit near_cal_change(int unsigned t);
+    return cal_on_change != 0 && t + 2 >= cal_on_change && t <= cal_on_change + 8;
+  endfunction
+
+  // Aborts and holds up to the clock in which the framer shows the beat of input clock c. Every
+  // beat that acts by then has been pushed, because a beat's causes take 13 clocks from its input
+  // clock. A predicted abort acts on the framer from the next beat on, which the model takes at
+  // the clock whose beat the framer shows after it.
+  protected function void qual_timing(int unsigned c);
+    int unsigned upto = c + INGEST_LATENCY;
+    int unsigned q;
+    while (hold_time < upto) begin
+      tic_ref_cal_pkg::ref_hold_step_t step;
+      hold_time++;
+      step = hold_model.step(longint'(hold_time), qual_connected && cal_on_at(hold_time));
+      hold_expected[hold_time] = step.hold;
+      if (step.abort) begin
+        abort_due[hold_time] = step.causes;
+        abort_expected[hold_time] = 1'b1;
+        aborts_predicted++;
+      end
+      if (step.hold_end) begin
+        hold_released = 1'b1;
+        hold_end_at = hold_time;
+        hold_ends_predicted++;
+      end
+      if (hold_time >= 4096) begin
+        if (hold_expected.exists(hold_time - 4096)) hold_expected.delete(hold_time - 4096);
+        if (abort_expected.exists(hold_time - 4096)) abort_expected.delete(hold_time - 4096);
+      end
+    end
+
+    // DESIGN AGAINST MODEL
+    while (abort_scan < upto - 1) begin
+      bit design_abort, model_abort;
       abort_scan++;
-      if (abort_probe.exists(abort_scan)) begin
-        if (qual_connected) take_abort(c, abort_scan);
-        else tb_fail($sformatf("sb: the design aborts in cycle %0d", abort_scan));
-      end
+      if (abort_scan < compare_from || near_cal_change(abort_scan)) continue;
+      design_abort = abort_probe.exists(abort_scan);
+      model_abort  = abort_expected.exists(abort_scan);
+      if (design_abort && !model_abort)
+        tb_fail($sformatf("sb: the design aborts in cycle %0d, the model predicts no abort there",
+                          abort_scan));
+      else if (model_abort && !design_abort)
+        tb_fail($sformatf(
+                "sb: the model predicts an abort in cycle %0d (causes %b), the design does not abort",
+                abort_scan,
+                abort_due.exists(abort_scan) ? abort_due[abort_scan] : '0
+                ));
+    end
+    while (hold_scan < upto - 1) begin
+      bit agree;
+      hold_scan++;
+      if (hold_scan < compare_from || near_cal_change(hold_scan) ||
+          !hold_probe.exists(hold_scan) || !hold_expected.exists(hold_scan))
+        continue;
+      agree = hold_probe[hold_scan] == hold_expected[hold_scan];
+      if (!agree && !hold_mismatch)
+        tb_fail($sformatf(
+                "sb: hold %0d in cycle %0d, the model expects %0d",
+                hold_probe[hold_scan],
+                hold_scan,
+                hold_expected[hold_scan]
+                ));
+      hold_mismatch = !agree;
+    end
+
+    // FRAMER
+    while (abort_due.first(q) && q <= upto - 1) begin
+      cause_mask_t causes = abort_due[q];
+      abort_due.delete(q);
+      take_abort(c, q, causes);
     end
   endfunction
 
-  protected function void take_abort(int unsigned c, int unsigned q);
+  protected function void take_abort(int unsigned c, int unsigned q, cause_mask_t causes);
     tic_ref_cal_pkg::ref_cal_events_t outcome;
     cal_state_e prior_state = fsm.state;
-    cause_mask_t causes = abort_claim.exists(q) ? abort_claim[q] : '0;
+    int unsigned point;
+    bit merge_rollback;
     aborts_seen++;
     abort_origin = prior_state;
-    if (!abort_claim.exists(q))
-      tb_fail($sformatf("sb: the design aborts in cycle %0d, the model has no cause before it", q));
-    if (held) tb_fail($sformatf("sb: the design aborts in cycle %0d while a hold is in force", q));
+    hold_from = q;
     $display("[%0d] sb: abort in cycle %0d, causes %b, state %s", last_cycle, q, causes,
              prior_state.name());
 
@@ -1267,7 +1512,23 @@ class tic_scoreboard;
     log_event(EV_ABORT, q - 2, q + 8);
     for (int i = 0; i < NUM_CAUSES; i++)
     if (causes[i]) log_event(event_e'(int'(EV_ABORT_CLIP) + i), q - 2, q + 8);
-    outcome = fsm.abort();
+
+    // COMMIT OR UPDATE OUTCOME IN THE SAME CLOCK
+    // A commit point in the clock of the abort that disables calibration or changes the mode
+    // leaves the state to the commit, and once calibration is off no abort may come. An update
+    // whose outcome is not in force before the abort's clock leaves the state in hold.
+    if (!applied.cal_en) begin
+      if (q != last_point || !last_point_restart)
+        tb_fail($sformatf("sb: the design aborts in cycle %0d with calibration off", q));
+      return;
+    end
+    if (q == last_point && last_point_restart) outcome = '0;
+    else begin
+      undo_running_outcome(q);
+      prior_state = fsm.state;
+      abort_origin = prior_state;
+      outcome = fsm.abort();
+    end
     log_event(EV_HOLD, q - 2, q + 24, longint'(outcome.entered_hold));
     if (fsm.state != prior_state) log_state(q - 2, q + 24, fsm.state);
     // An update taken at the guard start may not have swapped yet, so the design can still be
@@ -1281,26 +1542,32 @@ class tic_scoreboard;
 
     // FRAMER
     // A batch whose last beat has left the framer still gives its update, without a commit point.
+    // The period in progress is abandoned from the beat of clock c on.
     if (update_ready) update_alone(q - INGEST_LATENCY);
-    if (sched_on && !(c == last_at && last_probe.exists(c + INGEST_LATENCY))) begin
-      if (c <= last_at) begin
-        if (period_active) active_due = 1'b1;
-        stats.abort();
-        skew_abort_due = 1'b1;
-        qual_check.end_batch();
-        batch_hit = 1'b0;
-      end
+    if (sched_on && c <= last_at) begin
+      duty.period_abandoned();
+      stats.abort();
+      skew_abort_due = 1'b1;
+      qual_check.end_batch();
+      batch_hit = 1'b0;
     end
     sched_on = 1'b0;
     sched_wait_origin = 1'b1;
     origin_after_hold = 1'b1;
     held = 1'b1;
-    hold_from = q;
+    if (!(hold_released && hold_end_at > q)) hold_released = 1'b0;
 
     // ROLLBACK
     // The abort's rollback waits for an update that is still running, and a rejected update's own
     // rollback serves it.
-    if (applied.rollback_auto && !(running_update(q) && last_update_rolled_back)) begin
+    // It merges with a pending host rollback only, and a pending commit without one swaps first.
+    point = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
+    merge_rollback = 1'b0;
+    foreach (requests[i]) if (requests[i].rollback && requests[i].write_cycle < q) merge_rollback = 1'b1;
+    merge_rollback &= applied.rollback_auto && !(running_update(q) && last_update_rolled_back);
+    if (!merge_rollback) take_idle_requests(q);
+    if (applied.rollback_auto && !(running_update(q) && last_update_rolled_back) &&
+        !merge_rollback) begin
       commit_t entry = blank_commit();
       entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
       entry.rollback = 1'b1;
@@ -1312,7 +1579,39 @@ class tic_scoreboard;
       set_fitness(entry);
       push_swap(entry);
     end
-    take_idle_requests(q);
+    if (merge_rollback) take_idle_requests(q, 1'b1, point);
+  endfunction
+
+  // The outcome of an update takes effect in the clock after its swap, so an abort whose own
+  // clock is not later than the swap comes first, and the update then leaves the state in hold.
+  protected function void undo_running_outcome(int unsigned q);
+    int unsigned swap_clock = q + 1000;
+    if (updates_done == 0 || q < last_update_guard + INGEST_LATENCY) return;
+    if (last_swapped_guard == last_update_guard) swap_clock = last_update_swap;
+    foreach (pending[i])
+    if (pending[i].update && pending[i].guard == last_update_guard) begin
+      if (design_swaps.size() > i) swap_clock = design_swaps[i].cycle - 1;
+      if (swap_clock >= q) begin
+        pending[i].entered_track = 1'b0;
+        pending[i].entered_hold = 1'b0;
+        pending[i].state_after = pending[i].state_before;
+        pending[i].coef_ok = 0;
+      end
+    end
+    if (swap_clock < q) return;
+    fsm.state = pre_update_state;
+    fsm.resume = pre_update_resume;
+    fsm.run = pre_update_run;
+    $display("[%0d] sb: abort in cycle %0d comes before the outcome of the update at guard %0d",
+             last_cycle, q, last_update_guard);
+  endfunction
+
+  // an abort from the update's commit point up to its swap, which may already be on the output
+  protected function bit abort_before_outcome(commit_t c, int unsigned swap_clock);
+    if (!c.update || c.accum_first > c.guard + GUARD_CLOCKS + 1) return 1'b0;
+    for (int unsigned q = c.guard + INGEST_LATENCY; q <= swap_clock; q++)
+    if (abort_probe.exists(q)) return 1'b1;
+    return 1'b0;
   endfunction
 
   protected function void update_alone(int unsigned c);
@@ -1324,7 +1623,8 @@ class tic_scoreboard;
     entry.accum_first = c + 1000000;
     entry.write_cycle = c;
     entry.what = $sformatf("update of batch %0d after an abort", entry.batch);
-    if (entry.rejected) active_due = 1'b1;
+    if (update_retry) void'(duty.retry(1'b0, 1'b1));
+    update_retry = 1'b0;
     entry.state_after = fsm.state;
     entry.store = store;
     entry.bank = ref_build_bank(store, applied);
@@ -1340,12 +1640,19 @@ class tic_scoreboard;
   endfunction
 
   // the first guard after a hold, against the bound after the last disturbed beat
+  // A drain in the hold drops the partial sub-block, so the bound counts from the first beat
+  // after it.
   protected function void check_hold_origin(int unsigned g);
     int unsigned probe = g + INGEST_LATENCY;
-    int unsigned latest = last_dirty + GOCORR_LATENCY + 2 * GUARD_CLOCKS + 11;
-    if (hold_probe.exists(probe) && hold_probe[probe])
+    int unsigned from = (segment_first_clock > last_dirty) ? segment_first_clock : last_dirty;
+    int unsigned latest = from + GOCORR_LATENCY + 2 * GUARD_CLOCKS + 11;
+    // The framer takes the hold in the clock before it shows the guard beat, and a new abort may
+    // raise it again in the clock that shows it.
+    if (hold_probe.exists(probe - 1) && hold_probe[probe-1])
       tb_fail($sformatf("sb: the framer starts a guard at input cycle %0d with the hold high", g));
-    if (g < last_dirty + GUARD_CLOCKS)
+    // A beat disturbed just before the guard reaches tic_qual after the framer has started it,
+    // and its abort then restarts that guard.
+    if (g < last_dirty + GUARD_CLOCKS && g >= last_dirty + GOCORR_LATENCY + 6)
       tb_fail($sformatf(
               "sb: the framer starts a guard at input cycle %0d, less than a clean sub-block after the disturbed beat at %0d",
               g,
@@ -1355,7 +1662,7 @@ class tic_scoreboard;
       tb_fail($sformatf(
               "sb: the framer starts a guard at input cycle %0d after the hold, the disturbed beat at %0d allows %0d",
               g,
-              last_dirty,
+              from,
               latest
               ));
   endfunction
@@ -1367,7 +1674,6 @@ class tic_scoreboard;
     if (batch_last) last_probe[cycle] = 1'b1;
     if (cycle >= 4096) begin
       if (abort_probe.exists(cycle - 4096)) abort_probe.delete(cycle - 4096);
-      if (abort_claim.exists(cycle - 4096)) abort_claim.delete(cycle - 4096);
       if (hold_probe.exists(cycle - 4096)) hold_probe.delete(cycle - 4096);
       if (last_probe.exists(cycle - 4096)) last_probe.delete(cycle - 4096);
     end
@@ -1382,38 +1688,48 @@ class tic_scoreboard;
     bit rolled_back = 1'b0;
     bit applied_commit = 1'b0;
     string took_what = "";
+    request_t merged;
+    int unsigned point = c + INGEST_LATENCY + ((seg_mode == MODE_8WAY) ? 1 : 0);
 
     // HOST COMMITS AND ROLLBACKS
-    while (requests.size() != 0 && (requests[0].write_cycle < c || requests[0].at_release)) begin
+    // The commit point is the clock in which the first guard beat leaves the framer. Every
+    // request written before it merges into one rollback, then one load with the settings and
+    // OVR_* of that clock. A write in that clock or later waits for the next commit point.
+    while (requests.size() != 0 && (requests[0].write_cycle < point || requests[0].at_release))
+    begin
       request_t r = requests.pop_front();
-      if (!r.at_release && r.write_cycle + 8 >= c)
-        tb_fail($sformatf(
-                "sb: %s written in cycle %0d, within 8 clocks of the guard start at %0d, is not predicted",
-                r.what,
-                r.write_cycle,
-                c
-                ));
-      if (r.apply) begin
-        mode_change |= r.applied.mode != applied.mode;
-        disabled |= !r.applied.cal_en;
+      if (!took) merged = r;
+      else begin
+        merged.rollback |= r.rollback;
+        merged.at_release |= r.at_release;
+        merged.write_cycle = r.write_cycle;
+        if (r.apply) begin
+          merged.applied = r.applied;
+          merged.ovr = r.ovr;
+        end
+        merged.apply |= r.apply;
       end
       took_what = (took_what == "") ? r.what : {took_what, " + ", r.what};
-      entry.write_cycle = r.write_cycle;
-      // a rollback that waits for a mode switch acts in the drain with the load
-      take_request(r);
-      rolled_back |= r.rollback;
-      applied_commit |= r.apply;
       took = 1'b1;
+    end
+    if (took) begin
+      if (merged.apply) begin
+        image_at(point, merged);
+        mode_change = merged.applied.mode != applied.mode;
+        disabled = !merged.applied.cal_en;
+      end
+      entry.write_cycle = merged.write_cycle;
+      // a rollback that waits for a mode switch acts in the drain with the load, and its clamps
+      // count from the commit point
+      merged.write_cycle = c;
+      take_request(merged);
+      rolled_back = merged.rollback;
+      applied_commit = merged.apply;
+      last_point = point;
+      last_point_restart = mode_change || disabled;
     end
     entry.rollback = rolled_back;
     entry.commit_done = applied_commit;
-    if (requests.size() != 0 && requests[0].write_cycle < c + 8)
-      tb_fail($sformatf(
-              "sb: %s written in cycle %0d, within 8 clocks after the guard start at %0d, is not predicted",
-              requests[0].what,
-              requests[0].write_cycle,
-              c
-              ));
 
     foreach (settings[i])
     if (settings[i].cycle < c + 8 && (settings[i].cfg != live.cfg || settings[i].qual != live.qual))
@@ -1445,26 +1761,28 @@ class tic_scoreboard;
     update_ready = 1'b0;
 
     if (disabled) begin
+      bit was_on = fsm.state != CAL_OFF;
       fsm.disable_cal();
+      note_cal_on(was_on, c + INGEST_LATENCY + 1);
       unfit_valid = 1'b1;
       unfit_from  = c;
       unfit_seq   = swaps_expected;
     end else if (mode_change) fsm.restart();
 
     // NEXT BATCH
-    // A rejected update asks for a retry, which turns an idle period active.
     if (!disabled && !mode_change) begin
       batch_cfg = live.cfg;
-      period_active = active_due || idle_run >= int'(batch_cfg.duty) ||
-          (entry.update && entry.rejected);
-      active_due = 1'b0;
-      if (period_active) batch_index++;
+      if (duty.guard_start(int'(batch_cfg.duty))) batch_index++;
       batch_qual = live.qual;
       guard_at = c;
       accum_at = c + GUARD_CLOCKS;
       last_at = accum_at + (1 << int'(batch_cfg.depth_log2)) - 1;
       batch_period = GUARD_CLOCKS + (1 << int'(batch_cfg.depth_log2));
+
+      // a rejected update ends in this guard and retries an idle period at once
+      if (update_retry && duty.retry(1'b1, 1'b0)) batch_index++;
     end
+    update_retry = 1'b0;
 
     if (took || entry.update) begin
       entry.host = took;
@@ -1492,6 +1810,7 @@ class tic_scoreboard;
       sched_on = 1'b0;
       sched_wait_origin = !disabled;
       origin_after_gap = 1'b1;
+      duty.restart();
       if (mode_change) begin
         next_mode = applied.mode;
         mode_done_due = 1'b1;
@@ -1551,6 +1870,10 @@ class tic_scoreboard;
     entry.update = 1'b1;
     entry.batch = update_batch;
     entry.rejected = update.rejected;
+    pre_update_state = fsm.state;
+    pre_update_resume = fsm.resume;
+    pre_update_run = fsm.run;
+    update_retry = update.rejected;
     outcome = fsm.update(update.converged, update.rejected);
     entry.entered_track = outcome.entered_track;
     entry.entered_hold = outcome.entered_hold;
@@ -1588,6 +1911,8 @@ class tic_scoreboard;
               ));
     $display("sb: %0d updates modelled, %0d swaps checked against u_coef", updates_done,
              store_checks);
+    $display("sb: %0d aborts and %0d hold ends predicted and compared with the framer",
+             aborts_predicted, hold_ends_predicted);
   endfunction
 
 endclass

@@ -99,9 +99,12 @@ package tic_tests_pkg;
   `include "test_cal_rollback_auto.svh"
   `include "test_cal_track_rule.svh"
   `include "test_cal_hold.svh"
+  `include "test_cal_hold_restart.svh"
+  `include "test_cal_hold_8way.svh"
   `include "test_cal_rollback_abort.svh"
   `include "test_cal_offset_track.svh"
   `include "test_cal_commit_held.svh"
+  `include "test_cal_collide.svh"
   `include "test_converge.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
@@ -117,6 +120,7 @@ package tic_tests_pkg;
   `include "test_held_last_beat.svh"
   `include "test_apb_reset_batch.svh"
   `include "test_abort_rollback_done.svh"
+  `include "test_soak_cal.svh"
   `include "test_clip_count_in_hold.svh"
   `include "test_clip_after_hold.svh"
   `include "test_held_mode_change_gated.svh"
@@ -153,9 +157,14 @@ package tic_tests_pkg;
       "cal_rollback_auto": test_cal_rollback_auto(env);
       "cal_track_rule": test_cal_track_rule(env);
       "cal_hold": test_cal_hold(env);
+      "cal_hold_restart": test_cal_hold_restart(env);
+      "cal_hold_8way": test_cal_hold_8way(env);
       "cal_rollback_abort": test_cal_rollback_abort(env);
       "cal_offset_track": test_cal_offset_track(env);
       "cal_commit_held": test_cal_commit_held(env);
+      "cal_collide": test_cal_collide(env);
+      "cal_collide_abort", "cal_collide_off", "cal_collide_mode", "cal_collide_merge":
+      test_cal_collide_abort(env, name);
       "converge": test_converge(env);
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);
@@ -182,6 +191,7 @@ package tic_tests_pkg;
       "held_last_beat_mode": held_last_beat(env, 1'b1);
       "apb_reset_batch": apb_reset_batch(env);
       "abort_rollback_done": abort_rollback_done(env);
+      "soak_cal": test_soak_cal(env);
       "clip_count_in_hold": clip_count_in_hold(env);
       "clip_after_hold": clip_after_hold(env);
       "held_mode_change_gated": held_mode_change_gated(env);
