@@ -280,10 +280,11 @@ Top-level tests
        ``QUAL_SPREAD.GAIN``, an interference abort in the clock in which an
        update is done gives one rollback and one swap
    * - ``clip_count_in_hold``
-     - with ``QUAL_CLIP.LIMIT`` at 8, four clips in a batch, an interference
-       abort and four more clips in the clean sub-block after the disturbed
-       one. No beat is accumulated in the hold, so the hold must fall within
-       522 clocks of the disturbed beat leaving gocorr.
+     - with ``QUAL_CLIP.LIMIT`` at 8, two rounds of four clips in a batch and
+       an interference abort, the second with four more clips in the clean
+       sub-block after the disturbed one. No beat is accumulated in the hold,
+       so in both rounds the hold must fall within 522 clocks of the disturbed
+       beat leaving gocorr.
    * - ``clip_after_hold``
      - with ``QUAL_CLIP.LIMIT`` at 16, fifteen clips in a batch and an
        interference abort. One more clip falls on a beat between the fall of
@@ -292,7 +293,8 @@ Top-level tests
    * - ``held_mode_change_gated``
      - an interference abort early in a sub-block and a change to 8-way mode
        written after the estimator clock has stopped in the hold. When the
-       gate reopens at the next guard, no estimator accumulates a beat.
+       gate reopens at the next guard, no estimator accumulates a beat before
+       the batch starts, which the assertions of tic_gain_est check.
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``
