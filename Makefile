@@ -115,7 +115,8 @@ clean:
 # Every unit synthesized as its own top at the slow corner, then timed with OpenSTA on the
 # netlist. Three runs at a time, results in build/synth/<unit>, timing in doc/timing.rst.
 SYNTH_UNITS := tic_gocorr tic_coef tic_ingest tic_reg_file tic_core_ctrl tic_qual tic_div \
-  tic_gain_est tic_off_est tic_skew_est tic_lms tic_capture skew_filter_d skew_stage_4
+  tic_gain_est tic_off_est tic_skew_est tic_lms tic_capture skew_filter_d skew_stage_4 \
+  tic_core_cfg tic_batch_align
 
 .PHONY: synth-units
 synth-units:

@@ -380,8 +380,8 @@ through the framer, and rejects parts of a finished batch. It takes the gocorr
 output and forms its own highpass, so none of it depends on estimator logic
 that a duty cycle may gate. The rules are in "Qualification and rejection" of
 ``doc/calibration.rst``. The thresholds come as ``qual_cfg_t`` from
-``tic_qual_pkg``, one field per ``QUAL_*`` field. tic_top takes them in the
-clock in which the framer latches the batch settings, and follows the
+``tic_qual_pkg``, one field per ``QUAL_*`` field. tic_core_cfg takes them in
+the clock in which the framer latches the batch settings, and follows the
 register file while calibration is off, during a drain or while the hold is
 high. tic_qual latches them again at the guard start on its own input, and
 follows them directly while calibration is off or a hold is in force.
@@ -481,6 +481,123 @@ RTL asserts that an abort comes with the hold and only while no hold is in
 force, that the hold ends only with a sub-block result or calibration off,
 and that every finished batch gets its reject within 96 clocks.
 
+tic_core_cfg
+------------
+
+tic_core_cfg holds the register-file settings that the core takes without a
+commit, ``QUAL_*`` and ``NOMINAL``. Both are taken only while the register
+file is out of reset, so a reset of the register file alone leaves the core
+with the last values it saw. At ``guard_start_i`` the batch copy of
+``QUAL_*`` takes the value that the register file showed one clock earlier,
+in the clock in which the framer latches ``batch_cfg_t``. It follows that
+delayed value while calibration is off, during a drain and during a hold.
+The RTL asserts that the batch copy is stable between those points and that
+``nominal_o`` is stable while the register file is in reset.
+
+.. list-table:: tic_core_cfg
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``regs_iso_i``
+     - in
+     - logic
+     - isolation of the register file reset
+   * - ``qual_cfg_i``, ``nominal_i``
+     - in
+     - ``qual_cfg_t``, ``nominal_t``
+     - register file outputs
+   * - ``guard_start_i``
+     - in
+     - logic
+     - framer guard start
+   * - ``cal_en_i``, ``drain_i``, ``hold_i``
+     - in
+     - logic
+     - applied calibration enable, core control drain, qualification hold
+   * - ``qual_cfg_o``
+     - out
+     - ``qual_cfg_t``
+     - batch copy, to tic_qual and the impulse threshold of tic_gain_est
+   * - ``nominal_o``
+     - out
+     - ``nominal_t``
+     - ``NOMINAL`` range, to tic_skew_est
+
+tic_batch_align
+---------------
+
+tic_batch_align carries the framed batches of ingest to tic_skew_est and
+holds what the update engine needs of the batch that just ended.
+
+* tic_skew_est takes the phase vector one clock late, with ``accum_i``,
+  ``batch_last_i`` and ``abort_i`` formed from the framed beat at that delay.
+  In 8-way mode ``skew_accum_o`` covers both clocks of every accumulated
+  pair. ``skew_abort_o`` closes a batch that the framer leaves without its
+  last beat, which happens on a guard, or on a hold, a drain or calibration
+  off in the clock before.
+* The framed settings and the mode are taken with ``batch_last`` and held
+  for the update, because the framer shows the next batch's settings from
+  the next clock.
+* ``update_reject_o`` is the last ``reject_o`` of tic_qual, cleared at every
+  batch's last beat. tic_qual answers at most 96 clocks after the last beat,
+  and tic_lms samples the rejects as its candidate stream starts, after all
+  divisions have returned and at most 11 clocks before the first candidate.
+
+The RTL asserts that the answer is there at least 11 clocks before every
+candidate and that the skew window is open at every batch's last beat.
+
+.. list-table:: tic_batch_align
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``side_i``
+     - in
+     - ``beat_side_t``
+     - ingest output sideband
+   * - ``phase_i``
+     - in
+     - ``phase_vec_t``
+     - ingest phase vector
+   * - ``batch_cfg_i``
+     - in
+     - ``batch_cfg_t``
+     - framed settings
+   * - ``cal_en_i``, ``drain_i``, ``hold_i``
+     - in
+     - logic
+     - applied calibration enable, core control drain, qualification hold
+   * - ``reject_valid_i``, ``reject_i``
+     - in
+     - logic, ``part_mask_t``
+     - rejects of tic_qual
+   * - ``cand_valid_i``
+     - in
+     - logic
+     - tic_lms candidate, read by an assertion only
+   * - ``skew_phase_o``
+     - out
+     - ``phase_vec_t``
+     - phase vector one clock late
+   * - ``skew_accum_o``, ``skew_batch_last_o``, ``skew_abort_o``
+     - out
+     - logic
+     - window, last clock and abort of the batch, aligned with
+       ``skew_phase_o``
+   * - ``update_cfg_o``, ``update_mode_o``
+     - out
+     - ``batch_cfg_t``, ``mode_e``
+     - settings and mode of the last finished batch
+   * - ``update_reject_o``
+     - out
+     - ``part_mask_t``
+     - rejected parts of the last finished batch, zero until tic_qual answers
+
 Library
 -------
 
@@ -517,21 +634,11 @@ tic_top connects them as follows.
   threshold of tic_gain_est is the batch's ``QUAL_IMPULSE.THRESH``. Its
   impulse mask is not used, because tic_qual forms its own impulse flags on
   logic that a duty cycle never gates.
-* tic_skew_est takes ingest's phase vector one clock late, with
-  ``accum_i``, ``batch_last_i`` and ``abort_i`` formed from the framed beat
-  at that delay. In 8-way mode ``accum_i`` covers both clocks of every
-  accumulated pair. ``abort_i`` closes a batch that the framer leaves without
-  its last beat, which happens on a qualification hold or abort.
-* The batch settings and the mode are taken with the framed ``batch_last``
-  and held for the update, because the framer shows the next batch's
-  settings from the next clock.
-* The statistic pulses reach tic_lms only while ``update_live_o`` is high.
-  Its stage controls are the applied ones. ``reject_i`` is the last
-  ``reject_o`` of tic_qual, cleared at every batch's last beat. tic_qual
-  answers at most 96 clocks after the last beat, and tic_lms samples the
-  rejects as its candidate stream starts, after all divisions have returned
-  and at most 11 clocks before the first candidate. The RTL asserts that the
-  answer is there at least 11 clocks before every candidate.
+* tic_skew_est takes ingest's phase vector and the batch markers through
+  tic_batch_align, and its ``NOMINAL`` range through tic_core_cfg.
+* tic_lms takes its batch settings, mode and rejects from tic_batch_align.
+  Its statistic pulses reach it only while ``update_live_o`` is high, and
+  its stage controls are the applied ones.
 * ``hold_o`` and ``abort_o`` of tic_qual drive the framer's ``hold_i`` and
   ``abort_i`` and core control. ``cause_o``, ``abort_o`` and
   ``impulse_count_o`` feed ``CNT_ABORT_*``, ``IRQ_STATUS.ABORT`` and

@@ -36,4 +36,6 @@ rtl/tic_lms.sv
 rtl/tic_capture.sv
 rtl/tic_reg_file.sv
 rtl/tic_core_ctrl.sv
+rtl/tic_core_cfg.sv
+rtl/tic_batch_align.sv
 rtl/tic_top.sv

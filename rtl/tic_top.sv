@@ -99,8 +99,9 @@ module tic_top
 
   phase_vec_t phase;
   batch_cfg_t batch_cfg_framed;
-  batch_cfg_t update_cfg_q;  // settings of the batch whose update runs
-  mode_e update_mode_q;
+  batch_cfg_t update_cfg;  // settings of the batch whose update runs
+  mode_e update_mode;
+  tic_qual_pkg::part_mask_t update_reject;
   logic update_live;
   logic update_clear;
   logic ref_clear;
@@ -113,6 +114,11 @@ module tic_top
   logic offset_sums_valid;
   logic signed [NUM_CHANNELS-1:0][OFFSET_SUM_W-1:0] offset_sum;
 
+  phase_vec_t skew_phase;
+  logic skew_accum;
+  logic skew_batch_last;
+  logic skew_abort;
+  nominal_t skew_nominal;
   logic skew_slip;
   logic skew_result_valid;
   logic skew_result_ok;
@@ -162,8 +168,7 @@ module tic_top
 
   // QUALIFICATION
   tic_qual_pkg::qual_cfg_t qual_cfg_req;
-  tic_qual_pkg::qual_cfg_t qual_cfg_prev_q;
-  tic_qual_pkg::qual_cfg_t qual_cfg_q;
+  tic_qual_pkg::qual_cfg_t qual_cfg;
   logic qual_abort;
   logic qual_hold;
   tic_qual_pkg::cause_mask_t qual_cause;
@@ -248,22 +253,20 @@ module tic_top
       .sat_count_o(sat_count)
   );
 
-  // QUALIFICATION SETTINGS
-  // QUAL_* is taken in the clock in which the framer latches the other batch settings, one
-  // clock before its guard_start pulse, and followed while no batch can start.
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      qual_cfg_prev_q <= '0;
-      qual_cfg_q <= '0;
-    end else begin
-      if (!regs_iso) begin
-        qual_cfg_prev_q <= qual_cfg_req;
-      end
-      if (guard_start || !applied.cal_en || drain || qual_hold) begin
-        qual_cfg_q <= qual_cfg_prev_q;
-      end
-    end
-  end
+  // SETTINGS OUTSIDE THE COMMIT PATH
+  tic_core_cfg u_core_cfg (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .regs_iso_i   (regs_iso),
+      .qual_cfg_i   (qual_cfg_req),
+      .nominal_i    (nominal),
+      .guard_start_i(guard_start),
+      .cal_en_i     (applied.cal_en),
+      .drain_i      (drain),
+      .hold_i       (qual_hold),
+      .qual_cfg_o   (qual_cfg),
+      .nominal_o    (skew_nominal)
+  );
 
   // QUALIFICATION
   tic_qual u_qual (
@@ -272,7 +275,7 @@ module tic_top
       .beat_i         (gocorr_beat),
       .cal_state_i    (cal_state),
       .batch_cfg_i    (batch_cfg_framed),
-      .qual_cfg_i     (qual_cfg_q),
+      .qual_cfg_i     (qual_cfg),
       .slip_i         (skew_slip),
       .gain_valid_i   (gain_sums_valid),
       .highpass_sum_i (highpass_sum),
@@ -289,79 +292,34 @@ module tic_top
       .reject_o       (qual_reject)
   );
 
-  // SKEW ESTIMATOR ALIGNMENT
-  // The phase vector reaches skew_est one clock late, so that in 8-way mode the first clock of a
-  // pair can be marked from the beat that the pair forms. A batch left open when the framer
-  // stops is closed by an abort.
-  phase_vec_t skew_phase_q;
-  logic batch_open_q;
-  logic batch_open_d;
-  logic frame_stop_q;
-  logic beat_in_batch;
-  logic beat_in_batch_q;
-  logic beat_slot_q;
-  logic batch_last_q;
-  logic batch_abort;
-  logic batch_abort_q;
-  logic skew_accum;
-
-  assign beat_in_batch = ingest_beat.side.batch_first || batch_open_q;
-  assign batch_abort = batch_open_q && (ingest_beat.side.guard || frame_stop_q);
-  assign batch_open_d = beat_in_batch && !ingest_beat.side.batch_last && !batch_abort;
-  assign skew_accum = (skew_phase_q.mode == MODE_8WAY && !beat_slot_q) ?
-      beat_in_batch : beat_in_batch_q;
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      skew_phase_q <= '0;
-      batch_open_q <= 1'b0;
-      frame_stop_q <= 1'b1;
-      beat_in_batch_q <= 1'b0;
-      beat_slot_q <= 1'b0;
-      batch_last_q <= 1'b0;
-      batch_abort_q <= 1'b0;
-    end else begin
-      skew_phase_q <= phase;
-      batch_open_q <= batch_open_d;
-      frame_stop_q <= !applied.cal_en || drain || qual_hold;
-      beat_in_batch_q <= beat_in_batch && !batch_abort;
-      beat_slot_q <= ingest_beat.side.slot;
-      batch_last_q <= ingest_beat.side.batch_last;
-      batch_abort_q <= batch_abort;
-    end
-  end
-
-  // BATCH SETTINGS OF THE UPDATE
-  // The framer shows the next batch's settings from the clock after batch_last, so they are
-  // taken with the last beat and travel with the statistics.
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      update_cfg_q  <= '0;
-      update_mode_q <= MODE_16WAY;
-    end else if (ingest_beat.side.batch_last) begin
-      update_cfg_q  <= batch_cfg_framed;
-      update_mode_q <= ingest_beat.side.mode;
-    end
-  end
-
-  // NOMINAL RANGE
-  // Held while the register file is isolated, so skew_est never samples it mid-reset.
-  nominal_t nominal_q;
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      nominal_q <= '0;
-    end else if (!regs_iso) begin
-      nominal_q <= nominal;
-    end
-  end
+  // BATCH ALIGNMENT
+  tic_batch_align u_batch_align (
+      .clk_i            (clk_i),
+      .rst_ni           (core_rst_n),
+      .side_i           (ingest_beat.side),
+      .phase_i          (phase),
+      .batch_cfg_i      (batch_cfg_framed),
+      .cal_en_i         (applied.cal_en),
+      .drain_i          (drain),
+      .hold_i           (qual_hold),
+      .reject_valid_i   (qual_reject_valid),
+      .reject_i         (qual_reject),
+      .cand_valid_i     (cand_valid),
+      .skew_phase_o     (skew_phase),
+      .skew_accum_o     (skew_accum),
+      .skew_batch_last_o(skew_batch_last),
+      .skew_abort_o     (skew_abort),
+      .update_cfg_o     (update_cfg),
+      .update_mode_o    (update_mode),
+      .update_reject_o  (update_reject)
+  );
 
   // ESTIMATORS
   tic_gain_est u_gain_est (
       .clk_i           (est_clk),
       .rst_ni          (core_rst_n),
       .beat_i          (gocorr_beat),
-      .impulse_thresh_i(qual_cfg_q.impulse_thresh),
+      .impulse_thresh_i(qual_cfg.impulse_thresh),
       .impulse_o       (impulse),
       .sums_valid_o    (gain_sums_valid),
       .highpass_sum_o  (highpass_sum),
@@ -381,12 +339,12 @@ module tic_top
   ) u_skew_est (
       .clk_i            (est_clk),
       .rst_ni           (core_rst_n),
-      .phase_i          (skew_phase_q),
+      .phase_i          (skew_phase),
       .accum_i          (skew_accum),
-      .batch_last_i     (batch_last_q),
-      .abort_i          (batch_abort_q),
-      .nominal_min_i    (nominal_q.min),
-      .nominal_max_i    (nominal_q.max),
+      .batch_last_i     (skew_batch_last),
+      .abort_i          (skew_abort),
+      .nominal_min_i    (skew_nominal.min),
+      .nominal_max_i    (skew_nominal.max),
       .ref_clear_i      (ref_clear),
       .slip_o           (skew_slip),
       .result_valid_o   (skew_result_valid),
@@ -430,25 +388,6 @@ module tic_top
       .res_kind_o (div_res_kind)
   );
 
-  // BATCH REJECTS
-  // tic_qual answers every batch that reaches its last beat well before tic_lms starts its
-  // candidate stream, which takes the rejected parts. The assertion below holds it to that.
-  tic_qual_pkg::part_mask_t update_reject_q;
-  logic reject_ready_q;
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      update_reject_q <= '0;
-      reject_ready_q  <= 1'b0;
-    end else if (ingest_beat.side.batch_last) begin
-      update_reject_q <= '0;
-      reject_ready_q  <= 1'b0;
-    end else if (qual_reject_valid) begin
-      update_reject_q <= qual_reject;
-      reject_ready_q  <= 1'b1;
-    end
-  end
-
   // UPDATE ENGINE
   // Statistics reach tic_lms only while their batch's update is live, so the late sums of a
   // dropped update cannot open a new one.
@@ -459,10 +398,10 @@ module tic_top
       .clk_i          (est_clk),
       .rst_ni         (core_rst_n),
       .clear_i        (update_clear),
-      .mode_i         (update_mode_q),
-      .batch_cfg_i    (update_cfg_q),
+      .mode_i         (update_mode),
+      .batch_cfg_i    (update_cfg),
       .stages_i       (applied.stages),
-      .reject_i       (update_reject_q),
+      .reject_i       (update_reject),
       .gain_valid_i   (gain_sums_valid && update_live),
       .highpass_sum_i (highpass_sum),
       .offset_valid_i (offset_sums_valid && update_live),
@@ -707,27 +646,8 @@ module tic_top
   `TIC_ASSERT(divider_requests_apart, clk_i, core_rst_n, !(skew_req_valid && lms_req_valid))
   `TIC_ASSERT(skew_tag_kind, clk_i, core_rst_n,
               skew_req_valid |-> skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] == SKEW_KIND)
-  `TIC_ASSERT(skew_window_closes, clk_i, core_rst_n, batch_last_q |-> skew_accum)
 
 `ifndef SYNTHESIS
-  // tic_lms takes reject_i as its candidate stream starts, at most 11 clocks before the first
-  // candidate, so the rejects must have been ready at least that long.
-  localparam int REJECT_LEAD = 11;
-  int reject_age_q;
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      reject_age_q <= 0;
-    end else if (!reject_ready_q) begin
-      reject_age_q <= 0;
-    end else if (reject_age_q < REJECT_LEAD) begin
-      reject_age_q <= reject_age_q + 1;
-    end
-  end
-
-  `TIC_ASSERT(reject_before_candidates, clk_i, core_rst_n,
-              cand_valid |-> reject_ready_q && reject_age_q >= REJECT_LEAD)
-
   // The store holds the applied bounds from the clock after they change.
   logic store_inside;
 

@@ -1,0 +1,67 @@
+// Register-file settings that the core takes outside the commit path.
+`include "tic_assert.svh"
+
+module tic_core_cfg
+  import tic_pkg::*;
+  import tic_qual_pkg::qual_cfg_t;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      regs_iso_i,     // register file in reset
+    input  qual_cfg_t qual_cfg_i,     // QUAL_* fields
+    input  nominal_t  nominal_i,      // NOMINAL fields
+    input  logic      guard_start_i,
+    input  logic      cal_en_i,       // applied calibration enable
+    input  logic      drain_i,
+    input  logic      hold_i,         // qualification hold
+    output qual_cfg_t qual_cfg_o,
+    output nominal_t  nominal_o
+);
+
+  // QUALIFICATION SETTINGS
+  // QUAL_* is taken in the clock in which the framer latches the other batch settings, one
+  // clock before its guard_start pulse, and followed while no batch can start.
+  qual_cfg_t qual_prev_q;
+  qual_cfg_t qual_q;
+  logic      qual_take;
+
+  assign qual_take = guard_start_i || !cal_en_i || drain_i || hold_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qual_prev_q <= '0;
+      qual_q <= '0;
+    end else begin
+      if (!regs_iso_i) begin
+        qual_prev_q <= qual_cfg_i;
+      end
+      if (qual_take) begin
+        qual_q <= qual_prev_q;
+      end
+    end
+  end
+
+  // NOMINAL RANGE
+  // Held while the register file is isolated, so skew_est never samples it mid-reset.
+  nominal_t nominal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nominal_q <= '0;
+    end else if (!regs_iso_i) begin
+      nominal_q <= nominal_i;
+    end
+  end
+
+  assign qual_cfg_o = qual_q;
+  assign nominal_o  = nominal_q;
+
+  // CHECKS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
+  `TIC_ASSERT(qual_held_in_batch, clk_i, rst_ni, !qual_take |=> $stable(qual_cfg_o))
+  `TIC_ASSERT(nominal_held_in_iso, clk_i, rst_ni, regs_iso_i |=> $stable(nominal_o))
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
