@@ -47,8 +47,8 @@ module tic_qual
   localparam int TAG_DIRTY = 2;
   localparam int SUBBLOCK_W = SUBBLOCK_LOG2;
 
-  localparam cause_mask_t BATCH_CAUSES = '1;
-  localparam cause_mask_t SAMPLE_CAUSES = BATCH_CAUSES &
+  // causes other than the sub-block tests
+  localparam cause_mask_t SAMPLE_CAUSES =
       ~(cause_mask_t'(1) << CAUSE_TONE) & ~(cause_mask_t'(1) << CAUSE_POWER);
 
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -493,6 +493,7 @@ module tic_qual
   // HOLD AND ABORT
   // A hold ends with the verdict of a clean sub-block, and only while the sub-block that
   // follows it has no event yet.
+  logic any_event;
   logic abort_d;
   logic hold_d;
   logic release_hold;
@@ -500,15 +501,16 @@ module tic_qual
 
   assign release_hold = verdict_valid && !verdict_tag[TAG_DIRTY] && !verdict_tone &&
       !verdict_power && !sub_dirty_q && !sample_dirty;
-  assign abort_d = calibrating && !hold_q && ((events & BATCH_CAUSES) != '0);
+  assign any_event = events != '0;
+  assign abort_d = calibrating && !hold_q && any_event;
 
   always_comb begin
-    cause_d = abort_d ? (events & BATCH_CAUSES) : '0;
+    cause_d = abort_d ? events : '0;
 
     hold_d  = hold_q;
     if (!calibrating) begin
       hold_d = 1'b0;
-    end else if ((events & BATCH_CAUSES) != '0) begin
+    end else if (any_event) begin
       hold_d = 1'b1;
     end else if (release_hold) begin
       hold_d = 1'b0;
@@ -611,7 +613,7 @@ module tic_qual
   // ASSERTIONS
   `TIC_ASSERT(abort_raises_hold, clk_i, rst_ni, abort_o |-> hold_o)
   `TIC_ASSERT(abort_only_at_onset, clk_i, rst_ni, abort_o |-> !$past(hold_o))
-  `TIC_ASSERT(abort_has_cause, clk_i, rst_ni, abort_o == ((cause_o & BATCH_CAUSES) != '0))
+  `TIC_ASSERT(abort_has_cause, clk_i, rst_ni, abort_o == (cause_o != '0))
   `TIC_ASSERT(hold_ends_at_verdict, clk_i, rst_ni, $fell(hold_o) |-> $past
                                                    (verdict_valid || !calibrating))
   `TIC_ASSERT(no_hold_when_off, clk_i, rst_ni, !calibrating |=> !hold_o)
