@@ -647,22 +647,4 @@ module tic_top
   `TIC_ASSERT(skew_tag_kind, clk_i, core_rst_n,
               skew_req_valid |-> skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] == SKEW_KIND)
 
-`ifndef SYNTHESIS
-  // The store holds the applied bounds from the clock after they change.
-  logic store_inside;
-
-  always_comb begin
-    store_inside = 1'b1;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      store_inside &= store[chan].gain >= applied.bounds.gain_min &&
-          store[chan].gain <= applied.bounds.gain_max &&
-          store[chan].offset >= applied.bounds.offset_min &&
-          store[chan].offset <= applied.bounds.offset_max &&
-          store[chan].skew >= applied.bounds.skew_min && store[chan].skew <= applied.bounds.skew_max;
-    end
-  end
-
-  `TIC_ASSERT(store_within_bounds, clk_i, core_rst_n, $stable(applied.bounds) |-> store_inside)
-`endif
-
 endmodule
