@@ -369,8 +369,9 @@ module tic_qual
   logic verdict_valid;
   logic verdict_tone;
   logic verdict_power;
-  logic sub_dirty_q;
-  logic sub_dirty_d;
+  logic block_dirty_q;  // event in the sub-block in progress
+  logic block_dirty_d;
+  logic next_dirty_q;  // event since the last sub-block ended
   mode_e snap_mode_q;
   logic snap_valid_q;
   logic [TAG_W-2:0] snap_tag_q;
@@ -392,7 +393,7 @@ module tic_qual
 
   // The sample events of the sub-block's last beat are known with the snapshot, so its dirty
   // flag joins the tag there.
-  assign power_tag = {sub_dirty_d, snap_tag_q};
+  assign power_tag = {block_dirty_d, snap_tag_q};
 
   tic_qual_power u_power (
       .clk_i          (clk_i),
@@ -488,7 +489,6 @@ module tic_qual
   end
 
   assign sample_dirty = ((events & SAMPLE_CAUSES) != '0) || sub_clip_hit || sub_impulse_hit;
-  assign sub_dirty_d  = sub_dirty_q || sample_dirty;
 
   // HOLD AND ABORT
   // A hold ends with the verdict of a clean sub-block, and only while the sub-block that
@@ -500,7 +500,7 @@ module tic_qual
   cause_mask_t cause_d;
 
   assign release_hold = verdict_valid && !verdict_tag[TAG_DIRTY] && !verdict_tone &&
-      !verdict_power && !sub_dirty_q && !sample_dirty;
+      !verdict_power && !next_dirty_q && !sample_dirty;
   assign any_event = events != '0;
   assign abort_d = calibrating && !hold_q && any_event;
 
@@ -517,17 +517,23 @@ module tic_qual
     end
   end
 
+  // A restart drops the partial sub-block with its events, but the hold release still sees
+  // every event since the last sub-block ended.
+  assign block_dirty_d = (!sub_start_4_q && block_dirty_q) || sample_dirty;
+
   logic abort_q;
   cause_mask_t cause_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sub_dirty_q <= 1'b0;
+      block_dirty_q <= 1'b0;
+      next_dirty_q <= 1'b0;
       hold_q <= 1'b0;
       abort_q <= 1'b0;
       cause_q <= '0;
     end else begin
-      sub_dirty_q <= sub_last_4_q ? 1'b0 : sub_dirty_d;
+      block_dirty_q <= sub_last_4_q ? 1'b0 : block_dirty_d;
+      next_dirty_q <= sub_last_4_q ? 1'b0 : next_dirty_q || sample_dirty;
       hold_q <= hold_d;
       abort_q <= abort_d;
       cause_q <= cause_d;

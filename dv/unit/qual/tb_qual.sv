@@ -390,6 +390,7 @@ module tb_qual;
     cause_mask_t causes;  // batch causes of the beat
     logic dirty;  // sample events, batch or sub-block count limits
     logic sub_dirty;  // some beat of the sub-block that this beat ends was dirty
+    logic sub_start;  // the beat restarts the sub-block, a bubble included
     logic sub_last;
     logic verdict;  // the beat ends a sub-block with a test result
     logic tone;
@@ -533,6 +534,7 @@ module tb_qual;
     sub_start = value.side.valid &&
         ((value.side.guard && !m_guard_prev) || value.side.batch_first);
     if (value.side.slot) m_guard_prev = value.side.guard;
+    record.sub_start = sub_start || (value.side.slot && !value.side.valid);
     if (value.side.slot && !value.side.valid) begin
       m_sub_count = 0;
       m_sub_clip = 0;
@@ -597,7 +599,8 @@ module tb_qual;
   // MODEL: HOLD AND ABORT
   // Runs in output order, one clock behind the registers it predicts.
   logic m_hold = 1'b0;
-  logic m_cur_dirty = 1'b0;
+  logic m_cur_dirty = 1'b0;  // since the last sub-block ended
+  logic m_block_dirty = 1'b0;  // in the sub-block in progress, which a restart drops
   logic m_done_dirty = 1'b0;
 
   task automatic expected_outputs(int clock, output logic exp_abort, output logic exp_hold,
@@ -630,11 +633,14 @@ module tb_qual;
     exp_hold = m_hold;
 
     // the sub-block's dirty flag joins its last beat, for its verdict
+    if (sample.sub_start) m_block_dirty = 1'b0;
     if (sample.sub_last) begin
-      events_log[clock-EVENT_LATENCY].sub_dirty = m_cur_dirty || marks;
+      events_log[clock-EVENT_LATENCY].sub_dirty = m_block_dirty || marks;
       m_cur_dirty = 1'b0;
+      m_block_dirty = 1'b0;
     end else begin
       m_cur_dirty = m_cur_dirty || marks;
+      m_block_dirty = m_block_dirty || marks;
     end
   endtask
 
