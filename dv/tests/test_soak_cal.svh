@@ -61,7 +61,7 @@ class tic_soak_cal_run;
 
   function new(tic_env env);
     this.env = env;
-    capture = new(env, "soak_cal");
+    capture  = new(env, "soak_cal");
   endfunction
 
   // SETUP
@@ -70,8 +70,15 @@ class tic_soak_cal_run;
     void'($value$plusargs("SOAK_CLOCKS=%d", clocks));
     no_rollback_auto = $test$plusargs("SOAK_NO_ROLLBACK_AUTO");
     tb_watchdog_cycles = clocks + 60000;
-    tone = new(SOAK_AMPLITUDE, tic_src_tone::coherent_freq(1237, 16384),
-               env.drv.conv.generator().uniform_range(0.0, 2.0 * PI));
+    tone = new(
+        SOAK_AMPLITUDE,
+        tic_src_tone::coherent_freq(
+            1237, 16384
+        ),
+        env.drv.conv.generator().uniform_range(
+            0.0, 2.0 * PI
+        )
+    );
     gate = new(tone, 0.0, 1.0);
     pulses = new();
     mix = new();
@@ -109,7 +116,7 @@ class tic_soak_cal_run;
 
   function bit abort_since(int unsigned first);
     for (int unsigned q = first; q <= env.vif.cycle; q++)
-      if (env.sb.abort_probe.exists(q)) return 1;
+    if (env.sb.abort_probe.exists(q)) return 1;
     return 0;
   endfunction
 
@@ -151,7 +158,9 @@ class tic_soak_cal_run;
   task automatic wait_settings_free(int unsigned span, output bit ok);
     int unsigned start = env.vif.cycle;
     ok = 1'b1;
-    while (!settings_free(span)) begin
+    while (!settings_free(
+        span
+    )) begin
       if (env.vif.cycle - start > 4 * SOAK_PERIOD) begin
         ok = 1'b0;
         return;
@@ -163,7 +172,9 @@ class tic_soak_cal_run;
   task automatic wait_commit_free(int unsigned span, output bit ok);
     int unsigned start = env.vif.cycle;
     ok = 1'b1;
-    while (!commit_free(span) || env.vif.cycle < env.last_settings_write + 12) begin
+    while (!commit_free(
+        span
+    ) || env.vif.cycle < env.last_settings_write + 12) begin
       if (env.vif.cycle - start > 4 * SOAK_PERIOD) begin
         ok = 1'b0;
         return;
@@ -178,8 +189,9 @@ class tic_soak_cal_run;
     int unsigned start = env.vif.cycle;
     while (commit_in_flight()) begin
       if (env.vif.cycle - start > SOAK_COMMIT_WAIT) begin
-        tb_fail($sformatf("soak_cal: %s, a commit is still pending after %0d clocks", what,
-                          SOAK_COMMIT_WAIT));
+        tb_fail($sformatf(
+                "soak_cal: %s, a commit is still pending after %0d clocks", what, SOAK_COMMIT_WAIT
+                ));
         return;
       end
       env.vif.wait_cycles(1);
@@ -193,7 +205,9 @@ class tic_soak_cal_run;
     int unsigned now = env.vif.cycle;
     int unsigned g = env.sb.next_guard(now);
     int unsigned target = now;
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0, 1: if (g != 0) target = g - $urandom_range(SOAK_GUARD_MARGIN + 2, 60);
       2: if (g != 0) target = g + $urandom_range(SOAK_GUARD_MARGIN, 200);
       3: if (g != 0) target = g + $urandom_range(120, 260);  // update swap
@@ -228,7 +242,9 @@ class tic_soak_cal_run;
   endfunction
 
   function logic [31:0] random_conv();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0, 1: return 32'h40;
       2: return 32'hFFFF;
       default: return 32'($urandom_range(16, 1024));
@@ -241,8 +257,10 @@ class tic_soak_cal_run;
   function logic [31:0] random_impulse();
     int pick = $urandom_range(0, 19);
     if (pick < 10)
-      return {16'(($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 16)),
-              16'($urandom_range(10500, 14000))};
+      return {
+        16'(($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 16)),
+        16'($urandom_range(10500, 14000))
+      };
     if (pick < 11) return {16'h0, 16'($urandom_range(2000, 8000))};
     return 32'h0;
   endfunction
@@ -254,7 +272,9 @@ class tic_soak_cal_run;
   endfunction
 
   function logic [31:0] random_spread();
-    case ($urandom_range(0, 4))
+    case ($urandom_range(
+        0, 4
+    ))
       0, 1: return 32'h0;
       2, 3: return {8'd128, 8'd128, 8'd64, 8'd64};
       default: return $urandom();
@@ -269,7 +289,8 @@ class tic_soak_cal_run;
       env.write_reg(ADDR_QUAL_CLIP, ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 64));
       env.write_reg(ADDR_QUAL_IMPULSE, random_impulse());
       env.write_reg(ADDR_QUAL_TONE, random_tone());
-      env.write_reg(ADDR_QUAL_FLOOR, ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1000, 100000));
+      env.write_reg(ADDR_QUAL_FLOOR, ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1000, 100000
+                    ));
       env.write_reg(ADDR_QUAL_SPREAD, random_spread());
     end
     $display("[%0d] soak_cal: BATCH %h MU %h CONV %h QUAL %h %h %h %h %h", env.apb.last_end_cycle,
@@ -387,7 +408,9 @@ class tic_soak_cal_run;
     int unsigned g = env.sb.next_guard(now + 80);
     int unsigned at;
     if (g == 0) return now + $urandom_range(20, 2000);
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: at = g + $urandom_range(0, 40) - 20;
       1: at = g + GUARD_CLOCKS + $urandom_range(0, 40) - 20;
       default: at = g + $urandom_range(0, SOAK_PERIOD);
@@ -401,8 +424,8 @@ class tic_soak_cal_run;
 
   task automatic disturb();
     soak_disturb_e kind = soak_disturb_e'($urandom_range(0, DISTURB_KINDS - 1));
-    int unsigned at = disturb_time();
-    int unsigned length = 1;
+    int unsigned   at = disturb_time();
+    int unsigned   length = 1;
     disturb_count[kind]++;
     case (kind)
       DISTURB_INTERF: begin
@@ -418,16 +441,16 @@ class tic_soak_cal_run;
       DISTURB_CLIP: begin
         length = $urandom_range(1, 300);
         for (int unsigned k = 0; k < length; k++)
-          if ($urandom_range(0, 1)) env.drv.force_ovr(at + k, 16'($urandom()));
-          else env.drv.force_clip_code(at + k, 16'($urandom()) & 16'($urandom()));
+        if ($urandom_range(0, 1)) env.drv.force_ovr(at + k, 16'($urandom()));
+        else env.drv.force_clip_code(at + k, 16'($urandom()) & 16'($urandom()));
       end
       DISTURB_IMPULSE: begin
         int count = $urandom_range(1, 6);
         for (int k = 0; k < count; k++) begin
           real height = real'($urandom_range(40, 90)) / 100.0;
           int unsigned c = at + $urandom_range(0, 200);
-          pulses.add_pulse(env.drv.time_of_cycle(c) + real'($urandom_range(0, 15)),
-                           $urandom_range(0, 1) ? height : -height);
+          pulses.add_pulse(env.drv.time_of_cycle(c) + real'($urandom_range(0, 15)), $urandom_range(
+                           0, 1) ? height : -height);
           note_until(c + 1);
         end
         length = 201;
@@ -459,7 +482,9 @@ class tic_soak_cal_run;
     logic [31:0] value;
     random_timing();
     env.core_reset_pulse($urandom_range(4, 12), "core reset release");
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       // the core domain leaves reset three clocks after the pin
       0: env.apb.read(12'(ADDR_LIVE_GAIN + 4 * $urandom_range(0, 15)), value, 1'b1);
       1: env.apb.read_check(ADDR_CTRL, env.image[ADDR_CTRL], '1, "CTRL after a core reset");
@@ -564,9 +589,10 @@ class tic_soak_cal_run;
     end
     env.apb.read(ADDR_STATUS, status);
     tb_check(!status[3], $sformatf("soak_cal: %s, COMMIT_PENDING set", what));
-    tb_check(int'(status[15:8]) == env.sb.last_epoch, $sformatf(
-             "soak_cal: %s, STATUS epoch %0d, the model has %0d", what, status[15:8],
-             env.sb.last_epoch));
+    tb_check(
+        int'(status[15:8]) == env.sb.last_epoch, $sformatf(
+        "soak_cal: %s, STATUS epoch %0d, the model has %0d", what, status[15:8], env.sb.last_epoch
+        ));
     env.cal_checkpoint(what);
     live_checks++;
   endtask
@@ -576,9 +602,14 @@ class tic_soak_cal_run;
     forever begin
       env.vif.wait_cycles(1);
       if (env.vif.coef_swap === 1'b1 && env.vif.rst_n === 1'b1)
-        $display("[%0d] soak_cal: u_coef swap, epoch %0d before it, channel 0 gain %0d offset %0d skew %0d",
-                 env.vif.cycle, env.vif.coef_epoch, int'(env.vif.coef_store[0].gain),
-                 int'(env.vif.coef_store[0].offset), int'(env.vif.coef_store[0].skew));
+        $display(
+            "[%0d] soak_cal: u_coef swap, epoch %0d before it, channel 0 gain %0d offset %0d skew %0d",
+            env.vif.cycle,
+            env.vif.coef_epoch,
+            int'(env.vif.coef_store[0].gain),
+            int'(env.vif.coef_store[0].offset),
+            int'(env.vif.coef_store[0].skew)
+        );
     end
   endtask
 
@@ -631,7 +662,8 @@ class tic_soak_cal_run;
 
     // END
     if (commit_in_flight()) wait_commit_done("end");
-    if (env.vif.cycle < disturb_until + 600) env.vif.wait_cycles(disturb_until + 600 - env.vif.cycle);
+    if (env.vif.cycle < disturb_until + 600)
+      env.vif.wait_cycles(disturb_until + 600 - env.vif.cycle);
     quiet_check("soak end");
     env.vif.wait_cycles(300);
     $display("soak_cal: %0d actions, %0d live checks, %0d capture words, %0d merged commits", k,
