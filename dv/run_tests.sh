@@ -69,9 +69,9 @@ TESTS=(
   "capture_reset 443"
   "capture_slip 457"
   "duty 449"
-  "soak_cal 6"
   "soak_cal 8"
   "soak_cal 53"
+  "soak_cal 61"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
