@@ -72,6 +72,7 @@ TESTS=(
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"
+  "soak_cal 84"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
