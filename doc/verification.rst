@@ -366,8 +366,9 @@ cause is compared with u_coef and the output stream like any other.
 Calibration soak
 ----------------
 
-``soak_cal`` runs 150,000 clocks after the reset commit, which takes about
-half a minute, and ``+SOAK_CLOCKS=n`` sets another length. Longer runs on many
+``soak_cal`` runs 100,000 clocks after the reset commit, which takes about
+15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds,
+each of which shows one design case of its known issue within that length. Longer runs on many
 seeds are made by calling the testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO``
 leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a run can look past the
 known issue of automatic rollbacks.

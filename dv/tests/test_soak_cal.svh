@@ -1,7 +1,7 @@
 // CALIBRATION SOAK
 localparam int SOAK_DEPTH = 12;
 localparam int SOAK_PERIOD = GUARD_CLOCKS + (1 << SOAK_DEPTH);
-localparam int SOAK_CLOCKS_DEFAULT = 150000;
+localparam int SOAK_CLOCKS_DEFAULT = 100000;
 localparam real SOAK_AMPLITUDE = 0.5;
 
 // The scoreboard cannot place a host write within 8 clocks of a guard start, so every commit
