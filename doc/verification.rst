@@ -368,10 +368,10 @@ Calibration soak
 
 ``soak_cal`` runs 100,000 clocks after the reset commit, which takes about
 15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds,
-each of which shows one design case of its known issue within that length. Longer runs on many
-seeds are made by calling the testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO``
-leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a run can look past the
-known issue of automatic rollbacks.
+each of which shows one design case of its known issue within that length.
+Longer runs on many seeds are made by calling the testbench binary directly.
+``+SOAK_NO_ROLLBACK_AUTO`` leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a
+run can look past the known issue of automatic rollbacks.
 
 The converter carries a tone of half full scale, whose own highpass reaches
 0.3 of full scale and 37 % of its power. The random ``QUAL_IMPULSE`` and
