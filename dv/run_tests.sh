@@ -80,12 +80,13 @@ TESTS=(
   "held_last_beat_mode 903"
   "apb_reset_batch 907"
   "abort_rollback_done 911"
-  "soak_cal 6"
-  "soak_cal 8"
-  "soak_cal 53"
   "clip_count_in_hold 913"
   "clip_after_hold 917"
   "held_mode_change_gated 919"
+  "soak_cal 8"
+  "soak_cal 53"
+  "soak_cal 61"
+  "soak_cal 84"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
