@@ -68,6 +68,7 @@ TESTS=(
   "capture_history 439"
   "capture_reset 443"
   "capture_slip 457"
+  "capture_collide 461"
   "duty 449"
 )
 

@@ -113,6 +113,7 @@ package tic_tests_pkg;
   `include "test_cal_mu_midbatch_8way.svh"
   `include "test_irq.svh"
   `include "test_capture.svh"
+  `include "test_capture_collide.svh"
   `include "test_duty.svh"
 
   task automatic run_test(string name, tic_env env);
@@ -171,6 +172,7 @@ package tic_tests_pkg;
       "capture_history": test_capture_history(env);
       "capture_reset": test_capture_reset(env);
       "capture_slip": test_capture_slip(env);
+      "capture_collide": test_capture_collide(env);
       "duty": test_duty(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
