@@ -206,6 +206,20 @@ Top-level tests
        starts nothing and a phase glitch in an accumulated clock starts a
        capture with ``SOURCE`` slip, whose word 0 is the fourth beat after the
        glitched one
+   * - ``capture_collide``
+     - ``CAP_DATA`` reads against history records, clock by clock, with the
+       swap clock found from the first output beat of its epoch (50 clocks
+       later). A read of the record being written, of each of its four
+       words, with the first take clock from two clocks before the record to
+       two after it, and a read of another record at the same offsets. Each
+       completes in ``p + 6``, or in ``t + 8`` when it meets the record, with
+       the previous word before the record and the whole new record after
+       it. ``HIST_NEXT`` and ``HIST_FULL`` read in every clock from ``t + 1``
+       to ``t + 6``. Raw, corrected and ``RAM = 3`` reads during a record
+       complete in ``p + 6``. A host trigger in the swap clock with a history
+       read and a raw read behind it, a swap while a raw read waits for a
+       fill, and, with calibration at depth 2^12, an abort trigger placed one
+       clock after an update's swap while a history read waits for its record
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
        every four batch periods, track, two spur windows in track one active

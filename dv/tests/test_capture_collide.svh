@@ -507,5 +507,90 @@ task automatic test_capture_collide(tic_env env);
       steps.swap_in_raw_wait($sformatf("swap during a raw read, attempt %0d", attempt), met);
     tb_check(met, "capture_collide: no swap fell in the wait of a raw read");
   end
+  // TRIGGER WHILE A READ WAITS
+  // Only a core trigger can come while CAP_DATA holds the bus. With calibration running the
+  // updates swap one batch period apart, so interference placed from the abort lag of a first
+  // pulse gives an abort trigger one clock after an update's swap, while a history read waits.
+  begin
+    cap_expect_t cap;
+    cap_word_t old_word;
+    logic [31:0] data;
+    int unsigned pulse;
+    int unsigned trigger;
+    int unsigned lag;
+    int unsigned t_first;
+    int unsigned t_next;
+    int unsigned predicted;
+    int unsigned setup;
+    int unsigned done;
+    int unsigned take;
+    int word;
+    int slice;
+    bit ok;
+
+    env.write_reg(ADDR_BATCH, COLLIDE_DEPTH);
+    env.write_reg(ADDR_IRQ_ENABLE, 32'h1 << IRQ_ABORT);
+    steps.set_ctrl(CAP_ABORT | CAP_HISTORY);
+    env.set_ctrl(1'b1, MODE_16WAY);
+    env.commit_write(steps.write_cycle);
+    env.commit_expect("calibration on", steps.write_cycle);
+    steps.swap_seen("calibration on", t);
+
+    // abort lag from a pulse in the first batch
+    env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
+    pulse = env.vif.cycle + 1000;
+    env.drv.pulse_interf(pulse, 1);
+    steps.abort_trigger("first abort", pulse, pulse + 200, trigger);
+    lag = trigger - pulse;
+    $display("capture_collide: abort trigger %0d clocks after the interference", lag);
+    steps.finish_capture(trigger, MODE_16WAY, cap, "abort capture");
+    steps.expect_status(1'b0, 1'b1, 1'b0, 3'b010, "abort capture");
+    steps.check_some_words(cap, "abort capture");
+
+    // the first update after the hold, then the next one a batch period later
+    steps.find_swap("first update", trigger, trigger + 6000, t_first);
+    steps.take_record();
+    predicted = t_first + GUARD_CLOCKS + (1 << COLLIDE_DEPTH);
+    env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
+    env.drv.pulse_interf(predicted + 1 - lag, 1);
+    word = HIST_RECORD_WORDS * steps.hist_next + $urandom_range(0, HIST_RECORD_WORDS - 1);
+    slice = $urandom_range(0, CAP_SLICES - 1);
+    old_word = steps.hist_word[word];
+    steps.select(CAP_RAM_HISTORY, word, slice);
+    setup = predicted + 1 - COLLIDE_TAKE_LEAD;
+    steps.read_at(setup, data, done, ok);
+    tb_check(ok, "capture_collide: bus busy before the update's swap");
+    steps.find_swap("next update", t_first + 1, predicted + 400, t_next);
+    steps.take_record();
+    steps.abort_trigger("abort during a read", predicted + 1 - lag, predicted + 400, trigger);
+    $display("capture_collide: update swaps in clocks %0d and %0d, abort trigger in %0d", t_first,
+             t_next, trigger);
+    tb_check(trigger >= setup + COLLIDE_TAKE_LEAD && trigger < t_next + HIST_RECORD_WORDS,
+             $sformatf(
+             "capture_collide: abort trigger in clock %0d, not while the read with setup in %0d waited for the record of clock %0d",
+             trigger,
+             setup,
+             t_next
+             ));
+    take = tic_collide_steps::expected_done(setup, t_next, 1'b1) - COLLIDE_ANSWER;
+    tb_check(done == take + COLLIDE_ANSWER &&
+                 data === tic_collide_steps::slice_of(
+                 (take >= t_next) ? steps.hist_word[word] : old_word, slice), $sformatf(
+             "capture_collide: history word %0d slice %0d read with setup in clock %0d, update swap in %0d, abort trigger in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
+             word,
+             slice,
+             setup,
+             t_next,
+             trigger,
+             done,
+             data,
+             take + COLLIDE_ANSWER,
+             tic_collide_steps::slice_of((take >= t_next) ? steps.hist_word[word] : old_word, slice)
+             ));
+    steps.finish_capture(trigger, MODE_16WAY, cap, "abort capture during a read");
+    steps.expect_status(1'b0, 1'b1, 1'b0, 3'b010, "abort capture during a read");
+    steps.check_some_words(cap, "abort capture during a read");
+    steps.check_newest_record("update record during an abort");
+  end
   env.vif.wait_cycles(100);
 endtask
