@@ -214,12 +214,13 @@ Top-level tests
        two after it, and a read of another record at the same offsets. Each
        completes in ``p + 6``, or in ``t + 8`` when it meets the record, with
        the previous word before the record and the whole new record after
-       it. ``HIST_NEXT`` and ``HIST_FULL`` read in every clock from ``t + 1``
-       to ``t + 6``. Raw, corrected and ``RAM = 3`` reads during a record
-       complete in ``p + 6``. A host trigger in the swap clock with a history
-       read and a raw read behind it, a swap while a raw read waits for a
-       fill, and, with calibration at depth 2^12, an abort trigger placed one
-       clock after an update's swap while a history read waits for its record
+       it. ``HIST_NEXT`` and ``HIST_FULL`` are read with their setup in every
+       clock from ``t + 1`` to ``t + 6`` over alternate swaps. Raw, corrected
+       and ``RAM = 3`` reads during a record complete in ``p + 6``. A host
+       trigger in the swap clock with a history read and a raw read behind
+       it, a swap while a raw read waits for a fill, and, with calibration at
+       depth 2^12, an abort trigger placed one clock after an update's swap
+       while a history read waits for its record
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
        every four batch periods, track, two spur windows in track one active

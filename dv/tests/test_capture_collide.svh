@@ -56,8 +56,8 @@ class tic_collide_steps extends tic_capture_steps;
 
   task automatic select(cap_ram_e ram, int word, int slice);
     cap_sel_t sel;
-    sel.ram = ram;
-    sel.word = CAP_ADDR_W'(word);
+    sel.ram   = ram;
+    sel.word  = CAP_ADDR_W'(word);
     sel.slice = CAP_SLICE_IDX_W'(slice);
     env.apb.write(ADDR_CAP_ADDR, 32'(sel));
   endtask
@@ -96,6 +96,12 @@ class tic_collide_steps extends tic_capture_steps;
     return write_cycle + swap_delay;
   endfunction
 
+  // epoch of the output beat of a clock, or -1 without one
+  function int epoch_at(int unsigned at);
+    if (!env.mon.tvalid_at.exists(at) || !env.mon.tvalid_at[at]) return -1;
+    return int'(env.mon.tuser_at[at][23:16]);
+  endfunction
+
   // first output beat of the next epoch from clock from on, as its swap clock
   task automatic find_swap(string what, int unsigned from, int unsigned limit,
                            output int unsigned t);
@@ -104,14 +110,12 @@ class tic_collide_steps extends tic_capture_steps;
     t = 0;
     forever begin
       while (env.vif.cycle <= at) env.vif.wait_cycles(1);
-      if (env.mon.tvalid_at.exists(at) && env.mon.tvalid_at[at] &&
-          int'(env.mon.tuser_at[at][23:16]) == next_epoch) begin
+      if (epoch_at(at) == next_epoch) begin
         t = at - COLLIDE_STAMP_DELAY;
         break;
       end
       if (at > limit) begin
-        tb_fail($sformatf("%s: %s, epoch %0d not on the output by clock %0d", name, what,
-                          next_epoch, at));
+        tb_fail($sformatf("%s: %s, no epoch %0d by clock %0d", name, what, next_epoch, at));
         break;
       end
       at++;
@@ -205,9 +209,14 @@ class tic_collide_steps extends tic_capture_steps;
     int unsigned t;
     int unsigned take;
     int slot = hist_next;
+    bit same;
     bit ok;
     select(ram, word, slice);
-    if (ram == CAP_RAM_HISTORY) old_word = hist_word[word];
+    if (ram == CAP_RAM_HISTORY) begin
+      old_word = hist_word[word];
+      tb_check(hist_known[word], $sformatf("%s: %s, word %0d holds no record yet", name, what, word
+               ));
+    end
     commit_start(what, channels);
     p = predicted_swap() + offset - COLLIDE_TAKE_LEAD;
     read_at(p, data, done, ok);
@@ -242,8 +251,8 @@ class tic_collide_steps extends tic_capture_steps;
              expected
              ));
     // a read of the record being written counts only when the two answers differ
-    if (ram == CAP_RAM_HISTORY && word / HIST_RECORD_WORDS == slot &&
-        slice_of(old_word, slice) === slice_of(new_word, slice))
+    same = slice_of(old_word, slice) === slice_of(new_word, slice);
+    if (ram == CAP_RAM_HISTORY && word / HIST_RECORD_WORDS == slot && same)
       actual = COLLIDE_LAST_OFFSET + 100;
   endtask
 
@@ -283,10 +292,13 @@ class tic_collide_steps extends tic_capture_steps;
     cap_expect_t cap;
     logic [31:0] hist_data;
     logic [31:0] raw_data;
+    logic [31:0] hist_expected;
+    logic [31:0] raw_expected;
     int unsigned hist_setup;
     int unsigned hist_end;
     int unsigned raw_setup;
     int unsigned raw_end;
+    int unsigned raw_expected_end;
     int unsigned trigger;
     int unsigned t;
     int unsigned take;
@@ -311,9 +323,9 @@ class tic_collide_steps extends tic_capture_steps;
     finish_capture(trigger, MODE_16WAY, cap, what);
 
     take = expected_done(hist_setup, t, 1'b1) - COLLIDE_ANSWER;
-    tb_check(hist_end == take + COLLIDE_ANSWER &&
-                 hist_data === slice_of((take >= t) ? hist_word[hist] : old_word, hist_slice),
-             $sformatf(
+    hist_expected = slice_of((take >= t) ? hist_word[hist] : old_word, hist_slice);
+    raw_expected = slice_of(cap.raw[raw], raw_slice);
+    tb_check(hist_end == take + COLLIDE_ANSWER && hist_data === hist_expected, $sformatf(
              "%s: %s, history word %0d slice %0d read with setup in clock %0d, swap and trigger in %0d and %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
              name,
              what,
@@ -325,10 +337,10 @@ class tic_collide_steps extends tic_capture_steps;
              hist_end,
              hist_data,
              take + COLLIDE_ANSWER,
-             slice_of((take >= t) ? hist_word[hist] : old_word, hist_slice)
+             hist_expected
              ));
-    tb_check(raw_end == raw_done(raw_setup, trigger) &&
-                 raw_data === slice_of(cap.raw[raw], raw_slice), $sformatf(
+    raw_expected_end = raw_done(raw_setup, trigger);
+    tb_check(raw_end == raw_expected_end && raw_data === raw_expected, $sformatf(
              "%s: %s, raw word %0d slice %0d read with setup in clock %0d, trigger in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
              name,
              what,
@@ -338,8 +350,8 @@ class tic_collide_steps extends tic_capture_steps;
              trigger,
              raw_end,
              raw_data,
-             raw_done(raw_setup, trigger),
-             slice_of(cap.raw[raw], raw_slice)
+             raw_expected_end,
+             raw_expected
              ));
     expect_status(1'b0, 1'b1, 1'b0, 3'b001, what);
     check_some_words(cap, what);
@@ -355,15 +367,17 @@ class tic_collide_steps extends tic_capture_steps;
     cap_expect_t cap;
     cap_status_t value;
     logic [31:0] raw_data;
+    logic [31:0] raw_expected;
     int unsigned raw_setup;
     int unsigned raw_end;
+    int unsigned raw_expected_end;
     int unsigned trigger;
     int unsigned t;
     bit err;
     select(CAP_RAM_RAW, raw, raw_slice);
     commit_start(what, 16);
     env.apb.write(ADDR_COMMIT, 32'h1 << COMMIT_CAPTURE);
-    trigger = env.apb.last_end_cycle;
+    trigger   = env.apb.last_end_cycle;
     raw_setup = env.vif.cycle + 1;
     env.apb.try_read(ADDR_CAP_DATA, raw_data, err);
     raw_end = env.apb.last_end_cycle;
@@ -371,8 +385,9 @@ class tic_collide_steps extends tic_capture_steps;
     swap_seen(what, t);
     met = t > raw_setup + COLLIDE_TAKE_LEAD && t + HIST_RECORD_WORDS < raw_end - COLLIDE_ANSWER;
     finish_capture(trigger, MODE_16WAY, cap, what);
-    tb_check(raw_end == raw_done(raw_setup, trigger) &&
-                 raw_data === slice_of(cap.raw[raw], raw_slice), $sformatf(
+    raw_expected = slice_of(cap.raw[raw], raw_slice);
+    raw_expected_end = raw_done(raw_setup, trigger);
+    tb_check(raw_end == raw_expected_end && raw_data === raw_expected, $sformatf(
              "%s: %s, raw word %0d slice %0d read with setup in clock %0d, trigger in %0d, swap in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
              name,
              what,
@@ -383,8 +398,8 @@ class tic_collide_steps extends tic_capture_steps;
              t,
              raw_end,
              raw_data,
-             raw_done(raw_setup, trigger),
-             slice_of(cap.raw[raw], raw_slice)
+             raw_expected_end,
+             raw_expected
              ));
     status(value);
     tb_check(int'(value.hist_next) == hist_next, $sformatf(
@@ -428,9 +443,8 @@ task automatic test_capture_collide(tic_env env);
   steps.swap_seen("first record", t);
   steps.swap_delay = t - steps.write_cycle;
   $display("capture_collide: swap %0d clocks after the commit write", steps.swap_delay);
-  tb_check(steps.swap_delay > COLLIDE_TAKE_LEAD - COLLIDE_FIRST_OFFSET + 2, $sformatf(
-           "capture_collide: swap %0d clocks after the write leaves no room for early reads",
-           steps.swap_delay));
+  tb_check(steps.swap_delay > COLLIDE_TAKE_LEAD - COLLIDE_FIRST_OFFSET + 2,
+           "capture_collide: the swap leaves no room for a read before it");
 
   // other buffers and the empty selection do not wait for a record
   for (int i = 1; i < HIST_RECORDS; i++) begin
@@ -466,47 +480,55 @@ task automatic test_capture_collide(tic_env env);
   // HISTORY READ AGAINST THE RECORD
   // Every offset of the first take clock from two before the record to two after it, reading
   // each word of the record being written, then a word of another record.
-  for (int offset = COLLIDE_FIRST_OFFSET; offset <= COLLIDE_LAST_OFFSET; offset++)
-  for (int k = 0; k < HIST_RECORD_WORDS; k++)
-  for (int attempt = 0; attempt < COLLIDE_TRIES && !covered[offset-COLLIDE_FIRST_OFFSET][k];
-       attempt++) begin
-    int word = HIST_RECORD_WORDS * steps.hist_next + k;
-    steps.read_near_swap($sformatf("history read at offset %0d of word %0d", offset, k),
-                         CAP_RAM_HISTORY, word, offset, 16, actual);
-    if (actual >= COLLIDE_FIRST_OFFSET && actual <= COLLIDE_LAST_OFFSET)
-      covered[actual-COLLIDE_FIRST_OFFSET][k] = 1'b1;
-  end
-  for (int offset = COLLIDE_FIRST_OFFSET; offset <= COLLIDE_LAST_OFFSET; offset++)
-  for (int attempt = 0; attempt < COLLIDE_TRIES && !other_covered[offset-COLLIDE_FIRST_OFFSET];
-       attempt++) begin
-    int other = (steps.hist_next + $urandom_range(1, HIST_RECORDS - 1)) % HIST_RECORDS;
-    int word = HIST_RECORD_WORDS * other + $urandom_range(0, HIST_RECORD_WORDS - 1);
-    steps.read_near_swap($sformatf("read of record %0d at offset %0d", other, offset),
-                         CAP_RAM_HISTORY, word, offset, 2, actual);
-    if (actual >= COLLIDE_FIRST_OFFSET && actual <= COLLIDE_LAST_OFFSET)
-      other_covered[actual-COLLIDE_FIRST_OFFSET] = 1'b1;
+  for (int offset = COLLIDE_FIRST_OFFSET; offset <= COLLIDE_LAST_OFFSET; offset++) begin
+    int index = offset - COLLIDE_FIRST_OFFSET;
+    for (int k = 0; k < HIST_RECORD_WORDS; k++) begin
+      int attempt = 0;
+      while (attempt < COLLIDE_TRIES && !covered[index][k]) begin
+        int word = HIST_RECORD_WORDS * steps.hist_next + k;
+        steps.read_near_swap($sformatf("history read at offset %0d of word %0d", offset, k),
+                             CAP_RAM_HISTORY, word, offset, 16, actual);
+        if (actual >= COLLIDE_FIRST_OFFSET && actual <= COLLIDE_LAST_OFFSET)
+          covered[actual-COLLIDE_FIRST_OFFSET][k] = 1'b1;
+        attempt++;
+      end
+    end
   end
   for (int offset = COLLIDE_FIRST_OFFSET; offset <= COLLIDE_LAST_OFFSET; offset++) begin
-    for (int k = 0; k < HIST_RECORD_WORDS; k++)
-    tb_check(covered[offset-COLLIDE_FIRST_OFFSET][k], $sformatf(
-             "capture_collide: no history read of word %0d at offset %0d from the record",
-             k,
-             offset
-             ));
+    int attempt = 0;
+    while (attempt < COLLIDE_TRIES && !other_covered[offset-COLLIDE_FIRST_OFFSET]) begin
+      int other = (steps.hist_next + $urandom_range(1, HIST_RECORDS - 1)) % HIST_RECORDS;
+      int word = HIST_RECORD_WORDS * other + $urandom_range(0, HIST_RECORD_WORDS - 1);
+      steps.read_near_swap($sformatf("read of record %0d at offset %0d", other, offset),
+                           CAP_RAM_HISTORY, word, offset, 2, actual);
+      if (actual >= COLLIDE_FIRST_OFFSET && actual <= COLLIDE_LAST_OFFSET)
+        other_covered[actual-COLLIDE_FIRST_OFFSET] = 1'b1;
+      attempt++;
+    end
+  end
+  for (int offset = COLLIDE_FIRST_OFFSET; offset <= COLLIDE_LAST_OFFSET; offset++) begin
+    for (int k = 0; k < HIST_RECORD_WORDS; k++) begin
+      tb_check(covered[offset-COLLIDE_FIRST_OFFSET][k], $sformatf(
+               "capture_collide: no read of word %0d at offset %0d from its record", k, offset));
+    end
     tb_check(other_covered[offset-COLLIDE_FIRST_OFFSET], $sformatf(
              "capture_collide: no read of another record at offset %0d", offset));
   end
+
   // RECORD AND CAPTURE START IN ONE CLOCK
   begin
     bit met = 1'b0;
-    for (int attempt = 0; attempt < COLLIDE_TRIES && !met; attempt++)
+    for (int attempt = 0; attempt < COLLIDE_TRIES && !met; attempt++) begin
       steps.start_at_swap($sformatf("host trigger in the swap clock, attempt %0d", attempt), met);
+    end
     tb_check(met, "capture_collide: no host trigger fell in a swap clock");
     met = 1'b0;
-    for (int attempt = 0; attempt < COLLIDE_TRIES && !met; attempt++)
+    for (int attempt = 0; attempt < COLLIDE_TRIES && !met; attempt++) begin
       steps.swap_in_raw_wait($sformatf("swap during a raw read, attempt %0d", attempt), met);
+    end
     tb_check(met, "capture_collide: no swap fell in the wait of a raw read");
   end
+
   // TRIGGER WHILE A READ WAITS
   // Only a core trigger can come while CAP_DATA holds the bus. With calibration running the
   // updates swap one batch period apart, so interference placed from the abort lag of a first
@@ -515,8 +537,8 @@ task automatic test_capture_collide(tic_env env);
     cap_expect_t cap;
     cap_word_t old_word;
     logic [31:0] data;
+    logic [31:0] expected;
     int unsigned pulse;
-    int unsigned trigger;
     int unsigned lag;
     int unsigned t_first;
     int unsigned t_next;
@@ -573,9 +595,9 @@ task automatic test_capture_collide(tic_env env);
              t_next
              ));
     take = tic_collide_steps::expected_done(setup, t_next, 1'b1) - COLLIDE_ANSWER;
-    tb_check(done == take + COLLIDE_ANSWER &&
-                 data === tic_collide_steps::slice_of(
-                 (take >= t_next) ? steps.hist_word[word] : old_word, slice), $sformatf(
+    expected =
+        tic_collide_steps::slice_of((take >= t_next) ? steps.hist_word[word] : old_word, slice);
+    tb_check(done == take + COLLIDE_ANSWER && data === expected, $sformatf(
              "capture_collide: history word %0d slice %0d read with setup in clock %0d, update swap in %0d, abort trigger in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
              word,
              slice,
@@ -585,7 +607,7 @@ task automatic test_capture_collide(tic_env env);
              done,
              data,
              take + COLLIDE_ANSWER,
-             tic_collide_steps::slice_of((take >= t_next) ? steps.hist_word[word] : old_word, slice)
+             expected
              ));
     steps.finish_capture(trigger, MODE_16WAY, cap, "abort capture during a read");
     steps.expect_status(1'b0, 1'b1, 1'b0, 3'b010, "abort capture during a read");
