@@ -216,7 +216,9 @@ Top-level tests
        the previous word before the record and the whole new record after
        it. ``HIST_NEXT`` and ``HIST_FULL`` are read with their setup in every
        clock from ``t + 1`` to ``t + 6`` over alternate swaps. Raw, corrected
-       and ``RAM = 3`` reads during a record complete in ``p + 6``. A host
+       and ``RAM = 3`` reads during a record complete in ``p + 6``.
+       ``HISTORY`` turned off and on by a ``CAP_CTRL`` write whose access
+       clock is ``t - 1`` or ``t``, with a history read behind it. A host
        trigger in the swap clock with a history read and a raw read behind
        it, a swap while a raw read waits for a fill, and, with calibration at
        depth 2^12, an abort trigger placed one clock after an update's swap

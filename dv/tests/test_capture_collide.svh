@@ -415,6 +415,69 @@ class tic_collide_steps extends tic_capture_steps;
     previous = cap;
   endtask
 
+  // A CAP_CTRL write that turns HISTORY on or off with its access clock at an offset from the
+  // predicted swap, then a history read behind it. A write takes effect at the end of its
+  // access clock, so the swap writes a record only when HISTORY is set in clock t. Returns the
+  // access clock's real offset from t.
+  task automatic history_edge(string what, bit enable, int offset, output int actual);
+    int word = HIST_RECORD_WORDS * hist_next + $urandom_range(0, HIST_RECORD_WORDS - 1);
+    int slice = $urandom_range(0, CAP_SLICES - 1);
+    int old_next = hist_next;
+    cap_word_t old_word = hist_word[word];
+    cap_status_t value;
+    logic [31:0] data;
+    logic [31:0] expected;
+    int unsigned access;
+    int unsigned setup;
+    int unsigned done;
+    int unsigned take;
+    int unsigned t;
+    bit recorded;
+    bit ok;
+    bit err;
+    select(CAP_RAM_HISTORY, word, slice);
+    commit_start(what, 16);
+    wait_setup(predicted_swap() + offset - 1, ok);
+    set_ctrl(enable ? (CAP_HOST | CAP_HISTORY) : CAP_HOST);
+    access = env.apb.last_end_cycle;
+    setup  = env.vif.cycle + 1;
+    env.apb.try_read(ADDR_CAP_DATA, data, err);
+    done = env.apb.last_end_cycle;
+    tb_check(!err, $sformatf("%s: %s, history read got PSLVERR", name, what));
+    find_swap(what, write_cycle + 1, write_cycle + COLLIDE_IDLE_SWAP + COLLIDE_STAMP_DELAY + 16, t);
+    actual   = int'(access) - int'(t);
+    recorded = enable ? (access < t) : (access >= t);
+    if (recorded) take_record();
+
+    take = expected_done(setup, t, recorded) - COLLIDE_ANSWER;
+    expected = slice_of((recorded && take >= t) ? hist_word[word] : old_word, slice);
+    tb_check(done == take + COLLIDE_ANSWER && data === expected, $sformatf(
+             "%s: %s, CAP_CTRL write in clock %0d, swap in %0d, history word %0d slice %0d read with setup in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
+             name,
+             what,
+             access,
+             t,
+             word,
+             slice,
+             setup,
+             done,
+             data,
+             take + COLLIDE_ANSWER,
+             expected
+             ));
+    status(value);
+    tb_check(int'(value.hist_next) == hist_next, $sformatf(
+             "%s: %s, CAP_CTRL write in clock %0d, swap in %0d: HIST_NEXT %0d, expected %0d (from %0d)",
+             name,
+             what,
+             access,
+             t,
+             value.hist_next,
+             hist_next,
+             old_next
+             ));
+  endtask
+
 endclass
 
 task automatic test_capture_collide(tic_env env);
@@ -513,6 +576,22 @@ task automatic test_capture_collide(tic_env env);
     end
     tb_check(other_covered[offset-COLLIDE_FIRST_OFFSET], $sformatf(
              "capture_collide: no read of another record at offset %0d", offset));
+  end
+
+  // HISTORY WRITTEN AROUND THE SWAP CLOCK
+  // off before t, on in t, off in t, on before t, so HISTORY ends up set
+  begin
+    bit enables[4] = '{1'b0, 1'b1, 1'b0, 1'b1};
+    int offsets[4] = '{-1, 0, 0, -1};
+    for (int i = 0; i < 4; i++) begin
+      steps.history_edge($sformatf("HISTORY %0d written at offset %0d", enables[i], offsets[i]),
+                         enables[i], offsets[i], actual);
+      tb_check(actual == offsets[i], $sformatf(
+               "capture_collide: CAP_CTRL write at offset %0d from the swap, aimed at %0d",
+               actual,
+               offsets[i]
+               ));
+    end
   end
 
   // RECORD AND CAPTURE START IN ONE CLOCK
