@@ -627,6 +627,7 @@ task automatic test_capture_collide(tic_env env);
     int unsigned take;
     int word;
     int slice;
+    bit met = 1'b0;
     bit ok;
 
     env.write_reg(ADDR_BATCH, COLLIDE_DEPTH);
@@ -648,50 +649,48 @@ task automatic test_capture_collide(tic_env env);
     steps.expect_status(1'b0, 1'b1, 1'b0, 3'b010, "abort capture");
     steps.check_some_words(cap, "abort capture");
 
-    // the first update after the hold, then the next one a batch period later
-    steps.find_swap("first update", trigger, trigger + 6000, t_first);
-    steps.take_record();
-    predicted = t_first + GUARD_CLOCKS + (1 << COLLIDE_DEPTH);
-    env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
-    env.drv.pulse_interf(predicted + 1 - lag, 1);
-    word = HIST_RECORD_WORDS * steps.hist_next + $urandom_range(0, HIST_RECORD_WORDS - 1);
-    slice = $urandom_range(0, CAP_SLICES - 1);
-    old_word = steps.hist_word[word];
-    steps.select(CAP_RAM_HISTORY, word, slice);
-    setup = predicted + 1 - COLLIDE_TAKE_LEAD;
-    steps.read_at(setup, data, done, ok);
-    tb_check(ok, "capture_collide: bus busy before the update's swap");
-    steps.find_swap("next update", t_first + 1, predicted + 400, t_next);
-    steps.take_record();
-    steps.abort_trigger("abort during a read", predicted + 1 - lag, predicted + 400, trigger);
-    $display("capture_collide: update swaps in clocks %0d and %0d, abort trigger in %0d", t_first,
-             t_next, trigger);
-    tb_check(trigger >= setup + COLLIDE_TAKE_LEAD && trigger < t_next + HIST_RECORD_WORDS,
-             $sformatf(
-             "capture_collide: abort trigger in clock %0d, not while the read with setup in %0d waited for the record of clock %0d",
-             trigger,
-             setup,
-             t_next
-             ));
-    take = tic_collide_steps::expected_done(setup, t_next, 1'b1) - COLLIDE_ANSWER;
-    expected =
-        tic_collide_steps::slice_of((take >= t_next) ? steps.hist_word[word] : old_word, slice);
-    tb_check(done == take + COLLIDE_ANSWER && data === expected, $sformatf(
-             "capture_collide: history word %0d slice %0d read with setup in clock %0d, update swap in %0d, abort trigger in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
-             word,
-             slice,
-             setup,
-             t_next,
-             trigger,
-             done,
-             data,
-             take + COLLIDE_ANSWER,
-             expected
-             ));
-    steps.finish_capture(trigger, MODE_16WAY, cap, "abort capture during a read");
-    steps.expect_status(1'b0, 1'b1, 1'b0, 3'b010, "abort capture during a read");
-    steps.check_some_words(cap, "abort capture during a read");
-    steps.check_newest_record("update record during an abort");
+    // The first update after the hold, then the next one a batch period later. Each attempt
+    // ends in an abort, so a missed attempt starts over after the next hold.
+    for (int attempt = 0; attempt < 2 && !met; attempt++) begin
+      steps.find_swap("first update", trigger, trigger + 6000, t_first);
+      steps.take_record();
+      predicted = t_first + GUARD_CLOCKS + (1 << COLLIDE_DEPTH);
+      env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
+      env.drv.pulse_interf(predicted + 1 - lag, 1);
+      word = HIST_RECORD_WORDS * steps.hist_next + $urandom_range(0, HIST_RECORD_WORDS - 1);
+      slice = $urandom_range(0, CAP_SLICES - 1);
+      old_word = steps.hist_word[word];
+      steps.select(CAP_RAM_HISTORY, word, slice);
+      setup = predicted + 1 - COLLIDE_TAKE_LEAD;
+      steps.read_at(setup, data, done, ok);
+      tb_check(ok, "capture_collide: bus busy before the update's swap");
+      steps.find_swap("next update", t_first + 1, predicted + 400, t_next);
+      steps.take_record();
+      steps.abort_trigger("abort during a read", predicted + 1 - lag, predicted + 400, trigger);
+      $display("capture_collide: update swaps in clocks %0d and %0d, abort trigger in %0d",
+               t_first, t_next, trigger);
+      met = trigger >= setup + COLLIDE_TAKE_LEAD && trigger < t_next + HIST_RECORD_WORDS;
+      take = tic_collide_steps::expected_done(setup, t_next, 1'b1) - COLLIDE_ANSWER;
+      expected =
+          tic_collide_steps::slice_of((take >= t_next) ? steps.hist_word[word] : old_word, slice);
+      tb_check(done == take + COLLIDE_ANSWER && data === expected, $sformatf(
+               "capture_collide: history word %0d slice %0d read with setup in clock %0d, update swap in %0d, abort trigger in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
+               word,
+               slice,
+               setup,
+               t_next,
+               trigger,
+               done,
+               data,
+               take + COLLIDE_ANSWER,
+               expected
+               ));
+      steps.finish_capture(trigger, MODE_16WAY, cap, "abort capture during a read");
+      steps.expect_status(1'b0, 1'b1, 1'b0, 3'b010, "abort capture during a read");
+      steps.check_some_words(cap, "abort capture during a read");
+      steps.check_newest_record("update record during an abort");
+    end
+    tb_check(met, "capture_collide: no abort trigger came while a history read waited");
   end
   env.vif.wait_cycles(100);
 endtask
