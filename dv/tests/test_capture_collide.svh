@@ -1,17 +1,17 @@
 // The bank that becomes active in swap clock t is stamped on the beat that leaves ingest in that
 // clock, so the first output beat of the new epoch is in clock t + 50. Every swap clock below is
 // found that way from m_axis_tuser_o.
-localparam int COLLIDE_STAMP_DELAY = GOCORR_LATENCY + SKEWCORR_LATENCY;
-localparam int COLLIDE_TAKE_LEAD = 2;  // setup clock to the first clock a read can take its RAM
-localparam int COLLIDE_ANSWER = 4;  // clock that takes the RAM to the clock with pready_o
-localparam int COLLIDE_IDLE_SWAP = 128;  // write to swap with calibration off
-localparam int COLLIDE_FIRST_OFFSET = -2;  // p + 2 - t, the read's first take clock against t
-localparam int COLLIDE_LAST_OFFSET = HIST_RECORD_WORDS + 1;
-localparam int COLLIDE_OFFSETS = COLLIDE_LAST_OFFSET - COLLIDE_FIRST_OFFSET + 1;
-localparam int COLLIDE_TRIES = 4;
-localparam int COLLIDE_DEPTH = 12;  // batch depth of the calibration part
+localparam int CAP_COLLIDE_STAMP_DELAY = GOCORR_LATENCY + SKEWCORR_LATENCY;
+localparam int CAP_COLLIDE_TAKE_LEAD = 2;  // setup clock to the first clock a read can take its RAM
+localparam int CAP_COLLIDE_ANSWER = 4;  // clock that takes the RAM to the clock with pready_o
+localparam int CAP_COLLIDE_IDLE_SWAP = 128;  // write to swap with calibration off
+localparam int CAP_COLLIDE_FIRST_OFFSET = -2;  // p + 2 - t, the read's first take clock against t
+localparam int CAP_COLLIDE_LAST_OFFSET = HIST_RECORD_WORDS + 1;
+localparam int CAP_COLLIDE_OFFSETS = CAP_COLLIDE_LAST_OFFSET - CAP_COLLIDE_FIRST_OFFSET + 1;
+localparam int CAP_COLLIDE_TRIES = 4;
+localparam int CAP_COLLIDE_DEPTH = 12;  // batch depth of the calibration part
 
-class tic_collide_steps extends tic_capture_steps;
+class tic_cap_collide_steps extends tic_capture_steps;
 
   // HISTORY RING AS THE MODEL HAS WRITTEN IT
   cap_word_t hist_word[CAP_WORDS];
@@ -80,9 +80,9 @@ class tic_collide_steps extends tic_capture_steps;
 
   // completion clock of a read with setup in clock p, against a record from clock t
   static function int unsigned expected_done(int unsigned p, int unsigned t, bit history);
-    int unsigned s = p + COLLIDE_TAKE_LEAD;
+    int unsigned s = p + CAP_COLLIDE_TAKE_LEAD;
     if (history && s >= t && s < t + HIST_RECORD_WORDS) s = t + HIST_RECORD_WORDS;
-    return s + COLLIDE_ANSWER;
+    return s + CAP_COLLIDE_ANSWER;
   endfunction
 
   // COMMITS
@@ -111,7 +111,7 @@ class tic_collide_steps extends tic_capture_steps;
     forever begin
       while (env.vif.cycle <= at) env.vif.wait_cycles(1);
       if (epoch_at(at) == next_epoch) begin
-        t = at - COLLIDE_STAMP_DELAY;
+        t = at - CAP_COLLIDE_STAMP_DELAY;
         break;
       end
       if (at > limit) begin
@@ -135,7 +135,8 @@ class tic_collide_steps extends tic_capture_steps;
   endfunction
 
   task automatic swap_seen(string what, output int unsigned t);
-    find_swap(what, write_cycle + 1, write_cycle + COLLIDE_IDLE_SWAP + COLLIDE_STAMP_DELAY + 16, t);
+    find_swap(what, write_cycle + 1,
+              write_cycle + CAP_COLLIDE_IDLE_SWAP + CAP_COLLIDE_STAMP_DELAY + 16, t);
     take_record();
   endtask
 
@@ -218,15 +219,15 @@ class tic_collide_steps extends tic_capture_steps;
                ));
     end
     commit_start(what, channels);
-    p = predicted_swap() + offset - COLLIDE_TAKE_LEAD;
+    p = predicted_swap() + offset - CAP_COLLIDE_TAKE_LEAD;
     read_at(p, data, done, ok);
     swap_seen(what, t);
-    actual = ok ? int'(p + COLLIDE_TAKE_LEAD) - int'(t) : COLLIDE_LAST_OFFSET + 100;
+    actual = ok ? int'(p + CAP_COLLIDE_TAKE_LEAD) - int'(t) : CAP_COLLIDE_LAST_OFFSET + 100;
     if (!ok) begin
       tb_fail($sformatf("%s: %s, the bus was busy at setup clock %0d", name, what, p));
       return;
     end
-    take = expected_done(p, t, ram == CAP_RAM_HISTORY) - COLLIDE_ANSWER;
+    take = expected_done(p, t, ram == CAP_RAM_HISTORY) - CAP_COLLIDE_ANSWER;
     case (ram)
       CAP_RAM_RAW: expected = slice_of(previous.raw[word], slice);
       CAP_RAM_CORR: expected = slice_of(previous.corrected[word], slice);
@@ -236,7 +237,7 @@ class tic_collide_steps extends tic_capture_steps;
       end
       default: expected = 32'h0;
     endcase
-    tb_check(done == take + COLLIDE_ANSWER && data === expected, $sformatf(
+    tb_check(done == take + CAP_COLLIDE_ANSWER && data === expected, $sformatf(
              "%s: %s, RAM %0d word %0d slice %0d read with setup in clock %0d, swap in clock %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
              name,
              what,
@@ -247,20 +248,20 @@ class tic_collide_steps extends tic_capture_steps;
              t,
              done,
              data,
-             take + COLLIDE_ANSWER,
+             take + CAP_COLLIDE_ANSWER,
              expected
              ));
     // a read of the record being written counts only when the two answers differ
     same = slice_of(old_word, slice) === slice_of(new_word, slice);
     if (ram == CAP_RAM_HISTORY && word / HIST_RECORD_WORDS == slot && same)
-      actual = COLLIDE_LAST_OFFSET + 100;
+      actual = CAP_COLLIDE_LAST_OFFSET + 100;
   endtask
 
   // completion clock of a raw read with setup in clock p, against a 16-way fill from clock t
   static function int unsigned raw_done(int unsigned p, int unsigned t);
-    int unsigned s = p + COLLIDE_TAKE_LEAD;
+    int unsigned s = p + CAP_COLLIDE_TAKE_LEAD;
     if (s >= t && s < t + CAP_WORDS) s = t + CAP_WORDS;
-    return s + COLLIDE_ANSWER;
+    return s + CAP_COLLIDE_ANSWER;
   endfunction
 
   // every word of the newest record against the model
@@ -322,10 +323,10 @@ class tic_collide_steps extends tic_capture_steps;
     met = ok && trigger == t;
     finish_capture(trigger, MODE_16WAY, cap, what);
 
-    take = expected_done(hist_setup, t, 1'b1) - COLLIDE_ANSWER;
+    take = expected_done(hist_setup, t, 1'b1) - CAP_COLLIDE_ANSWER;
     hist_expected = slice_of((take >= t) ? hist_word[hist] : old_word, hist_slice);
     raw_expected = slice_of(cap.raw[raw], raw_slice);
-    tb_check(hist_end == take + COLLIDE_ANSWER && hist_data === hist_expected, $sformatf(
+    tb_check(hist_end == take + CAP_COLLIDE_ANSWER && hist_data === hist_expected, $sformatf(
              "%s: %s, history word %0d slice %0d read with setup in clock %0d, swap and trigger in %0d and %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
              name,
              what,
@@ -336,7 +337,7 @@ class tic_collide_steps extends tic_capture_steps;
              trigger,
              hist_end,
              hist_data,
-             take + COLLIDE_ANSWER,
+             take + CAP_COLLIDE_ANSWER,
              hist_expected
              ));
     raw_expected_end = raw_done(raw_setup, trigger);
@@ -383,7 +384,7 @@ class tic_collide_steps extends tic_capture_steps;
     raw_end = env.apb.last_end_cycle;
     tb_check(!err, $sformatf("%s: %s, raw read got PSLVERR", name, what));
     swap_seen(what, t);
-    met = t > raw_setup + COLLIDE_TAKE_LEAD && t + HIST_RECORD_WORDS < raw_end - COLLIDE_ANSWER;
+    met = t > raw_setup + CAP_COLLIDE_TAKE_LEAD && t + HIST_RECORD_WORDS < raw_end - CAP_COLLIDE_ANSWER;
     finish_capture(trigger, MODE_16WAY, cap, what);
     raw_expected = slice_of(cap.raw[raw], raw_slice);
     raw_expected_end = raw_done(raw_setup, trigger);
@@ -444,14 +445,15 @@ class tic_collide_steps extends tic_capture_steps;
     env.apb.try_read(ADDR_CAP_DATA, data, err);
     done = env.apb.last_end_cycle;
     tb_check(!err, $sformatf("%s: %s, history read got PSLVERR", name, what));
-    find_swap(what, write_cycle + 1, write_cycle + COLLIDE_IDLE_SWAP + COLLIDE_STAMP_DELAY + 16, t);
+    find_swap(what, write_cycle + 1,
+              write_cycle + CAP_COLLIDE_IDLE_SWAP + CAP_COLLIDE_STAMP_DELAY + 16, t);
     actual   = int'(access) - int'(t);
     recorded = enable ? (access < t) : (access >= t);
     if (recorded) take_record();
 
-    take = expected_done(setup, t, recorded) - COLLIDE_ANSWER;
+    take = expected_done(setup, t, recorded) - CAP_COLLIDE_ANSWER;
     expected = slice_of((recorded && take >= t) ? hist_word[word] : old_word, slice);
-    tb_check(done == take + COLLIDE_ANSWER && data === expected, $sformatf(
+    tb_check(done == take + CAP_COLLIDE_ANSWER && data === expected, $sformatf(
              "%s: %s, CAP_CTRL write in clock %0d, swap in %0d, history word %0d slice %0d read with setup in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
              name,
              what,
@@ -462,7 +464,7 @@ class tic_collide_steps extends tic_capture_steps;
              setup,
              done,
              data,
-             take + COLLIDE_ANSWER,
+             take + CAP_COLLIDE_ANSWER,
              expected
              ));
     status(value);
@@ -481,9 +483,9 @@ class tic_collide_steps extends tic_capture_steps;
 endclass
 
 task automatic test_capture_collide(tic_env env);
-  tic_collide_steps steps = new(env, "capture_collide");
-  bit covered[COLLIDE_OFFSETS][HIST_RECORD_WORDS];
-  bit other_covered[COLLIDE_OFFSETS];
+  tic_cap_collide_steps steps = new(env, "capture_collide");
+  bit covered[CAP_COLLIDE_OFFSETS][HIST_RECORD_WORDS];
+  bit other_covered[CAP_COLLIDE_OFFSETS];
   int in_window[cap_ram_e];
   int unsigned trigger;
   int unsigned t;
@@ -506,7 +508,7 @@ task automatic test_capture_collide(tic_env env);
   steps.swap_seen("first record", t);
   steps.swap_delay = t - steps.write_cycle;
   $display("capture_collide: swap %0d clocks after the commit write", steps.swap_delay);
-  tb_check(steps.swap_delay > COLLIDE_TAKE_LEAD - COLLIDE_FIRST_OFFSET + 2,
+  tb_check(steps.swap_delay > CAP_COLLIDE_TAKE_LEAD - CAP_COLLIDE_FIRST_OFFSET + 2,
            "capture_collide: the swap leaves no room for a read before it");
 
   // other buffers and the empty selection do not wait for a record
@@ -543,38 +545,38 @@ task automatic test_capture_collide(tic_env env);
   // HISTORY READ AGAINST THE RECORD
   // Every offset of the first take clock from two before the record to two after it, reading
   // each word of the record being written, then a word of another record.
-  for (int offset = COLLIDE_FIRST_OFFSET; offset <= COLLIDE_LAST_OFFSET; offset++) begin
-    int index = offset - COLLIDE_FIRST_OFFSET;
+  for (int offset = CAP_COLLIDE_FIRST_OFFSET; offset <= CAP_COLLIDE_LAST_OFFSET; offset++) begin
+    int index = offset - CAP_COLLIDE_FIRST_OFFSET;
     for (int k = 0; k < HIST_RECORD_WORDS; k++) begin
       int attempt = 0;
-      while (attempt < COLLIDE_TRIES && !covered[index][k]) begin
+      while (attempt < CAP_COLLIDE_TRIES && !covered[index][k]) begin
         int word = HIST_RECORD_WORDS * steps.hist_next + k;
         steps.read_near_swap($sformatf("history read at offset %0d of word %0d", offset, k),
                              CAP_RAM_HISTORY, word, offset, 16, actual);
-        if (actual >= COLLIDE_FIRST_OFFSET && actual <= COLLIDE_LAST_OFFSET)
-          covered[actual-COLLIDE_FIRST_OFFSET][k] = 1'b1;
+        if (actual >= CAP_COLLIDE_FIRST_OFFSET && actual <= CAP_COLLIDE_LAST_OFFSET)
+          covered[actual-CAP_COLLIDE_FIRST_OFFSET][k] = 1'b1;
         attempt++;
       end
     end
   end
-  for (int offset = COLLIDE_FIRST_OFFSET; offset <= COLLIDE_LAST_OFFSET; offset++) begin
+  for (int offset = CAP_COLLIDE_FIRST_OFFSET; offset <= CAP_COLLIDE_LAST_OFFSET; offset++) begin
     int attempt = 0;
-    while (attempt < COLLIDE_TRIES && !other_covered[offset-COLLIDE_FIRST_OFFSET]) begin
+    while (attempt < CAP_COLLIDE_TRIES && !other_covered[offset-CAP_COLLIDE_FIRST_OFFSET]) begin
       int other = (steps.hist_next + $urandom_range(1, HIST_RECORDS - 1)) % HIST_RECORDS;
       int word = HIST_RECORD_WORDS * other + $urandom_range(0, HIST_RECORD_WORDS - 1);
       steps.read_near_swap($sformatf("read of record %0d at offset %0d", other, offset),
                            CAP_RAM_HISTORY, word, offset, 2, actual);
-      if (actual >= COLLIDE_FIRST_OFFSET && actual <= COLLIDE_LAST_OFFSET)
-        other_covered[actual-COLLIDE_FIRST_OFFSET] = 1'b1;
+      if (actual >= CAP_COLLIDE_FIRST_OFFSET && actual <= CAP_COLLIDE_LAST_OFFSET)
+        other_covered[actual-CAP_COLLIDE_FIRST_OFFSET] = 1'b1;
       attempt++;
     end
   end
-  for (int offset = COLLIDE_FIRST_OFFSET; offset <= COLLIDE_LAST_OFFSET; offset++) begin
+  for (int offset = CAP_COLLIDE_FIRST_OFFSET; offset <= CAP_COLLIDE_LAST_OFFSET; offset++) begin
     for (int k = 0; k < HIST_RECORD_WORDS; k++) begin
-      tb_check(covered[offset-COLLIDE_FIRST_OFFSET][k], $sformatf(
+      tb_check(covered[offset-CAP_COLLIDE_FIRST_OFFSET][k], $sformatf(
                "capture_collide: no read of word %0d at offset %0d from its record", k, offset));
     end
-    tb_check(other_covered[offset-COLLIDE_FIRST_OFFSET], $sformatf(
+    tb_check(other_covered[offset-CAP_COLLIDE_FIRST_OFFSET], $sformatf(
              "capture_collide: no read of another record at offset %0d", offset));
   end
 
@@ -597,12 +599,12 @@ task automatic test_capture_collide(tic_env env);
   // RECORD AND CAPTURE START IN ONE CLOCK
   begin
     bit met = 1'b0;
-    for (int attempt = 0; attempt < COLLIDE_TRIES && !met; attempt++) begin
+    for (int attempt = 0; attempt < CAP_COLLIDE_TRIES && !met; attempt++) begin
       steps.start_at_swap($sformatf("host trigger in the swap clock, attempt %0d", attempt), met);
     end
     tb_check(met, "capture_collide: no host trigger fell in a swap clock");
     met = 1'b0;
-    for (int attempt = 0; attempt < COLLIDE_TRIES && !met; attempt++) begin
+    for (int attempt = 0; attempt < CAP_COLLIDE_TRIES && !met; attempt++) begin
       steps.swap_in_raw_wait($sformatf("swap during a raw read, attempt %0d", attempt), met);
     end
     tb_check(met, "capture_collide: no swap fell in the wait of a raw read");
@@ -630,7 +632,7 @@ task automatic test_capture_collide(tic_env env);
     bit met = 1'b0;
     bit ok;
 
-    env.write_reg(ADDR_BATCH, COLLIDE_DEPTH);
+    env.write_reg(ADDR_BATCH, CAP_COLLIDE_DEPTH);
     env.write_reg(ADDR_IRQ_ENABLE, 32'h1 << IRQ_ABORT);
     steps.set_ctrl(CAP_ABORT | CAP_HISTORY);
     env.set_ctrl(1'b1, MODE_16WAY);
@@ -654,14 +656,14 @@ task automatic test_capture_collide(tic_env env);
     for (int attempt = 0; attempt < 2 && !met; attempt++) begin
       steps.find_swap("first update", trigger, trigger + 6000, t_first);
       steps.take_record();
-      predicted = t_first + GUARD_CLOCKS + (1 << COLLIDE_DEPTH);
+      predicted = t_first + GUARD_CLOCKS + (1 << CAP_COLLIDE_DEPTH);
       env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
       env.drv.pulse_interf(predicted + 1 - lag, 1);
       word = HIST_RECORD_WORDS * steps.hist_next + $urandom_range(0, HIST_RECORD_WORDS - 1);
       slice = $urandom_range(0, CAP_SLICES - 1);
       old_word = steps.hist_word[word];
       steps.select(CAP_RAM_HISTORY, word, slice);
-      setup = predicted + 1 - COLLIDE_TAKE_LEAD;
+      setup = predicted + 1 - CAP_COLLIDE_TAKE_LEAD;
       steps.read_at(setup, data, done, ok);
       tb_check(ok, "capture_collide: bus busy before the update's swap");
       steps.find_swap("next update", t_first + 1, predicted + 400, t_next);
@@ -669,11 +671,11 @@ task automatic test_capture_collide(tic_env env);
       steps.abort_trigger("abort during a read", predicted + 1 - lag, predicted + 400, trigger);
       $display("capture_collide: update swaps in clocks %0d and %0d, abort trigger in %0d",
                t_first, t_next, trigger);
-      met = trigger >= setup + COLLIDE_TAKE_LEAD && trigger < t_next + HIST_RECORD_WORDS;
-      take = tic_collide_steps::expected_done(setup, t_next, 1'b1) - COLLIDE_ANSWER;
-      expected =
-          tic_collide_steps::slice_of((take >= t_next) ? steps.hist_word[word] : old_word, slice);
-      tb_check(done == take + COLLIDE_ANSWER && data === expected, $sformatf(
+      met = trigger >= setup + CAP_COLLIDE_TAKE_LEAD && trigger < t_next + HIST_RECORD_WORDS;
+      take = tic_cap_collide_steps::expected_done(setup, t_next, 1'b1) - CAP_COLLIDE_ANSWER;
+      expected = tic_cap_collide_steps::slice_of((take >= t_next) ? steps.hist_word[word] :
+                                                 old_word, slice);
+      tb_check(done == take + CAP_COLLIDE_ANSWER && data === expected, $sformatf(
                "capture_collide: history word %0d slice %0d read with setup in clock %0d, update swap in %0d, abort trigger in %0d: completed in %0d with 0x%08h, expected %0d with 0x%08h",
                word,
                slice,
@@ -682,7 +684,7 @@ task automatic test_capture_collide(tic_env env);
                trigger,
                done,
                data,
-               take + COLLIDE_ANSWER,
+               take + CAP_COLLIDE_ANSWER,
                expected
                ));
       steps.finish_capture(trigger, MODE_16WAY, cap, "abort capture during a read");
