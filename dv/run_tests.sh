@@ -75,6 +75,7 @@ TESTS=(
   "capture_history 439"
   "capture_reset 443"
   "capture_slip 457"
+  "capture_collide 461"
   "duty 449"
   "held_last_beat_disable 901"
   "held_last_beat_mode 903"

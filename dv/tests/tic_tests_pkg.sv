@@ -116,6 +116,7 @@ package tic_tests_pkg;
   `include "test_cal_mu_midbatch_8way.svh"
   `include "test_irq.svh"
   `include "test_capture.svh"
+  `include "test_capture_collide.svh"
   `include "test_duty.svh"
   `include "test_held_last_beat.svh"
   `include "test_apb_reset_batch.svh"
@@ -186,6 +187,7 @@ package tic_tests_pkg;
       "capture_history": test_capture_history(env);
       "capture_reset": test_capture_reset(env);
       "capture_slip": test_capture_slip(env);
+      "capture_collide": test_capture_collide(env);
       "duty": test_duty(env);
       "held_last_beat_disable": held_last_beat(env, 1'b0);
       "held_last_beat_mode": held_last_beat(env, 1'b1);
