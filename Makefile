@@ -5,7 +5,8 @@ FILE_LIST := rtl/tic_top.f
 BUILD     := build/top
 WAIVERS   := syn/verilator_waivers.vlt
 
-.PHONY: lint lint-verilator lint-slang elab test test-units test-top spur calmodel converge filters mutants synth clean
+.PHONY: lint lint-verilator lint-slang elab test test-units test-top coverage spur calmodel converge \
+  filters mutants synth clean
 
 # LINT
 lint: lint-verilator lint-slang lint-format
@@ -53,6 +54,15 @@ test-units:
 
 test-top:
 	dv/run_tests.sh
+
+# COVERAGE
+# The top-level tests are built with line, branch and cover point counters unless COVERAGE=0 is
+# given, which costs about a fifth of their run time. make coverage merges the data of the last
+# make test and fails when a run left none.
+test test-top: export COVERAGE ?= 1
+
+coverage:
+	python3 scripts/coverage.py --build build/tb
 
 # Float and bit-accurate spur sweep of the skew cascade
 spur:

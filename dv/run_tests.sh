@@ -7,6 +7,9 @@ JOBS="${JOBS:-8}"
 # Limit of one test run in CPU seconds, and a wall-clock limit well above it
 TIMEOUT="${TIMEOUT:-600}"
 WALL_TIMEOUT="${WALL_TIMEOUT:-3600}"
+# COVERAGE=1 builds with line, branch and cover point counters, and each run writes its own data
+# file to coverage/ in the build folder for make coverage.
+COVERAGE="${COVERAGE:-0}"
 
 # TESTS AND SEEDS
 TESTS=(
@@ -91,17 +94,26 @@ mkdir -p "${BUILD}/logs"
 cd "${ROOT}"
 build_start=$(date +%s)
 
+coverage_options=()
+if [[ ${COVERAGE} == 1 ]]; then
+  coverage_options=(--coverage-line --coverage-user)
+  mkdir -p "${BUILD}/coverage"
+  printf '%s\n' "${TESTS[@]}" > "${BUILD}/coverage/runs.txt"
+fi
+
 # The generated C++ is large, so it is split into one group per job and built with -O1 to keep
 # the build short. Flops without a reset and uninitialized variables start random, from the seed.
 verilate() {
   verilator --cc --exe --main --timing --assert -j "${JOBS}" --output-groups "${JOBS}" \
+    "${coverage_options[@]}" \
     --top-module tic_tb --Mdir "${BUILD}/obj" -o tic_tb \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 300 \
     --x-assign unique --x-initial unique \
     -f rtl/tic_top.f \
     +incdir+dv/tb +incdir+dv/tests \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
-    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv
+    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
+    dv/tb/tic_cover_regs.sv dv/tb/tic_cover_ctrl.sv dv/tb/tic_cover_capture.sv
 }
 
 # Every test task is inlined into the one coroutine of the initial block that calls run_test,
@@ -149,7 +161,8 @@ run_one() {
     ulimit -t "${TIMEOUT}"
     exec timeout "${WALL_TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
       +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100000 \
-      +OUT="${BUILD}/out" "${cycles[@]}"
+      +OUT="${BUILD}/out" +verilator+coverage+file+"${BUILD}/coverage/${name}_${seed}.dat" \
+      "${cycles[@]}"
   ) > "${log}" 2>&1
   status=$?
   echo "${name} ${status} $(( $(date +%s) - start ))" > "${BUILD}/logs/${name}_${seed}.result"

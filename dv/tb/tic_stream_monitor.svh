@@ -2,6 +2,7 @@ class tic_stream_monitor;
 
   virtual tic_dut_if vif;
   tic_scoreboard sb;
+  tic_coverage cov;
   tic_ref_pkg::tic_ref_interf_sync interf_sync;
 
   // recent output history for directed checks
@@ -18,6 +19,7 @@ class tic_stream_monitor;
   function new(virtual tic_dut_if vif, tic_scoreboard sb);
     this.vif = vif;
     this.sb = sb;
+    cov = new(vif, sb);
     interf_sync = new();
     apb_trace = $test$plusargs("APB_TRACE");
   endfunction
@@ -80,6 +82,7 @@ class tic_stream_monitor;
                          vif.framer_last === 1'b1);
 
       sb.sample(k, clock_in, vif.osc_phase, vif.tvalid === 1'b1, vif.tdata, vif.tuser);
+      cov.sample(k);
       vif.stream_8way = sb.seg_open && sb.seg_mode == tic_pkg::MODE_8WAY;
     end
   endtask

@@ -23,6 +23,7 @@ package tic_tb_pkg;
   `include "tic_apb_agent.svh"
   `include "tic_adc_driver.svh"
   `include "tic_scoreboard.svh"
+  `include "tic_coverage.svh"
   `include "tic_stream_monitor.svh"
   `include "tic_env.svh"
 
