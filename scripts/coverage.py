@@ -3,7 +3,6 @@
 import argparse
 import collections
 import os
-import re
 import subprocess
 import sys
 
@@ -79,6 +78,7 @@ def main():
     runs_file = os.path.join(data_dir, "runs.txt")
     if not os.path.isfile(runs_file):
         print(f"FAIL   coverage: no {runs_file}, run the tests with COVERAGE=1 first")
+        print("0 passed, 1 failed")
         return 1
 
     # MERGE
@@ -116,9 +116,9 @@ def main():
         path = fields.get("f", "")
         kind = fields.get("t")
         if kind == "covergroup" and path.startswith(args.plan):
-            plan.append((fields["h"], count))
-        elif kind == "user" and path.startswith(args.plan):
-            plan.append((fields["h"].split(".")[-1], count))
+            plan.append((fields["h"].removeprefix("__vlAnonCG_"), count))
+        elif kind == "user" and path.startswith((args.plan, args.rtl)):
+            plan.append((fields["page"].split("/")[-1] + "." + fields["o"], count))
         elif path.startswith(args.rtl) and kind in ("line", "branch"):
             entry = files[path]
             for number in line_span(fields):
@@ -156,9 +156,8 @@ def main():
         totals[1] += len(lines)
         totals[2] += branch_hit
         totals[3] += len(branches)
-        line_text = f"{line_hit}/{len(lines)} {100.0 * line_hit / max(len(lines), 1):5.1f} %"
-        branch_text = f"{branch_hit}/{len(branches)} " \
-            f"{100.0 * branch_hit / max(len(branches), 1):5.1f} %"
+        line_text = ratio(line_hit, len(lines))
+        branch_text = ratio(branch_hit, len(branches))
         print(f"{path[len(args.rtl):]:28} {line_text:>15} {branch_text:>15}")
         missed_lines = sorted(n for n, c in lines.items() if not c)
         missed_branches = sorted((n, o) for n, o, c in branches if not c)
@@ -166,8 +165,7 @@ def main():
                       missed_branches))
     line_total = 100.0 * totals[0] / max(totals[1], 1)
     branch_total = 100.0 * totals[2] / max(totals[3], 1)
-    print(f"{'total':28} {f'{totals[0]}/{totals[1]} {line_total:5.1f} %':>15} "
-          f"{f'{totals[2]}/{totals[3]} {branch_total:5.1f} %':>15}")
+    print(f"{'total':28} {ratio(totals[0], totals[1]):>15} {ratio(totals[2], totals[3]):>15}")
 
     # HOLES
     shown = holes if args.uncovered else sorted(holes, reverse=True)[:8]
@@ -218,6 +216,12 @@ def main():
                     merged_file], stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                    check=False)
     return status
+
+
+def ratio(hit, total):
+    if not total:
+        return "-"
+    return f"{hit}/{total} {100.0 * hit / total:5.1f} %"
 
 
 def compress(numbers):

@@ -75,8 +75,8 @@ in `doc/timing.rst`, and the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
-The test command is `make lint elab test mutants formal`. `.ci/run` installs
-the Python packages, runs these five targets one by one, prints the time of each,
+The test command is `make lint elab test mutants formal coverage`. `.ci/run`
+installs the Python packages, runs these six targets one by one, prints the time of each,
 and ends with one `N passed, N failed` line over all of them. The tools are
 Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11 with
 NumPy and SciPy. Every testbench is built so that flops without a reset and
@@ -87,6 +87,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make lint` | Verilator `-Wall` and slang on the whole design (waivers in `syn/verilator_waivers.vlt`), and the Verible layout of every RTL file (`syn/verible.flags`) |
 | `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model and the top-level tests |
+| `make coverage` | merges the line, branch and cover point data of the last `make test`, whose top-level tests are built with coverage counters (`COVERAGE=0` turns them off), and checks 90 % of the RTL's lines and branches, the exclusions of `dv/coverage_exclusions.txt` and every test-plan cover point (see "Coverage" in `doc/verification.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make calmodel` | the float model of the whole calibration loop from reset, both modes |
