@@ -118,7 +118,7 @@ def main():
         if kind == "covergroup" and path.startswith(args.plan):
             plan.append((fields["h"].removeprefix("__vlAnonCG_"), count))
         elif kind == "user" and path.startswith((args.plan, args.rtl)):
-            plan.append((fields["page"].split("/")[-1] + "." + fields["o"], count))
+            plan.append((fields["page"].split("/")[-1].split("__")[0] + "." + fields["o"], count))
         elif path.startswith(args.rtl) and kind in ("line", "branch"):
             entry = files[path]
             for number in line_span(fields):
