@@ -113,6 +113,13 @@ Top-level tests
      - a commit and a rollback while an interference train holds the framer
        off for three batch periods each swap within 128 clocks, and the loop
        resumes after the train
+   * - ``cal_clip``
+     - with ``QUAL_CLIP.LIMIT = 4`` and the impulse test off, five codes at
+       full scale in one accumulated beat abort the batch with
+       ``CNT_ABORT_CLIP`` alone, ``CNT_CLIP`` counts five, and the abort
+       trigger captures with ``SOURCE`` abort. After the hold, phase steps in
+       two batches in a row each abort by slip, the second dropping the skew
+       estimator's reference, and calibration is then turned off in hold.
    * - ``latency``
      - latency of 53 clocks in both modes and after each reset
    * - ``reset_core``, ``reset_apb``

@@ -44,6 +44,7 @@ TESTS=(
   "cal_rollback_abort 379"
   "cal_offset_track 383"
   "cal_commit_held 389"
+  "cal_clip 461"
   "converge 706"
   "converge 707"
   "converge 711"

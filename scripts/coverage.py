@@ -52,7 +52,6 @@ def read_exclusions(path):
 
 
 def excluded_lines(exclusions, sources):
-    """Source lines of each file that an exclusion names, by the text on the line."""
     by_file = collections.defaultdict(set)
     for exclusion in exclusions:
         lines = sources.get(exclusion["file"], [])
@@ -187,15 +186,16 @@ def main():
               f"{exclusion['file']} | {exclusion['text']}")
         status = 1
 
-    # TEST-PLAN COVER POINTS
+    # COVER POINTS
+    # The test plan's from dv/tb, and the RTL's own cover properties.
     plan.sort()
     plan_hit = sum(1 for _, c in plan if c)
-    print(f"test-plan cover points: {plan_hit}/{len(plan)} hit")
+    print(f"cover points: {plan_hit}/{len(plan)} hit")
     for name, count in plan:
         if not count:
             print(f"  never hit: {name}")
     if not plan:
-        print("FAIL   no test-plan cover points in the data")
+        print("FAIL   no cover points in the data")
         status = 1
 
     # RESULT

@@ -102,6 +102,7 @@ package tic_tests_pkg;
   `include "test_cal_rollback_abort.svh"
   `include "test_cal_offset_track.svh"
   `include "test_cal_commit_held.svh"
+  `include "test_cal_clip.svh"
   `include "test_converge.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
@@ -150,6 +151,7 @@ package tic_tests_pkg;
       "cal_rollback_abort": test_cal_rollback_abort(env);
       "cal_offset_track": test_cal_offset_track(env);
       "cal_commit_held": test_cal_commit_held(env);
+      "cal_clip": test_cal_clip(env);
       "converge": test_converge(env);
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);
