@@ -382,6 +382,11 @@ unreachable in the block, and is then excluded with its reason, or a hole in
 the top-level tests. The unit testbenches and the mutant runs are built
 without coverage.
 
+Verilator places a line point on each block of procedural statements and a
+branch point on each side of an ``if``, a ``case`` item and a conditional
+operator. Continuous assignments carry none, and expression and toggle
+coverage are not collected, so the line figure counts statement blocks.
+
 The counters cost CPU time in every top-level run, which we measured on the
 same seeds on a loaded machine:
 
@@ -408,6 +413,35 @@ That is 12 % to 20 % on the long runs, far less than a second simulation of
 the whole suite, so ``make test`` carries the counters and ``make coverage``
 adds only the merge (about a second).
 
+The suite of ``make test`` gives the following, with the exclusions below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Target
+   * - Lines of ``rtl/``
+     - 2504 of 2504 (100 %)
+     - 90 %
+   * - Branches of ``rtl/``
+     - 798 of 798 (100 %)
+     - 90 %
+   * - Cover points
+     - 68 of 84
+     - all
+
+The cover points still missed are collision cases of "Where requests meet"
+and "Reading the buffers" in ``doc/interface.rst`` that no test drives: in
+tic_cover_ctrl ``APPLY`` and ``ROLLBACK`` written at the commit point,
+``ROLLBACK`` merged with a pending rollback, ``CAPTURE`` with a commit, an
+abort rollback merged with a host rollback and with the rollback of a
+rejected update, and an abort at a disabling commit, at a mode change and at
+an update's outcome; in tic_cover_capture triggers of several sources in one
+clock, a trigger and a history swap while a read waits, and a history read
+that waits for a record (also ``read_waits_history`` in tic_capture and the
+``history_waits`` and ``several`` bins of the covergroups).
+
 Exclusions
 ~~~~~~~~~~
 
@@ -415,7 +449,19 @@ Exclusions
 ``file | source text | reason``. Every line of the file that contains the
 source text is left out, both as a line and as a branch. An exclusion that
 matches nothing fails the run, so that a stale one is noticed when the RTL
-changes.
+changes. The file holds these kinds of exclusion:
+
+* Branches whose body is a ``return`` from a function (the saturation in
+  tic_gocorr and tic_coef_builder, the leading-one search in tic_div).
+  Verilator 5.052 never counts them, although the block and ``else`` counts
+  show that the saturating ones are taken.
+* The ``default`` of the LMS state ``case``, whose enum uses every code.
+* Counter saturation at 2^32, which needs 2^28 clocks of the fastest event.
+  The regs unit testbench presets the counters and checks it.
+* The read wait counter of tic_capture, which exists only for an assertion.
+* The framer's case of a retry while an active batch accumulates. A retry
+  comes with an update's outcome, within the asserted 177 clocks of the
+  update path, so always inside the next 256-clock guard.
 
 Test-plan cover points
 ~~~~~~~~~~~~~~~~~~~~~~
