@@ -113,13 +113,6 @@ Top-level tests
      - a commit and a rollback while an interference train holds the framer
        off for three batch periods each swap within 128 clocks, and the loop
        resumes after the train
-   * - ``cal_clip``
-     - with ``QUAL_CLIP.LIMIT = 4`` and the impulse test off, five codes at
-       full scale in one accumulated beat abort the batch with
-       ``CNT_ABORT_CLIP`` alone, ``CNT_CLIP`` counts five, and the abort
-       trigger captures with ``SOURCE`` abort. After the hold, phase steps in
-       two batches in a row each abort by slip, the second dropping the skew
-       estimator's reference, and calibration is then turned off in hold.
    * - ``latency``
      - latency of 53 clocks in both modes and after each reset
    * - ``reset_core``, ``reset_apb``
@@ -238,6 +231,13 @@ Top-level tests
        qualified bits of the 13 beats around each impulse and the beat after
        it are clear, every other beat is qualified in track, and neither
        ``ABORT`` nor ``HOLD`` is raised.
+   * - ``cal_clip``
+     - with ``QUAL_CLIP.LIMIT = 4`` and the impulse test off, five codes at
+       full scale in one accumulated beat abort the batch with
+       ``CNT_ABORT_CLIP`` alone, ``CNT_CLIP`` counts five, and the abort
+       trigger captures with ``SOURCE`` abort. After the hold, phase steps in
+       two batches in a row each abort by slip, the second dropping the skew
+       estimator's reference, and calibration is then turned off in hold.
 
 Interference scenarios
 ----------------------
@@ -355,181 +355,6 @@ the specification bounds but does not fix, so the model follows the framer's
 Last-good, the batch copy, host and automatic rollbacks, commits while held
 and the state machine's abort rule are modelled exactly, and every swap they
 cause is compared with u_coef and the output stream like any other.
-
-Coverage
---------
-
-``make test`` builds the top-level testbench with Verilator's line, branch
-and user coverage (``COVERAGE=0`` turns it off), and every run writes its own
-data file to ``build/tb/coverage``. ``make coverage`` merges the data of the
-runs of the last ``make test`` with ``scripts/coverage.py``. It fails when a
-run left no data, which is the case for a run that ended on ``$fatal``. It
-prints lines and branches per RTL file and in total, the largest holes
-(``--uncovered`` lists every one) and every cover point that was never hit,
-and writes the merged data and annotated sources next to the run data. It
-passes when all of the following hold:
-
-* at least 90 % of the lines and 90 % of the branches of ``rtl/`` are hit,
-  each counted over the whole design after exclusions,
-* every exclusion matches at least one line,
-* every cover point of the test plan below and of the RTL is hit.
-
-We count a point of a module once per source position, merged over every
-instance and parameter set, so a branch on a parameter counts as hit when
-any instance takes each side. Only the top-level tests count. Every unit runs
-at the top level, so a line that only a unit testbench reaches is either
-unreachable in the block, and is then excluded with its reason, or a hole in
-the top-level tests. The unit testbenches and the mutant runs are built
-without coverage.
-
-Verilator places a line point on each block of procedural statements and a
-branch point on each side of an ``if``, a ``case`` item and a conditional
-operator. Continuous assignments carry none, and expression and toggle
-coverage are not collected, so the line figure counts statement blocks.
-
-The counters cost CPU time in every top-level run, which we measured on the
-same seeds on a loaded machine:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - CPU time without coverage
-     - CPU time with coverage
-   * - ``converge`` seed 706
-     - 21.9 s
-     - 25.3 s
-   * - ``cal_depth`` seed 317
-     - 34.1 s
-     - 38.1 s
-   * - ``soak`` seed 127
-     - 3.6 s
-     - 4.3 s
-   * - ``capture`` seed 431
-     - 5.0 s
-     - 7.1 s
-
-That is 12 % to 20 % on the long runs, far less than a second simulation of
-the whole suite, so ``make test`` carries the counters and ``make coverage``
-adds only the merge (about a second).
-
-The suite of ``make test`` gives the following, with the exclusions below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Hit
-     - Target
-   * - Lines of ``rtl/``
-     - 2504 of 2504 (100 %)
-     - 90 %
-   * - Branches of ``rtl/``
-     - 798 of 798 (100 %)
-     - 90 %
-   * - Cover points
-     - 68 of 84
-     - all
-
-The cover points still missed are collision cases of "Where requests meet"
-and "Reading the buffers" in ``doc/interface.rst`` that no test drives: in
-tic_cover_ctrl ``APPLY`` and ``ROLLBACK`` written at the commit point,
-``ROLLBACK`` merged with a pending rollback, ``CAPTURE`` with a commit, an
-abort rollback merged with a host rollback and with the rollback of a
-rejected update, and an abort at a disabling commit, at a mode change and at
-an update's outcome; in tic_cover_capture triggers of several sources in one
-clock, a trigger and a history swap while a read waits, and a history read
-that waits for a record (also ``read_waits_history`` in tic_capture and the
-``history_waits`` and ``several`` bins of the covergroups).
-
-Exclusions
-~~~~~~~~~~
-
-``dv/coverage_exclusions.txt`` holds one exclusion per line as
-``file | source text | reason``. Every line of the file that contains the
-source text is left out, both as a line and as a branch. An exclusion that
-matches nothing fails the run, so that a stale one is noticed when the RTL
-changes. The file holds these kinds of exclusion:
-
-* Branches whose body is a ``return`` from a function (the saturation in
-  tic_gocorr and tic_coef_builder, the leading-one search in tic_div).
-  Verilator 5.052 never counts them, although the block and ``else`` counts
-  show that the saturating ones are taken.
-* The ``default`` of the LMS state ``case``, whose enum uses every code.
-* Counter saturation at 2^32, which needs 2^28 clocks of the fastest event.
-  The regs unit testbench presets the counters and checks it.
-* The read wait counter of tic_capture, which exists only for an assertion.
-* The framer's case of a retry while an active batch accumulates. A retry
-  comes with an update's outcome, within the asserted 177 clocks of the
-  update path, so always inside the next 256-clock guard.
-
-Test-plan cover points
-~~~~~~~~~~~~~~~~~~~~~~
-
-The covergroups of ``dv/tb/tic_coverage.svh`` are sampled by the stream
-monitor in every clock, from the APB and stream ports and from the
-scoreboard's model. Verilator runs covergroups but returns 0 from
-``get_coverage()`` and ignores ``binsof``, so each bin stands alone for one
-plan item and the hit counts are read from the data file. The collision
-cases depend on commit points and buffer ports that the pins do not show, so
-they are concurrent cover properties of small modules that
-``dv/tb/tic_cover_regs.sv``, ``tic_cover_ctrl.sv`` and
-``tic_cover_capture.sv`` bind into the register file, core control and
-capture unit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - Bins
-     - Sampled from
-   * - ``irq_cg``
-     - each of the ten ``IRQ_STATUS`` bits
-     - a read of ``IRQ_STATUS`` that returns the bit set
-   * - ``abort_cg``
-     - clip, impulse, interference, invalid, slip, tone, power
-     - the scoreboard's model logging a ``CNT_ABORT_*`` event
-   * - ``capture_cg``
-     - host, abort, slip, several sources in one capture, ``MISSED``
-     - a read of ``CAP_STATUS`` with ``DONE`` set
-   * - ``mode_cg``
-     - 16-to-8 and 8-to-16
-     - a segment that the scoreboard opens after a mode change
-   * - ``stage_cg``
-     - auto, freeze, override and bypass for each of gain, offset and skew
-     - ``STAGE`` as a ``COMMIT.APPLY`` write takes it
-   * - ``state_cg``
-     - off to acquire, acquire to track, acquire to hold, track to hold,
-       hold to acquire, hold to track, track to acquire, and acquire, track
-       and hold to off
-     - the scoreboard's state log
-   * - ``buffer_cg``
-     - raw, corrected and history reads served at once and after a wait,
-       and reads of ``CAP_ADDR.RAM = 3``
-     - ``CAP_DATA`` reads, a wait being a completion later than six clocks
-       after the setup
-   * - ``tic_cover_regs``
-     - a counter write and an event of that counter in one clock, a W1C
-       and an event of a cleared bit in one clock, a setup in the first
-       clock after each reset, a core access in core reset, a core reset
-       under a waiting ``CAP_DATA`` read
-     - tic_reg_file
-   * - ``tic_cover_ctrl``
-     - ``APPLY`` merged with a pending commit and written at the commit
-       point, settings written while a commit is pending, ``ROLLBACK``
-       merged and written at the commit point, ``APPLY`` with ``ROLLBACK``,
-       ``CAPTURE`` with either, a host rollback that drops the update in
-       flight, an abort rollback merged with a host rollback and with the
-       rollback of a rejected update, an abort at a commit that disables
-       calibration, at a mode change and at an update's outcome
-     - tic_core_ctrl
-   * - ``tic_cover_capture``
-     - a trigger while busy, several sources in one clock, a read served at
-       once, a read that waits for a 16-way fill, a corrected read before
-       the first corrected word, a read between 8-way words, a history read
-       that waits for a record, a trigger and a history swap while a read
-       waits, a read of no buffer
-     - tic_capture
 
 Formal proofs
 -------------
@@ -714,3 +539,178 @@ four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
 these. A proof fails when any of its tasks errors, times out or ends
 undecided. The target is not part of CI, because ``coef_build`` alone takes
 more than 20 minutes of solver time for lane 0.
+
+Coverage
+--------
+
+``make test`` builds the top-level testbench with Verilator's line, branch
+and user coverage (``COVERAGE=0`` turns it off), and every run writes its own
+data file to ``build/tb/coverage``. ``make coverage`` merges the data of the
+runs of the last ``make test`` with ``scripts/coverage.py``. It fails when a
+run left no data, which is the case for a run that ended on ``$fatal``. It
+prints lines and branches per RTL file and in total, the largest holes
+(``--uncovered`` lists every one) and every cover point that was never hit,
+and writes the merged data and annotated sources next to the run data. It
+passes when all of the following hold:
+
+* at least 90 % of the lines and 90 % of the branches of ``rtl/`` are hit,
+  each counted over the whole design after exclusions,
+* every exclusion matches at least one line,
+* every cover point of the test plan below and of the RTL is hit.
+
+We count a point of a module once per source position, merged over every
+instance and parameter set, so a branch on a parameter counts as hit when
+any instance takes each side. Only the top-level tests count. Every unit runs
+at the top level, so a line that only a unit testbench reaches is either
+unreachable in the block, and is then excluded with its reason, or a hole in
+the top-level tests. The unit testbenches and the mutant runs are built
+without coverage.
+
+Verilator places a line point on each block of procedural statements and a
+branch point on each side of an ``if``, a ``case`` item and a conditional
+operator. Continuous assignments carry none, and expression and toggle
+coverage are not collected, so the line figure counts statement blocks.
+
+The counters cost CPU time in every top-level run, which we measured on the
+same seeds on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - CPU time without coverage
+     - CPU time with coverage
+   * - ``converge`` seed 706
+     - 21.9 s
+     - 25.3 s
+   * - ``cal_depth`` seed 317
+     - 34.1 s
+     - 38.1 s
+   * - ``soak`` seed 127
+     - 3.6 s
+     - 4.3 s
+   * - ``capture`` seed 431
+     - 5.0 s
+     - 7.1 s
+
+That is 12 % to 20 % on the long runs, far less than a second simulation of
+the whole suite, so ``make test`` carries the counters and ``make coverage``
+adds only the merge (about a second).
+
+The suite of ``make test`` gives the following, with the exclusions below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Target
+   * - Lines of ``rtl/``
+     - 2504 of 2504 (100 %)
+     - 90 %
+   * - Branches of ``rtl/``
+     - 798 of 798 (100 %)
+     - 90 %
+   * - Cover points
+     - 68 of 84
+     - all
+
+The cover points still missed are collision cases of "Where requests meet"
+and "Reading the buffers" in ``doc/interface.rst`` that no test drives: in
+tic_cover_ctrl ``APPLY`` and ``ROLLBACK`` written at the commit point,
+``ROLLBACK`` merged with a pending rollback, ``CAPTURE`` with a commit, an
+abort rollback merged with a host rollback and with the rollback of a
+rejected update, and an abort at a disabling commit, at a mode change and at
+an update's outcome; in tic_cover_capture triggers of several sources in one
+clock, a trigger and a history swap while a read waits, and a history read
+that waits for a record (also ``read_waits_history`` in tic_capture and the
+``history_waits`` and ``several`` bins of the covergroups).
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` holds one exclusion per line as
+``file | source text | reason``. Every line of the file that contains the
+source text is left out, both as a line and as a branch. An exclusion that
+matches nothing fails the run, so that a stale one is noticed when the RTL
+changes. The file holds these kinds of exclusion:
+
+* Branches whose body is a ``return`` from a function (the saturation in
+  tic_gocorr and tic_coef_builder, the leading-one search in tic_div).
+  Verilator 5.052 never counts them, although the block and ``else`` counts
+  show that the saturating ones are taken.
+* The ``default`` of the LMS state ``case``, whose enum uses every code.
+* Counter saturation at 2^32, which needs 2^28 clocks of the fastest event.
+  The regs unit testbench presets the counters and checks it.
+* The read wait counter of tic_capture, which exists only for an assertion.
+* The framer's case of a retry while an active batch accumulates. A retry
+  comes with an update's outcome, within the asserted 177 clocks of the
+  update path, so always inside the next 256-clock guard.
+
+Test-plan cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The covergroups of ``dv/tb/tic_coverage.svh`` are sampled by the stream
+monitor in every clock, from the APB and stream ports and from the
+scoreboard's model. Verilator runs covergroups but returns 0 from
+``get_coverage()`` and ignores ``binsof``, so each bin stands alone for one
+plan item and the hit counts are read from the data file. The collision
+cases depend on commit points and buffer ports that the pins do not show, so
+they are concurrent cover properties of small modules that
+``dv/tb/tic_cover_regs.sv``, ``tic_cover_ctrl.sv`` and
+``tic_cover_capture.sv`` bind into the register file, core control and
+capture unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - ``irq_cg``
+     - each of the ten ``IRQ_STATUS`` bits
+     - a read of ``IRQ_STATUS`` that returns the bit set
+   * - ``abort_cg``
+     - clip, impulse, interference, invalid, slip, tone, power
+     - the scoreboard's model logging a ``CNT_ABORT_*`` event
+   * - ``capture_cg``
+     - host, abort, slip, several sources in one capture, ``MISSED``
+     - a read of ``CAP_STATUS`` with ``DONE`` set
+   * - ``mode_cg``
+     - 16-to-8 and 8-to-16
+     - a segment that the scoreboard opens after a mode change
+   * - ``stage_cg``
+     - auto, freeze, override and bypass for each of gain, offset and skew
+     - ``STAGE`` as a ``COMMIT.APPLY`` write takes it
+   * - ``state_cg``
+     - off to acquire, acquire to track, acquire to hold, track to hold,
+       hold to acquire, hold to track, track to acquire, and acquire, track
+       and hold to off
+     - the scoreboard's state log
+   * - ``buffer_cg``
+     - raw, corrected and history reads served at once and after a wait,
+       and reads of ``CAP_ADDR.RAM = 3``
+     - ``CAP_DATA`` reads, a wait being a completion later than six clocks
+       after the setup
+   * - ``tic_cover_regs``
+     - a counter write and an event of that counter in one clock, a W1C
+       and an event of a cleared bit in one clock, a setup in the first
+       clock after each reset, a core access in core reset, a core reset
+       under a waiting ``CAP_DATA`` read
+     - tic_reg_file
+   * - ``tic_cover_ctrl``
+     - ``APPLY`` merged with a pending commit and written at the commit
+       point, settings written while a commit is pending, ``ROLLBACK``
+       merged and written at the commit point, ``APPLY`` with ``ROLLBACK``,
+       ``CAPTURE`` with either, a host rollback that drops the update in
+       flight, an abort rollback merged with a host rollback and with the
+       rollback of a rejected update, an abort at a commit that disables
+       calibration, at a mode change and at an update's outcome
+     - tic_core_ctrl
+   * - ``tic_cover_capture``
+     - a trigger while busy, several sources in one clock, a read served at
+       once, a read that waits for a 16-way fill, a corrected read before
+       the first corrected word, a read between 8-way words, a history read
+       that waits for a record, a trigger and a history swap while a read
+       waits, a read of no buffer
+     - tic_capture

@@ -102,13 +102,13 @@ package tic_tests_pkg;
   `include "test_cal_rollback_abort.svh"
   `include "test_cal_offset_track.svh"
   `include "test_cal_commit_held.svh"
-  `include "test_cal_clip.svh"
   `include "test_converge.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
   `include "test_interf_common.svh"
   `include "test_interf_fs16_reset.svh"
   `include "test_interf_duty.svh"
+  `include "test_cal_clip.svh"
   `include "test_mode_switch.svh"
   `include "test_cal_phase_wrap_8way.svh"
   `include "test_cal_mu_midbatch_8way.svh"
@@ -151,7 +151,6 @@ package tic_tests_pkg;
       "cal_rollback_abort": test_cal_rollback_abort(env);
       "cal_offset_track": test_cal_offset_track(env);
       "cal_commit_held": test_cal_commit_held(env);
-      "cal_clip": test_cal_clip(env);
       "converge": test_converge(env);
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);
@@ -164,6 +163,7 @@ package tic_tests_pkg;
       "interf_slip": test_interf(env, name, INTERF_SLIP);
       "interf_fs16_reset": test_interf_fs16_reset(env);
       "interf_duty": test_interf_duty(env);
+      "cal_clip": test_cal_clip(env);
       "mode_switch": test_mode_switch(env);
       "cal_phase_wrap_8way": test_cal_phase_wrap_8way(env);
       "cal_mu_midbatch_8way": test_cal_mu_midbatch_8way(env);
