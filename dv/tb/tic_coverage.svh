@@ -32,7 +32,6 @@ class tic_coverage;
   // HOST SHADOWS
   logic [31:0] stage_shadow;
   logic [1:0] ram_shadow;
-  logic read_open;
   int unsigned read_setup;
   int seen_events[tic_scoreboard::EV_COUNT];
   int seen_states;
@@ -169,15 +168,10 @@ class tic_coverage;
     if (vif.presetn !== 1'b1) begin
       stage_shadow = '0;
       ram_shadow = '0;
-      read_open = 1'b0;
       return;
     end
-    if (vif.psel === 1'b1 && vif.penable !== 1'b1) begin
-      read_open  = 1'b1;
-      read_setup = cycle;
-    end
+    if (vif.psel === 1'b1 && vif.penable !== 1'b1) read_setup = cycle;
     if (!(vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1)) return;
-    read_open = 1'b0;
     if (vif.pslverr !== 1'b0) return;
 
     // writes
