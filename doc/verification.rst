@@ -571,8 +571,9 @@ branch point on each side of an ``if``, a ``case`` item and a conditional
 operator. Continuous assignments carry none, and expression and toggle
 coverage are not collected, so the line figure counts statement blocks.
 
-The counters cost CPU time in every top-level run, which we measured on the
-same seeds on a loaded machine:
+The counters cost CPU time in every top-level run, which we measured with
+the testbench built with and without them, the same seeds run side by side
+on a loaded machine:
 
 .. list-table::
    :header-rows: 1
@@ -580,22 +581,32 @@ same seeds on a loaded machine:
    * - Run
      - CPU time without coverage
      - CPU time with coverage
-   * - ``converge`` seed 706
-     - 21.9 s
-     - 25.3 s
    * - ``cal_depth`` seed 317
-     - 34.1 s
-     - 38.1 s
-   * - ``soak`` seed 127
-     - 3.6 s
-     - 4.3 s
-   * - ``capture`` seed 431
-     - 5.0 s
-     - 7.1 s
+     - 31.8 s
+     - 38.7 s
+   * - ``converge`` seed 706
+     - 19.1 s
+     - 23.1 s
+   * - ``interf_clip`` seed 809
+     - 44.2 s
+     - 49.5 s
+   * - ``irq`` seed 421
+     - 14.0 s
+     - 13.8 s
+   * - ``mode_switch`` seed 401
+     - 17.3 s
+     - 23.5 s
+   * - ``skew_limit`` seed 751
+     - 23.5 s
+     - 25.9 s
+   * - total
+     - 149.8 s
+     - 174.6 s
 
-That is 12 % to 20 % on the long runs, far less than a second simulation of
-the whole suite, so ``make test`` carries the counters and ``make coverage``
-adds only the merge (about a second).
+That is 17 % over these runs, far less than a second simulation of the
+whole suite, so ``make test`` carries the counters and ``make coverage``
+adds only the merge (about a second). The longest run stays near 40 s of
+CPU time, well inside the 600 s limit of a run.
 
 The suite of ``make test`` gives the following, with the exclusions below.
 

@@ -118,7 +118,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,504 of 2,504 lines, 798 of 798 branches, 68 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
-| CPU time of a top-level run with the coverage counters on | +12 % (cal_depth) to +20 % (soak) | not stated | the same seeds built with and without `COVERAGE` |
+| CPU time of six long top-level runs with the coverage counters on | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | `make lint`, `make elab` and `make test` on a clean clone, 8 cores, idle machine | lint 20 s, elab 33 s, test 271 s | about ten minutes | `make lint elab test` |
 | `.ci/run` on a clean clone, pinned to 2 cores, otherwise idle machine, 134 checks | 1712 s (lint 20 s, elab 32 s, test 895 s, mutants 762 s), 3212 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
 
