@@ -670,7 +670,8 @@ cases depend on commit points and buffer ports that the pins do not show, so
 they are concurrent cover properties of small modules that
 ``dv/tb/tic_cover_regs.sv``, ``tic_cover_ctrl.sv`` and
 ``tic_cover_capture.sv`` bind into the register file, core control and
-capture unit.
+capture unit. The binds connect internal signals of those units by name, so
+a rename there must be followed in the bind.
 
 .. list-table::
    :header-rows: 1
