@@ -111,6 +111,7 @@ package tic_tests_pkg;
   `include "test_interf_common.svh"
   `include "test_interf_fs16_reset.svh"
   `include "test_interf_duty.svh"
+  `include "test_cal_clip.svh"
   `include "test_mode_switch.svh"
   `include "test_cal_phase_wrap_8way.svh"
   `include "test_cal_mu_midbatch_8way.svh"
@@ -178,6 +179,7 @@ package tic_tests_pkg;
       "interf_slip": test_interf(env, name, INTERF_SLIP);
       "interf_fs16_reset": test_interf_fs16_reset(env);
       "interf_duty": test_interf_duty(env);
+      "cal_clip": test_cal_clip(env);
       "mode_switch": test_mode_switch(env);
       "cal_phase_wrap_8way": test_cal_phase_wrap_8way(env);
       "cal_mu_midbatch_8way": test_cal_mu_midbatch_8way(env);
