@@ -384,7 +384,10 @@ that a duty cycle may gate. The rules are in "Qualification and rejection" of
 the clock in which the framer latches the batch settings, and follows the
 register file while calibration is off, during a drain or while the hold is
 high. tic_qual latches them again at the guard start on its own input, and
-follows them directly while calibration is off or a hold is in force.
+follows them directly while calibration is off or a hold is in force. The
+tone and power tests of a sub-block use the values of its last beat, so the
+last sub-block of a period is tested with its own values although the next
+guard has started.
 tic_qual is built from tic_qual_flags (flag window and delay line),
 tic_qual_power (tone and power tests of a sub-block) and tic_qual_reject
 (batch-end rejects, with one tic_qual_spread per statistic that scans one
