@@ -391,7 +391,8 @@ guard has started.
 tic_qual is built from tic_qual_flags (flag window and delay line),
 tic_qual_power (tone and power tests of a sub-block) and tic_qual_reject
 (batch-end rejects, with one tic_qual_spread per statistic that scans one
-channel per clock), and it shares tic_batch_window with the estimators.
+channel per clock), and it shares tic_batch_window and tic_lane_fold with the
+estimators.
 
 .. list-table:: tic_qual
    :header-rows: 1

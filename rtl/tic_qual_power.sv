@@ -25,7 +25,6 @@ module tic_qual_power
     output logic                                  power_o
 );
 
-  localparam int HALF_LANES = NUM_LANES / 2;
   localparam int CH_HP_W = HP_W + 1;  // two lanes in 8-way mode
   localparam int CH_BB_W = BB_W + 1;
   localparam int SHIFTED_W = CH_HP_W + (1 << TONE_SHIFT_W) - 1;
@@ -64,23 +63,31 @@ module tic_qual_power
   ch_bb_t [NUM_CHANNELS-1:0] chan_bb_q;
   logic   [NUM_CHANNELS-1:0] active_q;
 
+  tic_lane_fold #(
+      .IN_W       (HP_W),
+      .OUT_W      (CH_HP_W),
+      .SIGN_EXTEND(1'b0)
+  ) u_hp_fold (
+      .clk_i     (clk_i),
+      .mode_i    (mode_i),
+      .lanes_i   (highpass_i),
+      .channels_o(chan_hp_q)
+  );
+
+  tic_lane_fold #(
+      .IN_W       (BB_W),
+      .OUT_W      (CH_BB_W),
+      .SIGN_EXTEND(1'b0)
+  ) u_bb_fold (
+      .clk_i     (clk_i),
+      .mode_i    (mode_i),
+      .lanes_i   (broadband_i),
+      .channels_o(chan_bb_q)
+  );
+
   always_ff @(posedge clk_i) begin
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (mode_i == MODE_8WAY) begin
-        if (chan % 2 == 0) begin
-          chan_hp_q[chan] <= CH_HP_W'(highpass_i[chan/2]) + CH_HP_W'(highpass_i[chan/2+HALF_LANES]);
-          chan_bb_q[chan] <= CH_BB_W'(broadband_i[chan/2]) +
-              CH_BB_W'(broadband_i[chan/2+HALF_LANES]);
-        end else begin
-          chan_hp_q[chan] <= '0;
-          chan_bb_q[chan] <= '0;
-        end
-        active_q[chan] <= (chan % 2 == 0);
-      end else begin
-        chan_hp_q[chan] <= CH_HP_W'(highpass_i[chan]);
-        chan_bb_q[chan] <= CH_BB_W'(broadband_i[chan]);
-        active_q[chan]  <= 1'b1;
-      end
+      active_q[chan] <= (mode_i != MODE_8WAY) || (chan % 2 == 0);
     end
   end
 
