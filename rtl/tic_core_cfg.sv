@@ -5,17 +5,19 @@ module tic_core_cfg
   import tic_pkg::*;
   import tic_qual_pkg::qual_cfg_t;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      regs_iso_i,     // register file in reset
-    input  qual_cfg_t qual_cfg_i,     // QUAL_* fields
-    input  nominal_t  nominal_i,      // NOMINAL fields
-    input  logic      guard_start_i,
-    input  logic      cal_en_i,       // applied calibration enable
-    input  logic      drain_i,
-    input  logic      hold_i,         // qualification hold
-    output qual_cfg_t qual_cfg_o,
-    output nominal_t  nominal_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       regs_iso_i,     // register file in reset
+    input  qual_cfg_t  qual_cfg_i,     // QUAL_* fields
+    input  nominal_t   nominal_i,      // NOMINAL fields
+    input  batch_cfg_t batch_cfg_i,    // BATCH, MU, LEAK and CONV fields
+    input  logic       guard_start_i,
+    input  logic       cal_en_i,       // applied calibration enable
+    input  logic       drain_i,
+    input  logic       hold_i,         // qualification hold
+    output qual_cfg_t  qual_cfg_o,
+    output nominal_t   nominal_o,
+    output batch_cfg_t batch_cfg_o     // to the framer
 );
 
   // QUALIFICATION SETTINGS
@@ -53,14 +55,30 @@ module tic_core_cfg
     end
   end
 
-  assign qual_cfg_o = qual_q;
-  assign nominal_o  = nominal_q;
+  // BATCH SETTINGS
+  // The framer latches these at a guard start without a register stage, so a write still takes
+  // the next guard. While the register file is isolated the last value before it is held.
+  batch_cfg_t batch_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      batch_cfg_q <= '0;
+    end else if (!regs_iso_i) begin
+      batch_cfg_q <= batch_cfg_i;
+    end
+  end
+
+  assign qual_cfg_o  = qual_q;
+  assign nominal_o   = nominal_q;
+  assign batch_cfg_o = regs_iso_i ? batch_cfg_q : batch_cfg_i;
 
   // CHECKS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
   `TIC_ASSERT(qual_held_in_batch, clk_i, rst_ni, !qual_take |=> $stable(qual_cfg_o))
   `TIC_ASSERT(nominal_held_in_iso, clk_i, rst_ni, regs_iso_i |=> $stable(nominal_o))
+  `TIC_ASSERT(batch_held_in_iso, clk_i, rst_ni, regs_iso_i && $past(regs_iso_i) |-> $stable
+                                                (batch_cfg_o))
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

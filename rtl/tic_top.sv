@@ -64,6 +64,7 @@ module tic_top
   // CONTROL
   applied_t requested;
   applied_t applied;
+  batch_cfg_t batch_cfg_req;  // as in the register file
   batch_cfg_t batch_cfg;
   nominal_t nominal;
   store_t overrides;
@@ -260,12 +261,14 @@ module tic_top
       .regs_iso_i   (regs_iso),
       .qual_cfg_i   (qual_cfg_req),
       .nominal_i    (nominal),
+      .batch_cfg_i  (batch_cfg_req),
       .guard_start_i(guard_start),
       .cal_en_i     (applied.cal_en),
       .drain_i      (drain),
       .hold_i       (qual_hold),
       .qual_cfg_o   (qual_cfg),
-      .nominal_o    (skew_nominal)
+      .nominal_o    (skew_nominal),
+      .batch_cfg_o  (batch_cfg)
   );
 
   // QUALIFICATION
@@ -552,7 +555,7 @@ module tic_top
       .irq_o      (irq_o),
       .core_iso_i (core_iso),
       .req_o      (requested),
-      .batch_cfg_o(batch_cfg),
+      .batch_cfg_o(batch_cfg_req),
       .qual_cfg_o (qual_cfg_req),
       .nominal_o  (nominal),
       .ovr_o      (overrides),
