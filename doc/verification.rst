@@ -546,8 +546,11 @@ Coverage
 ``make test`` builds the top-level testbench with Verilator's line, branch
 and user coverage (``COVERAGE=0`` turns it off), and every run writes its own
 data file to ``build/tb/coverage``. ``make coverage`` merges the data of the
-runs of the last ``make test`` with ``scripts/coverage.py``. It fails when a
-run left no data, which is the case for a run that ended on ``$fatal``. It
+runs of the last ``make test`` with ``scripts/coverage.py``. A run that ends
+on ``$fatal``, a known issue included, still writes its data through an exit
+callback (``dv/tb/tic_coverage_exit.sv``), so its stimulus counts. A run
+killed at its time limit or by a crash leaves none, and ``make coverage``
+then fails and names it. It
 prints lines and branches per RTL file and in total, the largest holes
 (``--uncovered`` lists every one) and every cover point that was never hit,
 and writes the merged data and annotated sources next to the run data. It

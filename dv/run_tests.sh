@@ -8,7 +8,7 @@ JOBS="${JOBS:-8}"
 TIMEOUT="${TIMEOUT:-600}"
 WALL_TIMEOUT="${WALL_TIMEOUT:-3600}"
 # COVERAGE=1 builds with line, branch and cover point counters, and each run writes its own data
-# file to coverage/ in the build folder for make coverage.
+# file to coverage/ in the build folder for make coverage, also when it fails.
 COVERAGE="${COVERAGE:-0}"
 
 # TESTS AND SEEDS
@@ -97,7 +97,7 @@ build_start=$(date +%s)
 
 coverage_options=()
 if [[ ${COVERAGE} == 1 ]]; then
-  coverage_options=(--coverage-line --coverage-user)
+  coverage_options=(--coverage-line --coverage-user dv/tb/tic_coverage_exit.sv)
   mkdir -p "${BUILD}/coverage"
   printf '%s\n' "${TESTS[@]}" > "${BUILD}/coverage/runs.txt"
 fi
