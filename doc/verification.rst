@@ -118,6 +118,12 @@ Top-level tests
        later than in 16-way mode, are computed by hand in the test and checked
        against the model's prediction, which the scoreboard compares with the
        framer. The retried batch returns the state.
+   * - ``cal_qual_latch``
+     - ``QUAL_FLOOR`` written far above a quiet tone's power in the middle of
+       a batch that took the floor off at its guard start. The batch's last
+       sub-block must pass, the next guard's first sub-block raises the power
+       abort at the clock computed in the test, and the floor written back to
+       0 ends the hold.
    * - ``cal_offset_track``
      - a tone at fs/16 of 0.5 % of full scale in track passes the tone test
        and is rejected by ``QUAL_SPREAD.OFFSET_TRACK``, the offsets keep their

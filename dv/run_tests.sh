@@ -40,6 +40,7 @@ TESTS=(
   "cal_hold 373"
   "cal_hold_restart 391"
   "cal_hold_8way 397"
+  "cal_qual_latch 393"
   "cal_rollback_abort 379"
   "cal_offset_track 383"
   "cal_commit_held 389"

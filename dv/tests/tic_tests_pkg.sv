@@ -101,6 +101,7 @@ package tic_tests_pkg;
   `include "test_cal_hold.svh"
   `include "test_cal_hold_restart.svh"
   `include "test_cal_hold_8way.svh"
+  `include "test_cal_qual_latch.svh"
   `include "test_cal_rollback_abort.svh"
   `include "test_cal_offset_track.svh"
   `include "test_cal_commit_held.svh"
@@ -152,6 +153,7 @@ package tic_tests_pkg;
       "cal_hold": test_cal_hold(env);
       "cal_hold_restart": test_cal_hold_restart(env);
       "cal_hold_8way": test_cal_hold_8way(env);
+      "cal_qual_latch": test_cal_qual_latch(env);
       "cal_rollback_abort": test_cal_rollback_abort(env);
       "cal_offset_track": test_cal_offset_track(env);
       "cal_commit_held": test_cal_commit_held(env);
