@@ -47,8 +47,8 @@ module tic_qual
   localparam int TAG_DIRTY = 2;
   localparam int SUBBLOCK_W = SUBBLOCK_LOG2;
 
-  localparam cause_mask_t BATCH_CAUSES = '1;
-  localparam cause_mask_t SAMPLE_CAUSES = BATCH_CAUSES &
+  // causes other than the sub-block tests
+  localparam cause_mask_t SAMPLE_CAUSES =
       ~(cause_mask_t'(1) << CAUSE_TONE) & ~(cause_mask_t'(1) << CAUSE_POWER);
 
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -369,30 +369,42 @@ module tic_qual
   logic verdict_valid;
   logic verdict_tone;
   logic verdict_power;
-  logic sub_dirty_q;
-  logic sub_dirty_d;
+  logic block_dirty_q;  // event in the sub-block in progress
+  logic block_dirty_d;
+  logic next_dirty_q;  // event since the last sub-block ended
   mode_e snap_mode_q;
   logic snap_valid_q;
   logic [TAG_W-2:0] snap_tag_q;
+  logic [TONE_FRACTION_W-1:0] snap_tone_fraction_q;
+  logic [TONE_SHIFT_W-1:0] snap_tone_shift_q;
+  logic [POWER_FLOOR_W-1:0] snap_power_floor_q;
 
+  // The test settings go with the snapshot, because the next guard can start before the test
+  // of the sub-block that ended the period.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_valid_q <= 1'b0;
-      snap_mode_q  <= MODE_16WAY;
-      snap_tag_q   <= '0;
+      snap_mode_q <= MODE_16WAY;
+      snap_tag_q <= '0;
+      snap_tone_fraction_q <= '0;
+      snap_tone_shift_q <= '0;
+      snap_power_floor_q <= '0;
     end else begin
       snap_valid_q <= sub_last_3;
       if (sub_last_3) begin
         snap_mode_q <= side_3_q.mode;
         snap_tag_q[TAG_IN_BATCH] <= accum_3;
         snap_tag_q[TAG_BATCH_LAST] <= accum_3 && side_3_q.batch_last;
+        snap_tone_fraction_q <= cfg_q.tone_fraction;
+        snap_tone_shift_q <= cfg_q.tone_shift;
+        snap_power_floor_q <= cfg_q.power_floor;
       end
     end
   end
 
   // The sample events of the sub-block's last beat are known with the snapshot, so its dirty
   // flag joins the tag there.
-  assign power_tag = {sub_dirty_d, snap_tag_q};
+  assign power_tag = {block_dirty_d, snap_tag_q};
 
   tic_qual_power u_power (
       .clk_i          (clk_i),
@@ -402,9 +414,9 @@ module tic_qual
       .tag_i          (power_tag),
       .highpass_i     (hp_snap_q),
       .broadband_i    (bb_snap_q),
-      .tone_fraction_i(cfg_q.tone_fraction),
-      .tone_shift_i   (cfg_q.tone_shift),
-      .power_floor_i  (cfg_q.power_floor),
+      .tone_fraction_i(snap_tone_fraction_q),
+      .tone_shift_i   (snap_tone_shift_q),
+      .power_floor_i  (snap_power_floor_q),
       .valid_o        (verdict_valid),
       .tag_o          (verdict_tag),
       .tone_o         (verdict_tone),
@@ -488,44 +500,51 @@ module tic_qual
   end
 
   assign sample_dirty = ((events & SAMPLE_CAUSES) != '0) || sub_clip_hit || sub_impulse_hit;
-  assign sub_dirty_d  = sub_dirty_q || sample_dirty;
 
   // HOLD AND ABORT
   // A hold ends with the verdict of a clean sub-block, and only while the sub-block that
   // follows it has no event yet.
+  logic any_event;
   logic abort_d;
   logic hold_d;
   logic release_hold;
   cause_mask_t cause_d;
 
   assign release_hold = verdict_valid && !verdict_tag[TAG_DIRTY] && !verdict_tone &&
-      !verdict_power && !sub_dirty_q && !sample_dirty;
-  assign abort_d = calibrating && !hold_q && ((events & BATCH_CAUSES) != '0);
+      !verdict_power && !next_dirty_q && !sample_dirty;
+  assign any_event = events != '0;
+  assign abort_d = calibrating && !hold_q && any_event;
 
   always_comb begin
-    cause_d = abort_d ? (events & BATCH_CAUSES) : '0;
+    cause_d = abort_d ? events : '0;
 
     hold_d  = hold_q;
     if (!calibrating) begin
       hold_d = 1'b0;
-    end else if ((events & BATCH_CAUSES) != '0) begin
+    end else if (any_event) begin
       hold_d = 1'b1;
     end else if (release_hold) begin
       hold_d = 1'b0;
     end
   end
 
+  // A restart drops the partial sub-block with its events, but the hold release still sees
+  // every event since the last sub-block ended.
+  assign block_dirty_d = (!sub_start_4_q && block_dirty_q) || sample_dirty;
+
   logic abort_q;
   cause_mask_t cause_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sub_dirty_q <= 1'b0;
+      block_dirty_q <= 1'b0;
+      next_dirty_q <= 1'b0;
       hold_q <= 1'b0;
       abort_q <= 1'b0;
       cause_q <= '0;
     end else begin
-      sub_dirty_q <= sub_last_4_q ? 1'b0 : sub_dirty_d;
+      block_dirty_q <= sub_last_4_q ? 1'b0 : block_dirty_d;
+      next_dirty_q <= sub_last_4_q ? 1'b0 : next_dirty_q || sample_dirty;
       hold_q <= hold_d;
       abort_q <= abort_d;
       cause_q <= cause_d;
@@ -611,7 +630,7 @@ module tic_qual
   // ASSERTIONS
   `TIC_ASSERT(abort_raises_hold, clk_i, rst_ni, abort_o |-> hold_o)
   `TIC_ASSERT(abort_only_at_onset, clk_i, rst_ni, abort_o |-> !$past(hold_o))
-  `TIC_ASSERT(abort_has_cause, clk_i, rst_ni, abort_o == ((cause_o & BATCH_CAUSES) != '0))
+  `TIC_ASSERT(abort_has_cause, clk_i, rst_ni, abort_o == (cause_o != '0))
   `TIC_ASSERT(hold_ends_at_verdict, clk_i, rst_ni, $fell(hold_o) |-> $past
                                                    (verdict_valid || !calibrating))
   `TIC_ASSERT(no_hold_when_off, clk_i, rst_ni, !calibrating |=> !hold_o)

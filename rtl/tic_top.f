@@ -26,6 +26,7 @@ rtl/tic_qual_spread.sv
 rtl/tic_qual_reject.sv
 rtl/tic_qual.sv
 rtl/tic_batch_window.sv
+rtl/tic_lane_fold.sv
 rtl/tic_gain_est.sv
 rtl/tic_off_est.sv
 rtl/tic_skew_est_seq.sv
@@ -36,4 +37,6 @@ rtl/tic_lms.sv
 rtl/tic_capture.sv
 rtl/tic_reg_file.sv
 rtl/tic_core_ctrl.sv
+rtl/tic_core_cfg.sv
+rtl/tic_batch_align.sv
 rtl/tic_top.sv
