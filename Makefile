@@ -130,3 +130,30 @@ synth-unit-%:
 	$(SYNTH_LIMIT) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
 	  WORK_HOME=$(CURDIR)/build/synth/$* RUN_SCRIPT=$(CURDIR)/syn/units/report.tcl \
 	  RUN_LOG_NAME_STEM=unit_timing run >> build/synth/$*/flow.log 2>&1
+
+# LAYOUT
+# make pnr-unit-<unit> takes one unit through the OpenROAD flow to a routed block, with the
+# config and SDC of the unit runs, then times it at both corners and writes
+# build/pnr/<unit>/summary.txt. One layout at a time, two threads, 8 GB of address space.
+PNR_UNITS  := tic_core_ctrl tic_ingest tic_off_est tic_reg_file tic_lms tic_skew_est tic_div
+PNR_CORES  ?= 2
+PNR_LIMIT  := prlimit --as=8000000000
+PNR_FLOW    = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
+  WORK_HOME=$(CURDIR)/build/pnr/$* NUM_CORES=$(PNR_CORES) UNIT_TIMED_RESET=1
+
+.PHONY: pnr
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) pnr-unit-$$unit || status=1; done; \
+	exit $$status
+
+# The summary is written even when the flow stops, and then names what is missing.
+pnr-unit-%:
+	rm -rf build/pnr/$*
+	mkdir -p build/pnr/$*
+	status=0; \
+	$(PNR_LIMIT) $(PNR_FLOW) finish > build/pnr/$*/flow.log 2>&1 && \
+	$(PNR_LIMIT) $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl \
+	  RUN_LOG_NAME_STEM=pnr_corners run >> build/pnr/$*/flow.log 2>&1 || status=1; \
+	python3 syn/pnr/summary.py build/pnr/$* $* build/pnr/$*/summary.txt || status=1; \
+	exit $$status

@@ -30,9 +30,14 @@ if {[info exists ::env(UNIT_FLOP_INPUTS)] && $::env(UNIT_FLOP_INPUTS) ne ""} {
 }
 
 # ASYNCHRONOUS INPUTS
-# Resets are not buffered before placement, and the interference flag enters through a
-# synchronizer, so neither is timed.
-set untimed [get_ports -quiet {rst_ni ext_interf_i}]
+# The interference flag enters through a synchronizer and is never timed. A unit's reset comes
+# from a reset synchronizer flop in the parent, and its release is timed (recovery and removal)
+# in a layout, which builds the reset tree. Synthesis runs leave it untimed, because the reset
+# net is not buffered before placement.
+set untimed [get_ports -quiet ext_interf_i]
+if {![info exists ::env(UNIT_TIMED_RESET)] || $::env(UNIT_TIMED_RESET) eq ""} {
+  lappend untimed {*}[get_ports -quiet rst_ni]
+}
 if {[llength $untimed] > 0} {
   set_false_path -from $untimed
 }
