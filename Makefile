@@ -139,12 +139,13 @@ PNR_UNITS  := tic_core_ctrl tic_ingest tic_off_est tic_reg_file tic_lms tic_skew
 PNR_CORES  ?= 2
 PNR_LIMIT  := prlimit --as=8000000000
 PNR_FLOW    = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
-  WORK_HOME=$(CURDIR)/build/pnr/$* NUM_CORES=$(PNR_CORES) UNIT_TIMED_RESET=1
+  WORK_HOME=$(CURDIR)/build/pnr/$* NUM_CORES=$(PNR_CORES) UNIT_LAYOUT=1
 
 .PHONY: pnr
 pnr:
 	status=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) pnr-unit-$$unit || status=1; done; \
+	grep -H "^result" $(foreach unit,$(PNR_UNITS),build/pnr/$(unit)/summary.txt); \
 	exit $$status
 
 # The summary is written even when the flow stops, and then names what is missing.
