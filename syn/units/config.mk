@@ -49,3 +49,8 @@ export MACRO_PLACE_HALO = 2 2
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+
+# LAYOUT
+# Hold is repaired on global route parasitics, and the extracted wires after detailed routing
+# moved a flop-to-flop path of tic_ingest by a few ps at BC, so repairs keep 20 ps of hold margin.
+export HOLD_SLACK_MARGIN = 20
