@@ -336,9 +336,11 @@ Layout
 ------
 
 At 2.14 million cells the core is far past the 40,000 cells up to which a
-block is laid out whole, so the release layout is unit by unit, from the one
-config and SDC of ``syn/config.mk`` and ``syn/constraint.sdc``. No place and
-route has been run.
+block is laid out whole, so the release layout is unit by unit. Every unit
+is laid out with the config and SDC of the unit runs below
+(``syn/units/config.mk`` and ``syn/units/constraint.sdc``), so a layout
+reads the same sources and gets the same port budgets and corners as a unit
+synthesis.
 
 - Every shared filter and stage of the skew corrector is laid out once as a
   block of its own and placed 16 or 32 times. The largest, the D filter on
@@ -349,8 +351,104 @@ route has been run.
   reduced sizes.
 - The other units are laid out whole, and the top joins the blocks.
 
-The per-unit layouts need the port budgets of the unit constraints, which
-the block timing above already uses.
+Flow
+~~~~
+
+``make pnr-unit-<unit>`` runs the stock OpenROAD flow on one unit from
+synthesis to the final step, in ``build/pnr/<unit>``:
+
+- The floorplan is sized for 40 % utilization, placement density is 0.55
+  and the flow places the pins. The only macro is the RAM, with a 2 um halo.
+- Clock tree synthesis and global routing each repair setup and hold, and
+  the hold repair keeps 20 ps of margin (``HOLD_SLACK_MARGIN``). Without
+  it, tic_ingest failed hold by 1.6 ps at BC after routing, from
+  ``in_phase_q[114]`` to ``mid_phase_q[114]``, because the repair works on
+  global route parasitics, which differ from the extracted wires by a few
+  ps.
+- The final step extracts the routed wires with OpenRCX.
+  ``syn/pnr/corners.tcl`` then loads the final database with these
+  parasitics and a propagated clock, and reports the worst setup and hold
+  path at WC and at BC, the signal nets that have two or more pins and no
+  wire, and the slew and capacitance violations.
+- ``syn/pnr/summary.py`` writes ``build/pnr/<unit>/summary.txt`` from that
+  report, the detailed route log (violations after the last iteration), the
+  final report (utilization) and the elapsed time that ends every step log.
+
+The target fails when a figure is missing, a net is open, the router leaves
+a violation, or a setup or hold slack is negative at either corner.
+``make pnr`` runs every unit of ``PNR_UNITS`` one after the other and fails
+when any of them fails. Each run uses two threads and is held to 8 GB of
+address space with ``prlimit``.
+
+The target sets ``UNIT_LAYOUT``, which changes two things in the SDC:
+
+- The port delays are taken from the clock pin of one flop of the unit
+  (``-reference_pin``) instead of the ideal clock edge. A port then starts
+  and ends at a parent flop with the same insertion delay as the unit's own
+  flops, at each corner. With the ideal edge, the tree's insertion delay
+  exceeds the 104 ps minimum input delay. The first tic_ingest run stopped
+  in clock tree synthesis, where the resizer had put 1,443 hold buffers on
+  registered inputs, reached its buffer limit, and still failed hold by
+  16 ps.
+- ``rst_ni`` is timed as a data input, which adds recovery and removal
+  checks at every flop with an asynchronous reset. A unit's reset comes
+  from a reset synchronizer flop in tic_top, and the flow builds the reset
+  tree. Synthesis runs still leave the reset untimed.
+
+Every other input has 625 ps maximum and 104 ps minimum delay, every output
+625 ps and 0 ps, and ``ext_interf_i`` stays a false path.
+
+Results
+~~~~~~~
+
+Every figure below is from ``build/pnr/<unit>/summary.txt`` of one run
+of ``make pnr-unit-<unit>``, on a machine shared with simulation runs (load
+average near 20 on 8 cores). Slack is in ps after routing, with extracted
+parasitics. Cells after layout count the clock, hold, reset and I/O buffers
+and the tie cells, but not fillers and taps. Utilization is of the core
+area. Wall time is the sum of the flow steps.
+
+.. list-table:: Unit layouts, ``make pnr-unit-<unit>``
+   :header-rows: 1
+
+   * - Unit
+     - Cells, synthesis
+     - Cells, layout
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Open nets
+     - DRC
+     - Wall time
+     - Result
+   * - tic_core_ctrl
+     - 1,206
+     - 1,805
+     - 51 %
+     - 337.1
+     - 72.6
+     - 603.3
+     - 18.1
+     - 0
+     - 0
+     - 9 min
+     - PASS
+
+In tic_core_ctrl the worst setup path runs from ``regs_iso_i`` to
+``applied_o``, an input-to-output path that spends 1,250 ps of the period in
+the two port budgets. The worst hold at BC is flop to flop
+(``outcome_rejected_q`` to the flop of ``accept_o``), and at WC it is the
+removal check of ``applied_q[37]`` from ``rst_ni``. The run peaked at
+1.3 GB. Detailed routing takes most of the wall time.
+
+tic_ingest has been laid out only without the hold margin, in a run
+that failed hold at BC as described above.
+
+The other units of ``PNR_UNITS`` (tic_off_est, tic_reg_file, tic_lms,
+tic_skew_est and tic_div) have not been run, and neither has ``make pnr``
+as a whole.
 
 Unit runs
 ---------
