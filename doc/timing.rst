@@ -435,6 +435,18 @@ area. Wall time is the sum of the flow steps.
      - 0
      - 9 min
      - PASS
+   * - tic_ingest
+     - 4,024
+     - 8,135
+     - 55 %
+     - 832.3
+     - 62.2
+     - 1146.1
+     - 14.3
+     - 0
+     - 0
+     - 39 min
+     - PASS
 
 In tic_core_ctrl the worst setup path runs from ``regs_iso_i`` to
 ``applied_o``, an input-to-output path that spends 1,250 ps of the period in
@@ -443,12 +455,16 @@ the two port budgets. The worst hold at BC is flop to flop
 removal check of ``applied_q[37]`` from ``rst_ni``. The run peaked at
 1.3 GB. Detailed routing takes most of the wall time.
 
-tic_ingest has been laid out only without the hold margin, in a run
-that failed hold at BC as described above.
+In tic_ingest the worst setup path runs from ``cal_en_i`` into
+``u_framer.linger_q[0]``, and the worst hold at both corners is the
+flop-to-flop step from ``in_phase_q[25]`` to ``mid_phase_q[25]``. The 20 ps
+hold margin cost 1,338 hold buffers, most of them in clock tree synthesis,
+so the unit grew from 6,818 cells in the run without margin to 8,135. The
+run peaked at 2.6 GB.
 
 The other units of ``PNR_UNITS`` (tic_off_est, tic_reg_file, tic_lms,
-tic_skew_est and tic_div) have not been run, and neither has ``make pnr``
-as a whole.
+tic_skew_est and tic_div) have not been laid out, and ``make pnr`` has not
+been run as a whole.
 
 Unit runs
 ---------

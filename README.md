@@ -118,6 +118,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +337 and +72.6 ps at WC, +603 and +18.1 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
+| Layout of tic_ingest at 2083 ps, same figures | 0, 0, +832 and +62.2 ps at WC, +1146 and +14.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
 | `make lint`, `make elab` and `make test` on a clean clone, 8 cores, idle machine | lint 20 s, elab 33 s, test 271 s | about ten minutes | `make lint elab test` |
 | `.ci/run` on a clean clone, pinned to 2 cores, otherwise idle machine, 134 checks | 1712 s (lint 20 s, elab 32 s, test 895 s, mutants 762 s), 3212 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
 
@@ -135,8 +136,8 @@ uninitialized variables start from random values drawn from the test's seed.
   reset synchronizers fail before the reset tree is built. The cell count
   was taken before tic_capture was instantiated. At this size the layout is
   unit by unit from one config and SDC. Of the units listed for layout only
-  tic_core_ctrl has been laid out with the release settings, and
-  `make pnr` has not been run as a whole.
+  tic_core_ctrl and tic_ingest have been laid out, and `make pnr` has not
+  been run as a whole.
 - `make formal` is not run in CI. On a loaded machine the bank-equals-store
   proof alone took about 34 minutes, and it is bounded at 60 clocks on lanes
   0 and 15 only; simulation checks all lanes.
