@@ -44,7 +44,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+
+# LAYOUT
+# Hold is repaired on global route parasitics, and the extracted wires after detailed routing
+# moved a flop-to-flop path of tic_ingest by a few ps at BC, so repairs keep 20 ps of hold margin.
+export HOLD_SLACK_MARGIN = 20
