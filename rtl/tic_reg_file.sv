@@ -536,6 +536,35 @@ module tic_reg_file
     end
   end
 
+  // OVERRIDES TOWARD THE CORE
+  // The core loads OVR_* in the clock after its commit point, so it sees the table one clock
+  // late. A write changes one entry per clock, and that entry's old value is kept for a clock.
+  logic        ovr_written_q;
+  chan_t       ovr_chan_q;
+  chan_param_t ovr_old_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovr_written_q <= 1'b0;
+      ovr_chan_q    <= '0;
+      ovr_old_q     <= neutral_chan_param();
+    end else begin
+      ovr_written_q <= write_q && (page_q == PAGE_OVR_GAIN || page_q == PAGE_OVR_OFFSET
+                                   || page_q == PAGE_OVR_SKEW);
+      if (write_q) begin
+        ovr_chan_q <= chan_q;
+        ovr_old_q  <= ovr_q[chan_q];
+      end
+    end
+  end
+
+  always_comb begin
+    ovr_o = ovr_q;
+    if (ovr_written_q) begin
+      ovr_o[ovr_chan_q] = ovr_old_q;
+    end
+  end
+
   // CORE EVENTS
   core_events_t events;
 
@@ -641,11 +670,10 @@ module tic_reg_file
     batch_cfg_o.conv_thresh = conv_q[15:0];
   end
 
-  assign ovr_o = ovr_q;
-  assign nominal_o = nominal_t'(nominal_q);
+  assign nominal_o  = nominal_t'(nominal_q);
   assign cap_ctrl_o = tic_capture_pkg::cap_ctrl_t'(cap_ctrl_q[$bits(cap_ctrl_o)-1:0]);
   assign cap_read_o = cap_read_q;
-  assign cap_sel_o = tic_capture_pkg::cap_sel_t'(cap_addr_q[$bits(cap_sel_o)-1:0]);
+  assign cap_sel_o  = tic_capture_pkg::cap_sel_t'(cap_addr_q[$bits(cap_sel_o)-1:0]);
 
   // ASSERTIONS
   // disable iff reads the asynchronous reset as a plain signal

@@ -665,20 +665,31 @@ module tb_regs;
     write_reg(12'h300, 32'h0);
     write_reg(12'h308, 32'h0);
 
-    // coefficient fields read back sign-extended and ignore bits above the field
+    // coefficient fields read back sign-extended and ignore bits above the field, and ovr_o
+    // shows a write one clock after the table
     for (int m = 0; m < 16; m++) begin
+      store_t ovr_old;
+      ovr_old = ovr;
       value = $urandom();
       write_reg(addr_t'(32'h100 + 4 * m), value);
-      expect_reg(addr_t'(32'h100 + 4 * m), sext(value, GAIN_W), "OVR_GAIN sign extension");
+      check(ovr == ovr_old, "OVR_GAIN on ovr_o one clock late");
+      @(negedge clk);
       check(ovr[m].gain == gain_t'(value), "OVR_GAIN on ovr_o");
+      expect_reg(addr_t'(32'h100 + 4 * m), sext(value, GAIN_W), "OVR_GAIN sign extension");
+      ovr_old = ovr;
       value = $urandom();
       write_reg(addr_t'(32'h140 + 4 * m), value);
-      expect_reg(addr_t'(32'h140 + 4 * m), sext(value, OFFSET_W), "OVR_OFFSET sign extension");
+      check(ovr == ovr_old, "OVR_OFFSET on ovr_o one clock late");
+      @(negedge clk);
       check(ovr[m].offset == offset_t'(value), "OVR_OFFSET on ovr_o");
+      expect_reg(addr_t'(32'h140 + 4 * m), sext(value, OFFSET_W), "OVR_OFFSET sign extension");
+      ovr_old = ovr;
       value = $urandom();
       write_reg(addr_t'(32'h180 + 4 * m), value);
-      expect_reg(addr_t'(32'h180 + 4 * m), sext(value, SKEW_W), "OVR_SKEW sign extension");
+      check(ovr == ovr_old, "OVR_SKEW on ovr_o one clock late");
+      @(negedge clk);
       check(ovr[m].skew == skew_t'(value), "OVR_SKEW on ovr_o");
+      expect_reg(addr_t'(32'h180 + 4 * m), sext(value, SKEW_W), "OVR_SKEW sign extension");
     end
     write_reg(12'h040, 32'hFFFC_0000 | 32'd60000);
     expect_reg(12'h040, 32'd60000, "GAIN_MIN upper bits ignored");
