@@ -211,9 +211,11 @@ module tic_core_ctrl
   assign rollback_request_d = (rollback_request_q && !commit_point) || host_rollback;
 
   // An abort under ROLLBACK_AUTO rolls back like a host rollback. A rollback that replaces a
-  // rejected update meanwhile, or in the abort's own clock, serves it as well.
+  // rejected update meanwhile, or in the abort's own clock, serves it as well, and so does a
+  // host rollback taken at a commit point in the abort's clock.
   assign abort_request_d = (abort_request_q && !commit_point && !auto_rollback) ||
-      (abort_hit && applied_o.rollback_auto && !auto_rollback);
+      (abort_hit && applied_o.rollback_auto && !auto_rollback &&
+       !(commit_point && rollback_request_q));
 
   always_comb begin
     active_d = active_q;
