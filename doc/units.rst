@@ -286,7 +286,7 @@ that every value written into the store lies within the applied bounds.
    * - ``ovr_o``
      - out
      - ``store_t``
-     - override values
+     - override values, a write showing one clock after its access clock
    * - ``cmd_o``
      - out
      - ``host_cmd_t``
@@ -314,7 +314,7 @@ that every value written into the store lies within the applied bounds.
    * - ``cal_state_o``, ``coef_ok_o``
      - out (core)
      - ``cal_state_e``, logic
-     - calibration state, coefficient fitness
+     - calibration state of the next clock (for tic_qual), coefficient fitness
    * - ``guard_start_i``
      - in (core)
      - logic
