@@ -5,7 +5,8 @@ FILE_LIST := rtl/tic_top.f
 BUILD     := build/top
 WAIVERS   := syn/verilator_waivers.vlt
 
-.PHONY: lint lint-verilator lint-slang elab test test-units test-top spur calmodel converge filters mutants synth clean
+.PHONY: lint lint-verilator lint-slang elab test test-units test-top coverage spur calmodel converge \
+  filters mutants synth clean
 
 # LINT
 lint: lint-verilator lint-slang lint-format
@@ -53,6 +54,15 @@ test-units:
 
 test-top:
 	dv/run_tests.sh
+
+# COVERAGE
+# The top-level tests are built with line, branch and cover point counters unless COVERAGE=0 is
+# given, which costs about a fifth of their run time. make coverage merges the data of the last
+# make test and fails when a run left none.
+test test-top: export COVERAGE ?= 1
+
+coverage:
+	python3 scripts/coverage.py --build build/tb
 
 # Float and bit-accurate spur sweep of the skew cascade
 spur:
@@ -115,7 +125,8 @@ clean:
 # Every unit synthesized as its own top at the slow corner, then timed with OpenSTA on the
 # netlist. Three runs at a time, results in build/synth/<unit>, timing in doc/timing.rst.
 SYNTH_UNITS := tic_gocorr tic_coef tic_ingest tic_reg_file tic_core_ctrl tic_qual tic_div \
-  tic_gain_est tic_off_est tic_skew_est tic_lms tic_capture skew_filter_d skew_stage_4
+  tic_gain_est tic_off_est tic_skew_est tic_lms tic_capture skew_filter_d skew_stage_4 \
+  tic_core_cfg tic_batch_align
 
 .PHONY: synth-units
 synth-units:

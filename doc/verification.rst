@@ -256,6 +256,23 @@ Top-level tests
        starts nothing and a phase glitch in an accumulated clock starts a
        capture with ``SOURCE`` slip, whose word 0 is the fourth beat after the
        glitched one
+   * - ``capture_collide``
+     - ``CAP_DATA`` reads against history records, clock by clock, with the
+       swap clock found from the first output beat of its epoch (50 clocks
+       later). A read of the record being written, of each of its four
+       words, with the first take clock from two clocks before the record to
+       two after it, and a read of another record at the same offsets. Each
+       completes in ``p + 6``, or in ``t + 8`` when it meets the record, with
+       the previous word before the record and the whole new record after
+       it. ``HIST_NEXT`` and ``HIST_FULL`` are read with their setup in every
+       clock from ``t + 1`` to ``t + 6`` over alternate swaps. Raw, corrected
+       and ``RAM = 3`` reads during a record complete in ``p + 6``.
+       ``HISTORY`` turned off and on by a ``CAP_CTRL`` write whose access
+       clock is ``t - 1`` or ``t``, with a history read behind it. A host
+       trigger in the swap clock with a history read and a raw read behind
+       it, a swap while a raw read waits for a fill, and, with calibration at
+       depth 2^12, an abort trigger placed one clock after an update's swap
+       while a history read waits for its record
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
        every four batch periods (one more for each rejected update), track,
@@ -279,6 +296,22 @@ Top-level tests
      - with ``ROLLBACK_AUTO`` and every update rejected by
        ``QUAL_SPREAD.GAIN``, an interference abort in the clock in which an
        update is done gives one rollback and one swap
+   * - ``clip_count_in_hold``
+     - with ``QUAL_CLIP.LIMIT`` at 8, two rounds of four clips in a batch and
+       an interference abort, the second with four more clips in the clean
+       sub-block after the disturbed one. No beat is accumulated in the hold,
+       so in both rounds the hold must fall within 522 clocks of the disturbed
+       beat leaving gocorr.
+   * - ``clip_after_hold``
+     - with ``QUAL_CLIP.LIMIT`` at 16, fifteen clips in a batch and an
+       interference abort. One more clip falls on a beat between the fall of
+       the hold and the next guard, which is not accumulated, so no abort
+       follows.
+   * - ``held_mode_change_gated``
+     - an interference abort early in a sub-block and a change to 8-way mode
+       written after the estimator clock has stopped in the hold. When the
+       gate reopens at the next guard, no estimator accumulates a beat before
+       the batch starts, which the assertions of tic_gain_est check.
 
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``
@@ -298,6 +331,13 @@ Top-level tests
        qualified bits of the 13 beats around each impulse and the beat after
        it are clear, every other beat is qualified in track, and neither
        ``ABORT`` nor ``HOLD`` is raised.
+   * - ``cal_clip``
+     - with ``QUAL_CLIP.LIMIT = 4`` and the impulse test off, five codes at
+       full scale in one accumulated beat abort the batch with
+       ``CNT_ABORT_CLIP`` alone, ``CNT_CLIP`` counts five, and the abort
+       trigger captures with ``SOURCE`` abort. After the hold, phase steps in
+       two batches in a row each abort by slip, the second dropping the skew
+       estimator's reference, and calibration is then turned off in hold.
 
 Interference scenarios
 ----------------------
@@ -457,11 +497,12 @@ period turns that period active at once.
 Calibration soak
 ----------------
 
-``soak_cal`` runs 150,000 clocks after the reset commit, which takes about
-half a minute, and ``+SOAK_CLOCKS=n`` sets another length. Longer runs on many
-seeds are made by calling the testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO``
-leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a run can look past the
-known issue of automatic rollbacks.
+``soak_cal`` runs 100,000 clocks after the reset commit, which takes about
+15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds,
+each of which shows one design case of its known issue within that length.
+Longer runs on many seeds are made by calling the testbench binary directly.
+``+SOAK_NO_ROLLBACK_AUTO`` leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a
+run can look past the known issue of automatic rollbacks.
 
 The converter carries a tone of half full scale, whose own highpass reaches
 0.3 of full scale and 37 % of its power. The random ``QUAL_IMPULSE`` and
@@ -674,3 +715,190 @@ four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
 these. A proof fails when any of its tasks errors, times out or ends
 undecided. The target is not part of CI, because ``coef_build`` alone takes
 more than 20 minutes of solver time for lane 0.
+
+Coverage
+--------
+
+``make test`` builds the top-level testbench with Verilator's line, branch
+and user coverage (``COVERAGE=0`` turns it off), and every run writes its own
+data file to ``build/tb/coverage``. ``make coverage`` merges the data of the
+runs of the last ``make test`` with ``scripts/coverage.py``. It fails when a
+run left no data, which is the case for a run that ended on ``$fatal``. It
+prints lines and branches per RTL file and in total, the largest holes
+(``--uncovered`` lists every one) and every cover point that was never hit,
+and writes the merged data and annotated sources next to the run data. It
+passes when all of the following hold:
+
+* at least 90 % of the lines and 90 % of the branches of ``rtl/`` are hit,
+  each counted over the whole design after exclusions,
+* every exclusion matches at least one line,
+* every cover point of the test plan below and of the RTL is hit.
+
+We count a point of a module once per source position, merged over every
+instance and parameter set, so a branch on a parameter counts as hit when
+any instance takes each side. Only the top-level tests count. Every unit runs
+at the top level, so a line that only a unit testbench reaches is either
+unreachable in the block, and is then excluded with its reason, or a hole in
+the top-level tests. The unit testbenches and the mutant runs are built
+without coverage.
+
+Verilator places a line point on each block of procedural statements and a
+branch point on each side of an ``if``, a ``case`` item and a conditional
+operator. Continuous assignments carry none, and expression and toggle
+coverage are not collected, so the line figure counts statement blocks.
+
+The counters cost CPU time in every top-level run, which we measured with
+the testbench built with and without them, the same seeds run side by side
+on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - CPU time without coverage
+     - CPU time with coverage
+   * - ``cal_depth`` seed 317
+     - 31.8 s
+     - 38.7 s
+   * - ``converge`` seed 706
+     - 19.1 s
+     - 23.1 s
+   * - ``interf_clip`` seed 809
+     - 44.2 s
+     - 49.5 s
+   * - ``irq`` seed 421
+     - 14.0 s
+     - 13.8 s
+   * - ``mode_switch`` seed 401
+     - 17.3 s
+     - 23.5 s
+   * - ``skew_limit`` seed 751
+     - 23.5 s
+     - 25.9 s
+   * - total
+     - 149.8 s
+     - 174.6 s
+
+That is 17 % over these runs, far less than a second simulation of the
+whole suite, so ``make test`` carries the counters and ``make coverage``
+adds only the merge (about a second). The longest run stays near 40 s of
+CPU time, well inside the 600 s limit of a run.
+
+The suite of ``make test`` gives the following, with the exclusions below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Target
+   * - Lines of ``rtl/``
+     - 2504 of 2504 (100 %)
+     - 90 %
+   * - Branches of ``rtl/``
+     - 798 of 798 (100 %)
+     - 90 %
+   * - Cover points
+     - 68 of 84
+     - all
+
+The cover points still missed are collision cases of "Where requests meet"
+and "Reading the buffers" in ``doc/interface.rst`` that no test drives: in
+tic_cover_ctrl ``APPLY`` and ``ROLLBACK`` written at the commit point,
+``ROLLBACK`` merged with a pending rollback, ``CAPTURE`` with a commit, an
+abort rollback merged with a host rollback and with the rollback of a
+rejected update, and an abort at a disabling commit, at a mode change and at
+an update's outcome; in tic_cover_capture triggers of several sources in one
+clock, a trigger and a history swap while a read waits, and a history read
+that waits for a record (also ``read_waits_history`` in tic_capture and the
+``history_waits`` and ``several`` bins of the covergroups).
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` holds one exclusion per line as
+``file | source text | reason``. Every line of the file that contains the
+source text is left out, both as a line and as a branch. An exclusion that
+matches nothing fails the run, so that a stale one is noticed when the RTL
+changes. The file holds these kinds of exclusion:
+
+* Branches whose body is a ``return`` from a function (the saturation in
+  tic_gocorr and tic_coef_builder, the leading-one search in tic_div).
+  Verilator 5.052 never counts them, although the block and ``else`` counts
+  show that the saturating ones are taken.
+* The ``default`` of the LMS state ``case``, whose enum uses every code.
+* Counter saturation at 2^32, which needs 2^28 clocks of the fastest event.
+  The regs unit testbench presets the counters and checks it.
+* The read wait counter of tic_capture, which exists only for an assertion.
+* The framer's case of a retry while an active batch accumulates. A retry
+  comes with an update's outcome, within the asserted 177 clocks of the
+  update path, so always inside the next 256-clock guard.
+
+Test-plan cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The covergroups of ``dv/tb/tic_coverage.svh`` are sampled by the stream
+monitor in every clock, from the APB and stream ports and from the
+scoreboard's model. Verilator runs covergroups but returns 0 from
+``get_coverage()`` and ignores ``binsof``, so each bin stands alone for one
+plan item and the hit counts are read from the data file. The collision
+cases depend on commit points and buffer ports that the pins do not show, so
+they are concurrent cover properties of small modules that
+``dv/tb/tic_cover_regs.sv``, ``tic_cover_ctrl.sv`` and
+``tic_cover_capture.sv`` bind into the register file, core control and
+capture unit. The binds connect internal signals of those units by name, so
+a rename there must be followed in the bind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - ``irq_cg``
+     - each of the ten ``IRQ_STATUS`` bits
+     - a read of ``IRQ_STATUS`` that returns the bit set
+   * - ``abort_cg``
+     - clip, impulse, interference, invalid, slip, tone, power
+     - the scoreboard's model logging a ``CNT_ABORT_*`` event
+   * - ``capture_cg``
+     - host, abort, slip, several sources in one capture, ``MISSED``
+     - a read of ``CAP_STATUS`` with ``DONE`` set
+   * - ``mode_cg``
+     - 16-to-8 and 8-to-16
+     - a segment that the scoreboard opens after a mode change
+   * - ``stage_cg``
+     - auto, freeze, override and bypass for each of gain, offset and skew
+     - ``STAGE`` as a ``COMMIT.APPLY`` write takes it
+   * - ``state_cg``
+     - off to acquire, acquire to track, acquire to hold, track to hold,
+       hold to acquire, hold to track, track to acquire, and acquire, track
+       and hold to off
+     - the scoreboard's state log
+   * - ``buffer_cg``
+     - raw, corrected and history reads served at once and after a wait,
+       and reads of ``CAP_ADDR.RAM = 3``
+     - ``CAP_DATA`` reads, a wait being a completion later than six clocks
+       after the setup
+   * - ``tic_cover_regs``
+     - a counter write and an event of that counter in one clock, a W1C
+       and an event of a cleared bit in one clock, a setup in the first
+       clock after each reset, a core access in core reset, a core reset
+       under a waiting ``CAP_DATA`` read
+     - tic_reg_file
+   * - ``tic_cover_ctrl``
+     - ``APPLY`` merged with a pending commit and written at the commit
+       point, settings written while a commit is pending, ``ROLLBACK``
+       merged and written at the commit point, ``APPLY`` with ``ROLLBACK``,
+       ``CAPTURE`` with either, a host rollback that drops the update in
+       flight, an abort rollback merged with a host rollback and with the
+       rollback of a rejected update, an abort at a commit that disables
+       calibration, at a mode change and at an update's outcome
+     - tic_core_ctrl
+   * - ``tic_cover_capture``
+     - a trigger while busy, several sources in one clock, a read served at
+       once, a read that waits for a 16-way fill, a corrected read before
+       the first corrected word, a read between 8-way words, a history read
+       that waits for a record, a trigger and a history swap while a read
+       waits, a read of no buffer
+     - tic_capture

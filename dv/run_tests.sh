@@ -7,6 +7,9 @@ JOBS="${JOBS:-8}"
 # Limit of one test run in CPU seconds, and a wall-clock limit well above it
 TIMEOUT="${TIMEOUT:-600}"
 WALL_TIMEOUT="${WALL_TIMEOUT:-3600}"
+# COVERAGE=1 builds with line, branch and cover point counters, and each run writes its own data
+# file to coverage/ in the build folder for make coverage.
+COVERAGE="${COVERAGE:-0}"
 
 # TESTS AND SEEDS
 TESTS=(
@@ -66,6 +69,7 @@ TESTS=(
   "interf_slip 823"
   "interf_fs16_reset 827"
   "interf_duty 829"
+  "cal_clip 463"
   "mode_switch 401"
   "cal_phase_wrap_8way 409"
   "cal_mu_midbatch_8way 419"
@@ -75,14 +79,19 @@ TESTS=(
   "capture_history 439"
   "capture_reset 443"
   "capture_slip 457"
+  "capture_collide 461"
   "duty 449"
   "held_last_beat_disable 901"
   "held_last_beat_mode 903"
   "apb_reset_batch 907"
   "abort_rollback_done 911"
-  "soak_cal 6"
+  "clip_count_in_hold 913"
+  "clip_after_hold 917"
+  "held_mode_change_gated 919"
   "soak_cal 8"
   "soak_cal 53"
+  "soak_cal 61"
+  "soak_cal 84"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
@@ -105,17 +114,26 @@ mkdir -p "${BUILD}/logs"
 cd "${ROOT}"
 build_start=$(date +%s)
 
+coverage_options=()
+if [[ ${COVERAGE} == 1 ]]; then
+  coverage_options=(--coverage-line --coverage-user)
+  mkdir -p "${BUILD}/coverage"
+  printf '%s\n' "${TESTS[@]}" > "${BUILD}/coverage/runs.txt"
+fi
+
 # The generated C++ is large, so it is split into one group per job and built with -O1 to keep
 # the build short. Flops without a reset and uninitialized variables start random, from the seed.
 verilate() {
   verilator --cc --exe --main --timing --assert -j "${JOBS}" --output-groups "${JOBS}" \
+    "${coverage_options[@]}" \
     --top-module tic_tb --Mdir "${BUILD}/obj" -o tic_tb \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 300 \
     --x-assign unique --x-initial unique \
     -f rtl/tic_top.f \
     +incdir+dv/tb +incdir+dv/tests \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
-    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv
+    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
+    dv/tb/tic_cover_regs.sv dv/tb/tic_cover_ctrl.sv dv/tb/tic_cover_capture.sv
 }
 
 # Every test task is inlined into the one coroutine of the initial block that calls run_test,
@@ -163,7 +181,8 @@ run_one() {
     ulimit -t "${TIMEOUT}"
     exec timeout "${WALL_TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
       +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100000 \
-      +OUT="${BUILD}/out" "${cycles[@]}"
+      +OUT="${BUILD}/out" +verilator+coverage+file+"${BUILD}/coverage/${name}_${seed}.dat" \
+      "${cycles[@]}"
   ) > "${log}" 2>&1
   status=$?
   echo "${name} ${status} $(( $(date +%s) - start ))" > "${BUILD}/logs/${name}_${seed}.result"

@@ -75,8 +75,8 @@ in `doc/timing.rst`, and the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
-The test command is `make lint elab test mutants formal`. `.ci/run` installs
-the Python packages, runs these five targets one by one, prints the time of each,
+The test command is `make lint elab test mutants formal coverage`. `.ci/run`
+installs the Python packages, runs these six targets one by one, prints the time of each,
 and ends with one `N passed, N failed` line over all of them. The tools are
 Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11 with
 NumPy and SciPy. Every testbench is built so that flops without a reset and
@@ -87,6 +87,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make lint` | Verilator `-Wall` and slang on the whole design (waivers in `syn/verilator_waivers.vlt`), and the Verible layout of every RTL file (`syn/verible.flags`) |
 | `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model and the top-level tests |
+| `make coverage` | merges the line, branch and cover point data of the last `make test`, whose top-level tests are built with coverage counters (`COVERAGE=0` turns them off), and checks 90 % of the RTL's lines and branches, the exclusions of `dv/coverage_exclusions.txt` and every test-plan cover point (see "Coverage" in `doc/verification.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make calmodel` | the float model of the whole calibration loop from reset, both modes |
@@ -116,11 +117,18 @@ uninitialized variables start from random values drawn from the test's seed.
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
+| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,504 of 2,504 lines, 798 of 798 branches, 68 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
+| CPU time of six long top-level runs with the coverage counters on | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | `make lint`, `make elab` and `make test` on a clean clone, 8 cores, idle machine | lint 20 s, elab 33 s, test 271 s | about ten minutes | `make lint elab test` |
 | `.ci/run` on a clean clone, pinned to 2 cores, otherwise idle machine, 134 checks | 1712 s (lint 20 s, elab 32 s, test 895 s, mutants 762 s), 3212 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
+- `make coverage` fails on 16 of its 84 cover points, all collision cases
+  of "Where requests meet" and "Reading the buffers" in `doc/interface.rst`
+  that no top-level test drives yet (listed under "Coverage" in
+  `doc/verification.rst`). The CI times in the table above were measured
+  before the top-level tests carried coverage counters.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
   -60 dBc, in the float model and in the RTL. With the slip window at half an
   interval the split pattern at +-0.15 Ts no longer slips, and the spur did
