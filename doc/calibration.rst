@@ -405,8 +405,8 @@ after a guard of 256 clocks and a build takes at most 64.
   ``COMMIT.ROLLBACK``, or after the abort that requests a rollback. When an
   update is still running at that time, the 128 clocks count from that
   update's swap. A request written before the hold counts in the same way
-  from the abort that raised the hold. The RTL asserts this bound together with the one of a
-  disabled loop.
+  from the abort that raised the hold. The RTL asserts this bound together
+  with the one of a disabled loop.
 * A commit point while held drops no update, because none is running. A
   commit that changes the mode drains as usual.
 * Commits while held leave the calibration state as it is, apart from the
