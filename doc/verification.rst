@@ -273,6 +273,18 @@ Top-level tests
        it, a swap while a raw read waits for a fill, and, with calibration at
        depth 2^12, an abort trigger placed one clock after an update's swap
        while a history read waits for its record
+   * - ``capture_sources``
+     - with calibration running at depth 2^12, ``COMMIT.CAPTURE`` written
+       together with ``APPLY`` and then with ``ROLLBACK`` starts its capture
+       in the write's access clock while the commit swaps at its own commit
+       point with ``COMMIT_DONE`` or ``ROLLBACK``, and a host trigger during
+       ``BUSY`` sets ``MISSED``. A host trigger aimed at the clock of an abort
+       trigger starts one capture with ``SOURCE`` host and abort, and a phase
+       glitch that aborts its batch gives slip and abort in ``SOURCE`` when
+       both triggers share the clock, or a start at the earlier one and
+       ``MISSED``. Each capture is checked for ``BUSY`` and ``DONE`` to the
+       clock and for its first and last words against the driven and output
+       beats
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
        every four batch periods (one more for each rejected update), track,

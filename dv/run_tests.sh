@@ -80,6 +80,7 @@ TESTS=(
   "capture_reset 443"
   "capture_slip 457"
   "capture_collide 461"
+  "capture_sources 471"
   "duty 449"
   "held_last_beat_disable 901"
   "held_last_beat_mode 903"

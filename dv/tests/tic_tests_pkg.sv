@@ -118,6 +118,7 @@ package tic_tests_pkg;
   `include "test_irq.svh"
   `include "test_capture.svh"
   `include "test_capture_collide.svh"
+  `include "test_capture_sources.svh"
   `include "test_duty.svh"
   `include "test_held_last_beat.svh"
   `include "test_apb_reset_batch.svh"
@@ -190,6 +191,7 @@ package tic_tests_pkg;
       "capture_reset": test_capture_reset(env);
       "capture_slip": test_capture_slip(env);
       "capture_collide": test_capture_collide(env);
+      "capture_sources": test_capture_sources(env);
       "duty": test_duty(env);
       "held_last_beat_disable": held_last_beat(env, 1'b0);
       "held_last_beat_mode": held_last_beat(env, 1'b1);
