@@ -279,12 +279,13 @@ Top-level tests
        in the write's access clock while the commit swaps at its own commit
        point with ``COMMIT_DONE`` or ``ROLLBACK``, and a host trigger during
        ``BUSY`` sets ``MISSED``. A host trigger aimed at the clock of an abort
-       trigger starts one capture with ``SOURCE`` host and abort, and a phase
-       glitch that aborts its batch gives slip and abort in ``SOURCE`` when
-       both triggers share the clock, or a start at the earlier one and
-       ``MISSED``. Each capture is checked for ``BUSY`` and ``DONE`` to the
-       clock and for its first and last words against the driven and output
-       beats
+       trigger starts one capture with ``SOURCE`` host and abort. A phase
+       glitch that aborts its batch starts at the earlier of its slip and
+       abort triggers, with both in ``SOURCE`` when they share the clock and
+       ``MISSED`` when they do not, and a host trigger aimed at the slip
+       trigger gives host and slip in ``SOURCE``. Each capture is checked for
+       ``BUSY`` and ``DONE`` to the clock and for its first and last words
+       against the driven and output beats
    * - ``duty``
      - ``BATCH.DUTY = 3`` at depth 2^12 from reset: one batch and one swap in
        every four batch periods (one more for each rejected update), track,

@@ -100,6 +100,7 @@ task automatic test_capture_sources(tic_env env);
   int unsigned lag;
   int unsigned glitch_at;
   int unsigned slip;
+  int unsigned host;
   int unsigned start;
   bit met;
 
@@ -159,5 +160,30 @@ task automatic test_capture_sources(tic_env env);
   env.apb.read(ADDR_IRQ_STATUS, irq);
   tb_check(irq[IRQ_SLIP] && irq[IRQ_ABORT], $sformatf(
            "capture_sources: IRQ_STATUS 0x%03h after the glitch, stimulus is wrong", irq));
+
+  // HOST AND SLIP IN ONE CLOCK
+  // The slip's own abort comes later and falls in BUSY.
+  steps.set_ctrl(CAP_HOST | CAP_ABORT | CAP_SLIP);
+  cal.wait_updates(1);
+  env.wait_quiet(200);
+  env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
+  glitch_at = env.sb.next_guard(env.vif.cycle) + GUARD_CLOCKS + 1500;
+  env.drv.glitch_phase(glitch_at, 5, 1500);
+  slip = glitch_at + CAP_SLIP_DELAY;
+  steps.wait_setup(slip - 1, met);
+  tb_check(met, "capture_sources: bus busy before the host write aimed at the slip");
+  steps.trigger(host);
+  steps.abort_trigger("slip abort after a host trigger", glitch_at,
+                      glitch_at + CAP_SOURCES_ABORT_LIMIT, abort);
+  $display("capture_sources: phase glitch in clock %0d, host trigger %0d, abort trigger %0d",
+           glitch_at, host, abort);
+  tb_check(
+      host == slip, $sformatf(
+      "capture_sources: host trigger in clock %0d, aimed at the slip trigger in %0d", host, slip));
+  steps.check_capture(slip, {1'b1, abort == slip, 1'b1}, abort != slip,
+                      "host trigger in the clock of a slip");
+  env.apb.read(ADDR_IRQ_STATUS, irq);
+  tb_check(irq[IRQ_SLIP] && irq[IRQ_ABORT], $sformatf(
+           "capture_sources: IRQ_STATUS 0x%03h after the second glitch, stimulus is wrong", irq));
   env.vif.wait_cycles(200);
 endtask
