@@ -207,6 +207,13 @@ clock later, and the update path is shorter by more than that. While the hold is
 high the framer is idle, so commits take their commit point at once (see
 "Commits while held" below).
 
+When the framer leaves a batch before its last beat (an abort, a hold, a
+disable or a drain), it sets ``batch_stop`` on the beat of that clock.
+tic_batch_window closes on that mark in tic_qual and in every estimator, so
+neither that beat nor any later one is accumulated before the next
+``batch_first``. The clip and impulse counts of the abandoned batch stop
+there too.
+
 A cause can reach tic_qual after the framer has already closed its batch,
 because the abort takes about 11 clocks to come back to the framer. Such a
 batch still reaches its last beat, and tic_qual rejects all three of its
@@ -482,9 +489,10 @@ clock in which the guard of an active period starts, or in which a retry
 turns an idle guard active. It stays open while the period runs and for 256
 clocks after it ends, whether by its last beat, an abort or a stop. That tail
 covers the update, which is done at most 112 clocks after the last beat, and
-lets every estimator see the guard or the abort that closes its window, so no
-valid pulse is left high while the clock stands. The gate also opens in any
-clock with a reference clear or an update clear from core control.
+lets every estimator see the ``batch_stop`` mark that closes the window of an
+abandoned batch, so no valid pulse is left high while the clock stands. The
+gate also opens in any clock with a reference clear or an update clear from
+core control.
 ``test_mode_i`` forces it open.
 
 The gated units hold their state while the clock is stopped, and the gate

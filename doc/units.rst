@@ -21,7 +21,8 @@ Shared formats
      - 16 signed 16-bit lanes and ``beat_side_t``
    * - ``beat_side_t``
      - ``valid``, ``slot`` (beat slot strobe), ``mode``, ``bank_sel``,
-       ``epoch``, ``coef_ok``, ``guard``, ``batch_first``, ``batch_last``, and
+       ``epoch``, ``coef_ok``, ``guard``, ``batch_first``, ``batch_last``,
+       ``batch_stop`` (the framer left the batch in progress), and
        per-sample ``clip``, ``invalid`` and ``interf`` masks
    * - ``bank_t``
      - per lane ``lane_coef_t``: gain, offset, r, q, c
@@ -110,7 +111,9 @@ Correction path
      - clipped samples captured this clock
 
 The framer frames idle periods of the duty cycle like active ones but leaves
-out their ``batch_first`` and ``batch_last``. ``guard_start_o`` pulses for
+out their ``batch_first`` and ``batch_last``. A batch left in its accumulation
+by an abort or a stop gets ``batch_stop`` on the beat of that clock, which
+carries no other batch marker. ``guard_start_o`` pulses for
 every period. ``est_en_o`` is registered with ``beat_o`` and is high from the
 first guard beat of an active period (or from the clock after a ``retry_i``
 that turned its guard active) until 255 clocks after the clock that shows the

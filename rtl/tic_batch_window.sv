@@ -8,7 +8,7 @@ module tic_batch_window
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */  // only validity, mode and markers are read
+    /* verilator lint_off UNUSEDSIGNAL */  // only validity, mode, markers and the stop are read
     input  beat_side_t               side_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                     accum_o,  // this beat is accumulated
@@ -20,8 +20,9 @@ module tic_batch_window
   localparam count_t SAMPLES_MAX = count_t'(1) << DEPTH_LOG2_MAX;
 
   // WINDOW
-  // Accumulation stops after the largest depth, so a batch abandoned without batch_last
-  // cannot run its sums over before the next guard arrives.
+  // The window closes on batch_last, on the stop marker of a batch the framer left, and on a
+  // guard or a bubble. Accumulation also stops after the largest depth, so that no sum can
+  // run over.
   logic   open_q;
   logic   open_d;
   count_t count_q;
@@ -30,7 +31,8 @@ module tic_batch_window
   logic   accum;
 
   assign count_step = (side_i.mode == MODE_8WAY) ? count_t'(2) : count_t'(1);
-  assign accum = side_i.valid && (side_i.batch_first || (open_q && !side_i.guard));
+  assign accum = side_i.valid && !side_i.batch_stop &&
+      (side_i.batch_first || (open_q && !side_i.guard));
 
   always_comb begin
     count_d = count_q;
@@ -39,7 +41,9 @@ module tic_batch_window
     end
 
     open_d = open_q;
-    if (side_i.valid) begin
+    if (side_i.batch_stop) begin
+      open_d = 1'b0;
+    end else if (side_i.valid) begin
       open_d = accum && !side_i.batch_last && count_d != SAMPLES_MAX;
     end else if (side_i.slot) begin
       open_d = 1'b0;
@@ -70,6 +74,8 @@ module tic_batch_window
   `TIC_ASSERT(count_within_depth, clk_i, rst_ni, count_q <= SAMPLES_MAX)
   `TIC_ASSERT(markers_on_valid_beats, clk_i, rst_ni,
               side_i.batch_first || side_i.batch_last |-> side_i.valid)
+  `TIC_ASSERT(stop_apart_from_markers, clk_i, rst_ni,
+              side_i.batch_stop |-> !(side_i.batch_first || side_i.batch_last))
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -183,6 +183,7 @@ module tic_framer
     beat_d.side.guard = mark_guard;
     beat_d.side.batch_first = mark_first && active_d;
     beat_d.side.batch_last = mark_last && active_d;
+    beat_d.side.batch_stop = state_q == FRAME_ACCUM && state_now == FRAME_IDLE;
   end
 
   // REGISTERS
@@ -280,6 +281,10 @@ module tic_framer
   `TIC_ASSERT(idle_run_in_range, clk_i, rst_ni, (mark_last && !active_d) |-> idle_run_q != '1)
   `TIC_ASSERT(active_batch_enabled, clk_i, rst_ni,
               (beat_o.side.batch_first || beat_o.side.batch_last) |-> est_en_o)
+  `TIC_ASSERT(stop_outside_batch, clk_i, rst_ni,
+              beat_o.side.batch_stop |-> !(beat_o.side.batch_first || beat_o.side.batch_last))
+  `TIC_ASSERT(stop_seen_by_estimators, clk_i, rst_ni,
+              (beat_o.side.batch_stop && batch_open_q) |-> est_en_o)
   `TIC_ASSERT(state_known, clk_i, rst_ni, state_q inside {FRAME_IDLE, FRAME_GUARD, FRAME_ACCUM})
 
   // SAMPLE PASS-THROUGH

@@ -108,6 +108,7 @@ package tic_pkg;
     logic guard;
     logic batch_first;
     logic batch_last;
+    logic batch_stop;  // the framer left the batch in progress before this beat
     lane_mask_t clip;
     lane_mask_t invalid;
     lane_mask_t interf;

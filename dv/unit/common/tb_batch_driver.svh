@@ -70,6 +70,7 @@
     beat.side.guard = guard;
     beat.side.batch_first = first;
     beat.side.batch_last = last;
+    beat.side.batch_stop = 1'b0;
     beat.side.invalid = adc_invalid ? '1 : '0;
     beat.data = valid ? draw_lanes(adc_invalid) : '0;
     return beat;
@@ -105,15 +106,19 @@
     step_kind_e kind;
     int count;
     int stop_after;
+    bit marked;  // the framer marks the stop on the next clock
   } step_t;
 
   step_t plan[$];
+  bit stop_due = 1'b0;  // the next clock carries the stop of an abandoned batch
 
-  function automatic void add(step_kind_e kind, int count = 0, int stop_after = -1);
+  function automatic void add(step_kind_e kind, int count = 0, int stop_after = -1,
+                              bit marked = 1'b1);
     step_t step;
     step.kind = kind;
     step.count = count;
     step.stop_after = stop_after;
+    step.marked = marked;
     plan.push_back(step);
   endfunction
 
@@ -178,12 +183,19 @@
       if (index % clocks != clocks - 1) begin
         beat = '0;
         beat.side.mode = mode;
+        beat.side.batch_stop = stop_due;
         beat.data = lanes_t'({$urandom, $urandom});
+        stop_due = 1'b0;
         clock_beat(beat, 1'b0);
       end else begin
-        clock_beat(make_beat(valid, guard, first, last), accumulate);
+        beat = make_beat(valid, guard, first, last);
+        beat.side.batch_stop = stop_due;
+        if (stop_due) accumulate = 1'b0;
+        stop_due = 1'b0;
+        clock_beat(beat, accumulate);
       end
     end
+    if (step.kind == STEP_BATCH && step.stop_after >= 0) stop_due = step.marked;
   endtask
 
   // SCENARIO
@@ -218,9 +230,10 @@
     add(STEP_BATCH, DEPTH_LOG2_MAX);
     add(STEP_BATCH, 12);
 
-    // An abandoned batch with twice the largest depth of full-scale beats after it
+    // An abandoned batch without its stop marker, and twice the largest depth of full-scale
+    // beats after it
     add(STEP_DATA, DATA_EXTREME);
-    add(STEP_BATCH, 12, 10);
+    add(STEP_BATCH, 12, 10, 1'b0);
     add(STEP_FREE, (2 << DEPTH_LOG2_MAX) + 100);
     add(STEP_FULL_SCALE, -1);
     add(STEP_DATA, DATA_RANDOM);

@@ -354,6 +354,7 @@ module tb_ingest;
         cover_abandoned_active++;
       end
     end
+    expect_beat.side.batch_stop = (stop || control.abort) && frame_pos >= guard_beats;
     if (stop || control.abort) frame_pos = -1;
     if (!control.cal_en || e.drain) active_due = 1'b1;
 

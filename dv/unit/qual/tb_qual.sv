@@ -189,6 +189,7 @@ module tb_qual;
     int guard_beats = (value.side.mode == MODE_8WAY) ? GUARD_CLOCKS / 2 : GUARD_CLOCKS;
     int accum_beats = (value.side.mode == MODE_8WAY) ? (1 << DEPTH_LOG2) / 2 : (1 << DEPTH_LOG2);
     logic advance = value.side.slot && value.side.valid;
+    value.side.batch_stop = frame_state == FRAME_ACCUM && now == FRAME_IDLE;
     frame_state = now;
     if (!advance) return;
     case (now)
@@ -505,8 +506,10 @@ module tb_qual;
     record.impulses = popcount(impulses);
 
     // batch window
-    accum = value.side.valid && (value.side.batch_first || (m_open && !value.side.guard));
-    if (value.side.valid) m_open = accum && !value.side.batch_last;
+    accum = value.side.valid && !value.side.batch_stop &&
+        (value.side.batch_first || (m_open && !value.side.guard));
+    if (value.side.batch_stop) m_open = 1'b0;
+    else if (value.side.valid) m_open = accum && !value.side.batch_last;
     else if (value.side.slot) m_open = 1'b0;
     record.in_batch = accum;
 
