@@ -101,7 +101,10 @@ values only interference, invalid input and slips abort a batch, and nothing
 is rejected. A batch uses the ``QUAL_*`` values taken with its other settings in
 the clock in which the framer sends the first beat of its guard. While
 calibration is off or the framer is held, the written values apply within
-four clocks of the write, so the test that ends a hold uses them.
+four clocks of the write, so the test that ends a hold uses them. The tone
+and power tests of a sub-block take the values in force at its last beat, so
+the last sub-block of a batch is tested with that batch's values although its
+verdict comes after the next guard start.
 
 We form the highpass ``h = (x - x_prev) / 2`` of each channel's own sequence
 inside tic_qual instead of reading it from tic_gain_est. The highpass, the

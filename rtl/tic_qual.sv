@@ -375,18 +375,29 @@ module tic_qual
   mode_e snap_mode_q;
   logic snap_valid_q;
   logic [TAG_W-2:0] snap_tag_q;
+  logic [TONE_FRACTION_W-1:0] snap_tone_fraction_q;
+  logic [TONE_SHIFT_W-1:0] snap_tone_shift_q;
+  logic [POWER_FLOOR_W-1:0] snap_power_floor_q;
 
+  // The tests take the settings with the sums, because a guard start can change cfg_q while
+  // the last sub-block of a batch is still in tic_qual_power.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_valid_q <= 1'b0;
-      snap_mode_q  <= MODE_16WAY;
-      snap_tag_q   <= '0;
+      snap_mode_q <= MODE_16WAY;
+      snap_tag_q <= '0;
+      snap_tone_fraction_q <= '0;
+      snap_tone_shift_q <= '0;
+      snap_power_floor_q <= '0;
     end else begin
       snap_valid_q <= sub_last_3;
       if (sub_last_3) begin
         snap_mode_q <= side_3_q.mode;
         snap_tag_q[TAG_IN_BATCH] <= accum_3;
         snap_tag_q[TAG_BATCH_LAST] <= accum_3 && side_3_q.batch_last;
+        snap_tone_fraction_q <= cfg_q.tone_fraction;
+        snap_tone_shift_q <= cfg_q.tone_shift;
+        snap_power_floor_q <= cfg_q.power_floor;
       end
     end
   end
@@ -403,9 +414,9 @@ module tic_qual
       .tag_i          (power_tag),
       .highpass_i     (hp_snap_q),
       .broadband_i    (bb_snap_q),
-      .tone_fraction_i(cfg_q.tone_fraction),
-      .tone_shift_i   (cfg_q.tone_shift),
-      .power_floor_i  (cfg_q.power_floor),
+      .tone_fraction_i(snap_tone_fraction_q),
+      .tone_shift_i   (snap_tone_shift_q),
+      .power_floor_i  (snap_power_floor_q),
       .valid_o        (verdict_valid),
       .tag_o          (verdict_tag),
       .tone_o         (verdict_tone),
