@@ -379,8 +379,8 @@ module tic_qual
   logic [TONE_SHIFT_W-1:0] snap_tone_shift_q;
   logic [POWER_FLOOR_W-1:0] snap_power_floor_q;
 
-  // The tests take the settings with the sums, because a guard start can change cfg_q while
-  // the last sub-block of a batch is still in tic_qual_power.
+  // The test settings go with the snapshot, because the next guard can start before the test
+  // of the sub-block that ended the period.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_valid_q <= 1'b0;
