@@ -1,6 +1,7 @@
 // Batch stimulus of the estimator testbenches, included inside the testbench module. The module
-// declares beat_in and SUMS_LATENCY, and provides clock_beat(beat, accumulate) and reset_core(),
-// which model and check one clock and one reset of its own unit.
+// declares beat_in, SUMS_LATENCY and window_accum (the accum_o of its tic_batch_window), and
+// provides clock_beat(beat, accumulate) and reset_core(), which model and check one clock and one
+// reset of its own unit.
 
   localparam int HALF_LANES = NUM_LANES / 2;
   localparam sample_t FULL_LOW = sample_t'(-32768);
@@ -90,6 +91,27 @@
     end
   endfunction
 
+  // WINDOW CHECK
+  // Every beat's window is compared with the plan, except from a batch left without its stop
+  // marker to the next guard or bubble, where the window may still be open.
+  bit window_known = 1'b1;
+  int stops_checked = 0;
+
+  task automatic check_window(beat_t beat, bit accumulate);
+    #1;
+    if (beat.side.guard || beat.side.batch_stop || (beat.side.slot && !beat.side.valid)) begin
+      window_known = 1'b1;
+    end
+    if (!window_known) return;
+    if (beat.side.batch_stop) stops_checked++;
+    if (window_accum !== accumulate) begin
+      errors++;
+      if (errors <= 10) begin
+        $display("ERROR: cycle %0d window accum %b, want %b", cycle, window_accum, accumulate);
+      end
+    end
+  endtask
+
   // PLAN
   // The scenario is a list of steps run by one loop, which keeps the timed code in one place.
   typedef enum int {
@@ -166,6 +188,7 @@
       end
       default: begin
         reset_core();
+        window_known = 1'b1;
         slots = 0;
       end
     endcase
@@ -187,15 +210,20 @@
         beat.data = lanes_t'({$urandom, $urandom});
         stop_due = 1'b0;
         clock_beat(beat, 1'b0);
+        check_window(beat, 1'b0);
       end else begin
         beat = make_beat(valid, guard, first, last);
         beat.side.batch_stop = stop_due;
         if (stop_due) accumulate = 1'b0;
         stop_due = 1'b0;
         clock_beat(beat, accumulate);
+        check_window(beat, accumulate);
       end
     end
-    if (step.kind == STEP_BATCH && step.stop_after >= 0) stop_due = step.marked;
+    if (step.kind == STEP_BATCH && step.stop_after >= 0) begin
+      stop_due = step.marked;
+      window_known = step.marked;
+    end
   endtask
 
   // SCENARIO
@@ -254,7 +282,7 @@
   // Closes the run. The unit adds its own coverage condition in missed.
   function automatic void finish_run(bit missed);
     if (sums_checked != sums_expected || sums_checked < 12 || full_scale_batches != 3 ||
-        missed) begin
+        stops_checked < 3 || missed) begin
       errors++;
       $display("ERROR: stimulus did not reach every case");
     end

@@ -49,6 +49,9 @@ module tb_gain_est;
       .broadband_sum_o (broadband_sum)
   );
 
+  logic window_accum;
+  assign window_accum = dut.u_window.accum_o;
+
   `include "tb_batch_driver.svh"
 
   // MODEL

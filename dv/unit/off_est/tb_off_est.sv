@@ -36,6 +36,9 @@ module tb_off_est;
       .offset_sum_o(offset_sum)
   );
 
+  logic window_accum;
+  assign window_accum = dut.u_window.accum_o;
+
   `include "tb_batch_driver.svh"
 
   // MODEL
