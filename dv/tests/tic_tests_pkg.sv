@@ -111,11 +111,13 @@ package tic_tests_pkg;
   `include "test_interf_common.svh"
   `include "test_interf_fs16_reset.svh"
   `include "test_interf_duty.svh"
+  `include "test_cal_clip.svh"
   `include "test_mode_switch.svh"
   `include "test_cal_phase_wrap_8way.svh"
   `include "test_cal_mu_midbatch_8way.svh"
   `include "test_irq.svh"
   `include "test_capture.svh"
+  `include "test_capture_collide.svh"
   `include "test_duty.svh"
   `include "test_held_last_beat.svh"
   `include "test_apb_reset_batch.svh"
@@ -177,6 +179,7 @@ package tic_tests_pkg;
       "interf_slip": test_interf(env, name, INTERF_SLIP);
       "interf_fs16_reset": test_interf_fs16_reset(env);
       "interf_duty": test_interf_duty(env);
+      "cal_clip": test_cal_clip(env);
       "mode_switch": test_mode_switch(env);
       "cal_phase_wrap_8way": test_cal_phase_wrap_8way(env);
       "cal_mu_midbatch_8way": test_cal_mu_midbatch_8way(env);
@@ -186,6 +189,7 @@ package tic_tests_pkg;
       "capture_history": test_capture_history(env);
       "capture_reset": test_capture_reset(env);
       "capture_slip": test_capture_slip(env);
+      "capture_collide": test_capture_collide(env);
       "duty": test_duty(env);
       "held_last_beat_disable": held_last_beat(env, 1'b0);
       "held_last_beat_mode": held_last_beat(env, 1'b1);
