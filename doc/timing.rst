@@ -425,15 +425,15 @@ area. Wall time is the sum of the flow steps.
      - Result
    * - tic_core_ctrl
      - 1,206
-     - 1,805
-     - 51 %
-     - 337.1
-     - 72.6
-     - 603.3
-     - 18.1
+     - 1,804
+     - 50 %
+     - 315.7
+     - 71.5
+     - 598.7
+     - 18.3
      - 0
      - 0
-     - 9 min
+     - 12 min
      - PASS
    * - tic_ingest
      - 4,024
@@ -450,9 +450,8 @@ area. Wall time is the sum of the flow steps.
 
 In tic_core_ctrl the worst setup path runs from ``regs_iso_i`` to
 ``applied_o``, an input-to-output path that spends 1,250 ps of the period in
-the two port budgets. The worst hold at BC is flop to flop
-(``outcome_rejected_q`` to the flop of ``accept_o``), and at WC it is the
-removal check of ``applied_q[37]`` from ``rst_ni``. The run peaked at
+the two port budgets. The worst hold at both corners is flop to flop
+(``apply_active_q`` to the flop of ``commit_done_o``). The run peaked at
 1.3 GB. Detailed routing takes most of the wall time.
 
 In tic_ingest the worst setup path runs from ``cal_en_i`` into
