@@ -815,25 +815,18 @@ The suite of ``make test`` gives the following, with the exclusions below.
      - Hit
      - Target
    * - Lines of ``rtl/``
-     - 2504 of 2504 (100 %)
+     - 2506 of 2506 (100 %)
      - 90 %
    * - Branches of ``rtl/``
-     - 798 of 798 (100 %)
+     - 802 of 802 (100 %)
      - 90 %
    * - Cover points
-     - 68 of 84
+     - 84 of 84
      - all
 
-The cover points still missed are collision cases of "Where requests meet"
-and "Reading the buffers" in ``doc/interface.rst`` that no test drives: in
-tic_cover_ctrl ``APPLY`` and ``ROLLBACK`` written at the commit point,
-``ROLLBACK`` merged with a pending rollback, ``CAPTURE`` with a commit, an
-abort rollback merged with a host rollback and with the rollback of a
-rejected update, and an abort at a disabling commit, at a mode change and at
-an update's outcome; in tic_cover_capture triggers of several sources in one
-clock, a trigger and a history swap while a read waits, and a history read
-that waits for a record (also ``read_waits_history`` in tic_capture and the
-``history_waits`` and ``several`` bins of the covergroups).
+Every cover point is hit. The collision cases of "Where requests meet" and
+"Reading the buffers" come from ``cal_collide``, ``cal_collide_abort``,
+``cal_collide_merge``, ``capture_collide`` and ``capture_sources``.
 
 Exclusions
 ~~~~~~~~~~

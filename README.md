@@ -118,7 +118,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
-| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,504 of 2,504 lines, 798 of 798 branches, 68 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
+| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,506 of 2,506 lines, 802 of 802 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +316 and +71.5 ps at WC, +599 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_ingest at 2083 ps, same figures | 0, 0, +832 and +62.2 ps at WC, +1146 and +14.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
@@ -127,11 +127,6 @@ uninitialized variables start from random values drawn from the test's seed.
 
 ## Known issues
 
-- `make coverage` fails on 16 of its 84 cover points, all collision cases
-  of "Where requests meet" and "Reading the buffers" in `doc/interface.rst`
-  that no top-level test drives yet (listed under "Coverage" in
-  `doc/verification.rst`). The CI times in the table above were measured
-  before the top-level tests carried coverage counters.
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
   -60 dBc, in the float model and in the RTL. With the slip window at half an
   interval the split pattern at +-0.15 Ts no longer slips, and the spur did
@@ -148,6 +143,3 @@ uninitialized variables start from random values drawn from the test's seed.
   been run as a whole.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
-- At the top level the capture tests never make a history write collide with
-  an APB read of the same RAM, and the rollback collisions of "Where requests
-  meet" in `doc/interface.rst` are not exercised.
