@@ -43,27 +43,19 @@ module tic_core_cfg
     end
   end
 
-  // NOMINAL RANGE
-  // Held while the register file is isolated, so skew_est never samples it mid-reset.
-  nominal_t nominal_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nominal_q <= '0;
-    end else if (!regs_iso_i) begin
-      nominal_q <= nominal_i;
-    end
-  end
-
-  // BATCH SETTINGS
-  // The framer latches these at a guard start without a register stage, so a write still takes
-  // the next guard. While the register file is isolated the last value before it is held.
+  // HOLD IN A REGISTER-FILE RESET
+  // NOMINAL and the batch settings keep their last value while the register file is isolated,
+  // so skew_est and the framer never sample them mid-reset. The framer latches the batch
+  // settings at a guard start without a register stage, so a write still takes the next guard.
+  nominal_t   nominal_q;
   batch_cfg_t batch_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      nominal_q   <= '0;
       batch_cfg_q <= '0;
     end else if (!regs_iso_i) begin
+      nominal_q   <= nominal_i;
       batch_cfg_q <= batch_cfg_i;
     end
   end
