@@ -371,7 +371,7 @@ class tic_scoreboard;
     if (!reset_pending) apply_release();
   endfunction
 
-  // register file reset: settings back to their reset values
+  // register file reset ends in this cycle, and the core has kept the settings from before it
   function void register_reset(int unsigned cycle);
     settings_t s;
     s.cycle = cycle;
