@@ -205,6 +205,7 @@ class tic_scoreboard;
   store_t last_good;
   store_t batch_copy;
   bit held;  // the framer is held off after an abort
+  bit held_rollback_due;  // an abort's rollback waits with the held requests for an update's swap
   bit origin_after_hold;  // the next origin ends a hold
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
@@ -933,6 +934,7 @@ class tic_scoreboard;
     last_good = ref_neutral_store();
     batch_copy = ref_neutral_store();
     held = 1'b0;
+    held_rollback_due = 1'b0;
     origin_after_hold = 1'b0;
     hold_model.reset();
     abort_due.delete();
@@ -1208,7 +1210,7 @@ class tic_scoreboard;
 
     // ABORTS AND HOLDS
     qual_timing(c);
-    if (held) take_idle_requests(probe);
+    if (held) take_held_requests(probe);
 
     // BATCH FRAMING
     // After a hold the framer starts a guard with the first beat that it shows after the hold
@@ -1501,7 +1503,8 @@ class tic_scoreboard;
     tic_ref_cal_pkg::ref_cal_events_t outcome;
     cal_state_e prior_state = fsm.state;
     int unsigned point;
-    bit merge_rollback;
+    bit need_rollback;
+    bit waiting;
     aborts_seen++;
     abort_origin = prior_state;
     hold_from = q;
@@ -1561,13 +1564,21 @@ class tic_scoreboard;
     // The abort's rollback waits for an update that is still running, and a rejected update's own
     // rollback serves it.
     // It merges with a pending host rollback only, and a pending commit without one swaps first.
-    point = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
-    merge_rollback = 1'b0;
-    foreach (requests[i]) if (requests[i].rollback && requests[i].write_cycle < q) merge_rollback = 1'b1;
-    merge_rollback &= applied.rollback_auto && !(running_update(q) && last_update_rolled_back);
-    if (!merge_rollback) take_idle_requests(q);
-    if (applied.rollback_auto && !(running_update(q) && last_update_rolled_back) &&
-        !merge_rollback) begin
+    // Requests written before the hold take their commit point at the abort, or after the swap of
+    // an update still running then, and count their bound from there.
+    need_rollback = applied.rollback_auto && !(running_update(q) && last_update_rolled_back);
+    point = held_commit_point(q);
+    waiting = 1'b0;
+    foreach (requests[i]) if (requests[i].write_cycle < q) waiting = 1'b1;
+    if (waiting && point > q) begin
+      held_rollback_due = need_rollback;
+      return;
+    end
+    if (waiting) begin
+      commit_held(q, need_rollback, q);
+      return;
+    end
+    if (need_rollback) begin
       commit_t entry = blank_commit();
       entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
       entry.rollback = 1'b1;
@@ -1579,7 +1590,64 @@ class tic_scoreboard;
       set_fitness(entry);
       push_swap(entry);
     end
-    if (merge_rollback) take_idle_requests(q, 1'b1, point);
+  endfunction
+
+  // Held requests written before the commit point, with the abort's rollback when it is due. The
+  // rollback merges with a pending host rollback only, and otherwise swaps after the commit.
+  protected function void commit_held(int unsigned point, bit abort_rollback, int unsigned upto);
+    bit merge = 1'b0;
+    foreach (requests[i]) if (requests[i].rollback && requests[i].write_cycle < upto) merge = 1'b1;
+    merge &= abort_rollback;
+    take_idle_requests(upto, merge, point);
+    if (abort_rollback && !merge) begin
+      commit_t entry = blank_commit();
+      entry.write_cycle = point;
+      entry.rollback = 1'b1;
+      entry.what = $sformatf("automatic rollback after the abort in cycle %0d", hold_from);
+      rollback_store(applied, point);
+      entry.state_after = fsm.state;
+      entry.store = store;
+      entry.bank = ref_build_bank(store, applied);
+      set_fitness(entry);
+      push_swap(entry);
+    end
+  endfunction
+
+  // While held, a request takes its commit point when the model reaches it, or in the clock after
+  // the swap of an update still running then.
+  protected function void take_held_requests(int unsigned probe);
+    int unsigned from;
+    int unsigned point;
+    if (!applied.cal_en || reset_pending) begin
+      take_idle_requests(probe);
+      return;
+    end
+    if (requests.size() == 0 || requests[0].write_cycle >= probe) return;
+    from = requests[0].write_cycle;
+    if (hold_from > from) from = hold_from;
+    point = held_commit_point(from);
+    if (point >= probe) return;
+    commit_held(point, held_rollback_due, (point > from) ? point : point + 1);
+    held_rollback_due = 1'b0;
+  endfunction
+
+  // swap clock of the last update, or a clock far ahead while the design has not swapped it
+  protected function int unsigned update_swap_clock();
+    if (last_swapped_guard == last_update_guard) return last_update_swap;
+    foreach (pending[i])
+    if (pending[i].update && pending[i].guard == last_update_guard) begin
+      if (design_swaps.size() > i) return design_swaps[i].cycle - 1;
+      return 32'hf000_0000;
+    end
+    return 0;
+  endfunction
+
+  // a commit point in the hold at clock t waits for the swap of an update still running
+  protected function int unsigned held_commit_point(int unsigned t);
+    int unsigned swap_clock;
+    if (updates_done == 0 || t < last_update_guard + INGEST_LATENCY) return t;
+    swap_clock = update_swap_clock();
+    return (swap_clock >= t) ? swap_clock + 1 : t;
   endfunction
 
   // The outcome of an update takes effect in the clock after its swap, so an abort whose own
