@@ -1525,7 +1525,9 @@ class tic_scoreboard;
         tb_fail($sformatf("sb: the design aborts in cycle %0d with calibration off", q));
       return;
     end
-    if (q == last_point && last_point_restart) outcome = '0;
+    // A request pending at the abort with no update running takes its commit point in the abort's
+    // own clock, because the hold is high from there.
+    if ((q == last_point && last_point_restart) || held_point_restarts(q)) outcome = '0;
     else begin
       undo_running_outcome(q);
       prior_state = fsm.state;
@@ -1629,6 +1631,19 @@ class tic_scoreboard;
     if (point >= probe) return;
     commit_held(point, held_rollback_due, (point > from) ? point : point + 1);
     held_rollback_due = 1'b0;
+  endfunction
+
+  // the requests written before an abort disable calibration or change the mode at its clock
+  protected function bit held_point_restarts(int unsigned q);
+    bit apply = 1'b0;
+    applied_t requested;
+    if (update_ready || held_commit_point(q) != q) return 1'b0;
+    foreach (requests[i])
+    if (requests[i].write_cycle < q && requests[i].apply) begin
+      apply = 1'b1;
+      requested = requests[i].applied;
+    end
+    return apply && (!requested.cal_en || requested.mode != applied.mode);
   endfunction
 
   // swap clock of the last update, or a clock far ahead while the design has not swapped it
