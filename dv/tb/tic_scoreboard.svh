@@ -55,6 +55,7 @@ class tic_scoreboard;
     logic [15:0] nominal_min;
     logic [15:0] nominal_max;
     qual_cfg_t   qual;
+    bit          reset;  // reset values at the end of a register-file reset
   } settings_t;
 
   typedef struct {
@@ -380,6 +381,7 @@ class tic_scoreboard;
     s.nominal_min = '0;
     s.nominal_max = '0;
     s.qual = '0;
+    s.reset = 1'b1;
     settings.push_back(s);
   endfunction
 
@@ -391,6 +393,7 @@ class tic_scoreboard;
     s.nominal_min = nominal_min;
     s.nominal_max = nominal_max;
     s.qual = qual;
+    s.reset = 1'b0;
     settings.push_back(s);
   endfunction
 
@@ -1184,7 +1187,7 @@ class tic_scoreboard;
   // settings written up to a clock are in force at the framer from that clock on
   protected function void settings_until(int unsigned c);
     while (settings.size() != 0 && settings[0].cycle < c) begin
-      if (settings[0].cfg != live.cfg) cfg_changed_cycle = settings[0].cycle;
+      if (settings[0].cfg != live.cfg && !settings[0].reset) cfg_changed_cycle = settings[0].cycle;
       live = settings.pop_front();
     end
   endfunction
@@ -1814,8 +1817,10 @@ class tic_scoreboard;
     entry.rollback = rolled_back;
     entry.commit_done = applied_commit;
 
+    // The end of a register-file reset is exact, so only host writes near a guard are ambiguous.
     foreach (settings[i])
-    if (settings[i].cycle < c + 8 && (settings[i].cfg != live.cfg || settings[i].qual != live.qual))
+    if (settings[i].cycle < c + 8 && !settings[i].reset &&
+        (settings[i].cfg != live.cfg || settings[i].qual != live.qual))
       tb_fail($sformatf(
               "sb: batch settings written in cycle %0d, within 8 clocks of the guard start at %0d, are not predicted",
               settings[i].cycle,
