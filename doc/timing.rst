@@ -437,15 +437,15 @@ area. Wall time is the sum of the flow steps.
      - PASS
    * - tic_ingest
      - 4,024
-     - 8,135
+     - 8,156
      - 55 %
-     - 832.3
-     - 62.2
-     - 1146.1
-     - 14.3
+     - 823.1
+     - 62.4
+     - 1100.7
+     - 16.0
      - 0
      - 0
-     - 39 min
+     - 36 min
      - PASS
 
 In tic_core_ctrl the worst setup path runs from ``regs_iso_i`` to
@@ -454,12 +454,12 @@ the two port budgets. The worst hold at both corners is flop to flop
 (``apply_active_q`` to the flop of ``commit_done_o``). The run peaked at
 1.3 GB. Detailed routing takes most of the wall time.
 
-In tic_ingest the worst setup path runs from ``cal_en_i`` into
-``u_framer.linger_q[0]``, and the worst hold at both corners is the
-flop-to-flop step from ``in_phase_q[25]`` to ``mid_phase_q[25]``. The 20 ps
-hold margin cost 1,338 hold buffers, most of them in clock tree synthesis,
-so the unit grew from 6,818 cells in the run without margin to 8,135. The
-run peaked at 2.6 GB.
+In tic_ingest the worst setup path at both corners is the recovery check of
+an input flop from ``rst_ni``. The worst hold is from ``osc_phase_i`` into
+its input flop at WC and the flop-to-flop step from ``mid_q`` into the
+framer's output beat at BC. In an earlier run the 20 ps hold margin cost
+1,338 hold buffers, most of them in clock tree synthesis, and the unit grew
+from 6,818 cells without margin to 8,135. The run peaked at 2.6 GB.
 
 The other units of ``PNR_UNITS`` (tic_off_est, tic_reg_file, tic_lms,
 tic_skew_est and tic_div) have not been laid out, and ``make pnr`` has not
