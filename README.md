@@ -122,7 +122,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | CPU time of six long top-level runs with the coverage counters on | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +316 and +71.5 ps at WC, +599 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_ingest at 2083 ps, same figures | 0, 0, +823 and +62.4 ps at WC, +1101 and +16.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
-| `make lint`, `make elab` and `make test` on a clean clone, 8 cores, idle machine | lint 20 s, elab 33 s, test 271 s | about ten minutes | `make lint elab test` |
+| `make lint`, `make elab` and `make test` on a clean clone, 6 of the 8 cores (the other two ran the pinned `.ci/run` below) | lint 23 s, elab 53 s, test 475 s | about ten minutes | `make lint elab test` |
 | `.ci/run` on a clean clone, pinned to 2 cores, otherwise idle machine, 134 checks | 1712 s (lint 20 s, elab 32 s, test 895 s, mutants 762 s), 3212 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
