@@ -123,7 +123,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +316 and +71.5 ps at WC, +599 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_ingest at 2083 ps, same figures | 0, 0, +823 and +62.4 ps at WC, +1101 and +16.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
 | `make lint`, `make elab` and `make test` on a clean clone, 6 of the 8 cores (the other two ran the pinned `.ci/run` below) | lint 23 s, elab 53 s, test 475 s | about ten minutes | `make lint elab test` |
-| `.ci/run` on a clean clone, pinned to 2 cores, otherwise idle machine, 134 checks | 1712 s (lint 20 s, elab 32 s, test 895 s, mutants 762 s), 3212 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
+| `.ci/run` on a clean clone, pinned to 2 cores while the other six ran a layout and a test run, 166 checks | 3534 s (lint 27 s, elab 44 s, test 1641 s, mutants 908 s, formal 910 s, coverage 1 s), 6667 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
@@ -143,3 +143,6 @@ uninitialized variables start from random values drawn from the test's seed.
   been run as a whole.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
+- `.ci/run` pinned to 2 cores took 3534 s, within 66 s of the 60-minute
+  aim. The top-level tests (1641 s) and the proofs (910 s, of which the
+  bank-equals-store proof takes 807 s on one core) are the largest steps.
