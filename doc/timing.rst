@@ -260,16 +260,24 @@ sequencer of tic_skew_est through the request merge and the negation in
 tic_div has 508 ps, and the path from core control into the store of
 tic_coef has 389 ps.
 
-The paths from the two reset synchronizers fail by up to 17,875 ps, at
-2,267 endpoints. The worst starts at ``u_core_rst_sync/stage_q[2]``, whose
-output net has 15,761 loads in this block, and ends at the event counters
-of tic_reg_file (``count_q[482]``). Of its 19,894 ps, 17,981 ps are the
-unbuffered net, and the logic after the synchronizer takes 1,913 ps. The
-same holds for ``u_regs_rst_sync`` into ``store_o`` of tic_coef. These
-paths must be timed again with the reset tree in place. The synchronizer
-flop drives both the reset net and the gate that leaves tic_rst_sync toward
-the logic, so a flop of its own for that output would keep these data paths
-off the root of the reset tree.
+The paths from the two reset synchronizers failed by up to 17,875 ps, at
+2,267 endpoints. The worst started at ``u_core_rst_sync/stage_q[2]``, whose
+output net has 15,761 loads in this block, and ended at the event counters
+of tic_reg_file (``count_q[482]``). Of its 19,894 ps, 17,981 ps were the
+unbuffered net, and the logic after the synchronizer took 1,913 ps. The
+same held for ``u_regs_rst_sync`` into ``store_o`` of tic_coef. In that
+netlist the last synchronizer flop drove both the reset net and the
+isolation gate that the logic reads.
+
+Since that run, the last stage of tic_rst_sync is three flops loaded from
+the same stage. ``rst_q`` drives only the reset pins of its domain,
+``rst_data_q`` gives the reset to the logic that reads it (the enable of
+the estimator clock gate), and ``iso_q`` is the isolation flag. The three
+carry the ``keep`` attribute, because Yosys merges flops that have the same
+input. No data path starts at the root of a reset tree any more. The block
+timing still reports every path that starts in tic_rst_sync as the reset
+group, which now holds the paths from ``rst_data_q`` and ``iso_q``. These
+figures have not been taken again with ``make synth``.
 
 .. list-table:: Skew corrector blocks, worst setup slack in ps, ``make synth``
    :header-rows: 1

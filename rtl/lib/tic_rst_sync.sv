@@ -3,32 +3,72 @@
 
 module tic_rst_sync (
     input  logic clk_i,
-    input  logic rst_ni,  // reset pin, asynchronous
-    output logic rst_no,
+    input  logic rst_ni,       // reset pin, asynchronous
+    output logic rst_no,       // reset pins of the domain only
+    output logic rst_data_no,  // the same reset for logic that reads it as data
     output logic iso_o
 );
 
   localparam int STAGES = 3;
 
-  logic [STAGES-1:0] stage_q;
+  logic [STAGES-2:0] stage_q;
+  logic rst_q;
+  logic rst_data_q;
+  logic iso_q;
 
   // The flops have no reset of their own, so the pin only takes effect on a clock edge. An
   // asynchronous assertion would reset this domain while the other domain still samples its
   // signals. The pin must stay low for at least four clocks with the clock running, which also
   // flushes whatever the flops held at power-up.
   always_ff @(posedge clk_i) begin
-    stage_q <= {stage_q[STAGES-2:0], rst_ni};
+    stage_q <= {stage_q[STAGES-3:0], rst_ni};
   end
 
-  assign rst_no = stage_q[STAGES-1];
+  // LAST STAGE
+  // The last stage drives the unbuffered reset tree, so the logic that reads the reset or the
+  // isolation flag gets flops of its own with the same input. They are kept because synthesis
+  // would merge flops that share their input.
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    rst_q <= stage_q[STAGES-2];
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    rst_data_q <= stage_q[STAGES-2];
+  end
 
   // isolation leads the reset by one clock and ends with it
-  assign iso_o  = ~(stage_q[STAGES-1] & stage_q[STAGES-2]);
+  always_ff @(posedge clk_i) begin
+    iso_q <= ~(stage_q[STAGES-2] & stage_q[STAGES-3]);
+  end
+
+  assign rst_no = rst_q;
+  assign rst_data_no = rst_data_q;
+  assign iso_o = iso_q;
 
   // ASSERTIONS
-  `TIC_ASSERT(enter_after_three, clk_i, 1'b1, (!rst_ni) [* STAGES] |=> (stage_q == '0))
+  // The three last flops start apart at power-up, so the checks begin once the pin has been
+  // low for STAGES clocks.
+`ifndef SYNTHESIS
+  /* verilator lint_off PROCASSINIT */  // start values of the checks, not a reset
+  int   low_run_q = 0;
+  logic flushed_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i) begin
+    low_run_q <= rst_ni ? 0 : low_run_q + 1;
+    if (low_run_q >= STAGES) begin
+      flushed_q <= 1'b1;
+    end
+  end
+`endif
+
+  `TIC_ASSERT(enter_after_three, clk_i, 1'b1,
+              (!rst_ni) [* STAGES] |=> (stage_q == '0 && !rst_q && !rst_data_q && iso_q))
   `TIC_ASSERT(leave_after_three, clk_i, 1'b1, rst_ni [* STAGES] |=> (rst_no && !iso_o))
-  `TIC_ASSERT(iso_covers_reset, clk_i, 1'b1, !rst_no |-> iso_o)
-  `TIC_ASSERT(iso_leads_reset, clk_i, 1'b1, $fell(rst_no) |-> $past(iso_o))
+  `TIC_ASSERT(data_copy_equal, clk_i, flushed_q, rst_data_no == rst_no)
+  `TIC_ASSERT(iso_covers_reset, clk_i, flushed_q, !rst_no |-> iso_o)
+  `TIC_ASSERT(iso_leads_reset, clk_i, flushed_q, $fell(rst_no) |-> $past(iso_o))
 
 endmodule

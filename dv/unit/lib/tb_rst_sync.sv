@@ -4,16 +4,18 @@ module tb_rst_sync;
   logic clk = 1'b0;
   logic pin = 1'b1;
   logic rst_n;
+  logic rst_data_n;
   logic iso;
 
   int   passed = 0;
   int   failed = 0;
 
   tic_rst_sync dut (
-      .clk_i (clk),
-      .rst_ni(pin),
-      .rst_no(rst_n),
-      .iso_o (iso)
+      .clk_i      (clk),
+      .rst_ni     (pin),
+      .rst_no     (rst_n),
+      .rst_data_no(rst_data_n),
+      .iso_o      (iso)
   );
 
   always #1 clk = ~clk;
@@ -40,6 +42,8 @@ module tb_rst_sync;
       check($sformatf("%s rst_no after edge %0d", what, edge_count + 1), rst_n,
             rst_seq[edge_count]);
       check($sformatf("%s iso_o after edge %0d", what, edge_count + 1), iso, iso_seq[edge_count]);
+      check($sformatf("%s rst_data_no after edge %0d", what, edge_count + 1), rst_data_n,
+            rst_seq[edge_count]);
     end
   endtask
 
@@ -50,6 +54,7 @@ module tb_rst_sync;
     #0.1;
     check("power-up rst_no", rst_n, 1'b0);
     check("power-up iso_o", iso, 1'b1);
+    check("power-up rst_data_no", rst_data_n, 1'b0);
     check("power-up flops", dut.stage_q == '0, 1'b1);
 
     // RELEASE: both outputs change on the third edge
@@ -75,6 +80,7 @@ module tb_rst_sync;
       #0.3 pin = ($urandom % 4) != 0;
       #0.1;
       if (!rst_n) check("iso_o during reset", iso, 1'b1);
+      check("rst_data_no follows rst_no", rst_data_n, rst_n);
     end
 
     $display("tb_rst_sync: %0d passed, %0d failed", passed, failed);
