@@ -154,7 +154,9 @@ module tic_skewcorr
       .WIDTH(SAMPLE_W),
       .REACH(REACH_1)
   ) u_window_x (
-      .mode_i  (side_taps[CENTER_1].mode),
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .mode_i  (side_taps[CENTER_1-1].mode),
       .line_i  (x_taps[CENTER_1-2*REACH_1+:4*REACH_1+1]),
       .window_o(window_x)
   );
@@ -163,7 +165,9 @@ module tic_skewcorr
       .WIDTH(SIG_W),
       .REACH(REACH_2)
   ) u_window_s1 (
-      .mode_i  (side_taps[CENTER_2].mode),
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .mode_i  (side_taps[CENTER_2-1].mode),
       .line_i  (s1_taps),
       .window_o(window_s1)
   );
@@ -172,7 +176,9 @@ module tic_skewcorr
       .WIDTH(SIG_W),
       .REACH(REACH_3)
   ) u_window_s2 (
-      .mode_i  (side_taps[CENTER_3].mode),
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .mode_i  (side_taps[CENTER_3-1].mode),
       .line_i  (s2_taps),
       .window_o(window_s2)
   );
@@ -181,7 +187,9 @@ module tic_skewcorr
       .WIDTH(SIG_W),
       .REACH(REACH_4)
   ) u_window_s3 (
-      .mode_i  (side_taps[CENTER_4].mode),
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .mode_i  (side_taps[CENTER_4-1].mode),
       .line_i  (s3_taps),
       .window_o(window_s3)
   );
@@ -437,6 +445,10 @@ module tic_skewcorr
                                                    |-> !in_flight)
   `TIC_ASSERT(bubble_data_zero, clk_i, rst_ni, !beat_o.side.valid |-> beat_o.data == '0)
   `TIC_ASSERT(sat_count_valid, clk_i, rst_ni, !beat_o.side.valid |-> sat_count_o == '0)
+  `TIC_ASSERT(window_x_select, clk_i, rst_ni, u_window_x.select_q[0] == side_taps[CENTER_1].mode)
+  `TIC_ASSERT(window_s1_select, clk_i, rst_ni, u_window_s1.select_q[0] == side_taps[CENTER_2].mode)
+  `TIC_ASSERT(window_s2_select, clk_i, rst_ni, u_window_s2.select_q[0] == side_taps[CENTER_3].mode)
+  `TIC_ASSERT(window_s3_select, clk_i, rst_ni, u_window_s3.select_q[0] == side_taps[CENTER_4].mode)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
