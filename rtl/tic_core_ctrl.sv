@@ -411,10 +411,10 @@ module tic_core_ctrl
   assign snapshot_o = snapshot_q;
   assign accept_o = accept_q;
   assign build_o = build_q;
-  // tic_qual registers its abort and hold, so it is given the state of the next clock. An abort
-  // then shows only in a clock whose state is not off, the clock after a disabling commit point
-  // included.
-  assign cal_state_o = state_d;
+  // tic_qual applies the state to its registered abort and hold in the clock in which they
+  // show, so an abort shows only in a clock whose state is not off, the clock after a disabling
+  // commit point included.
+  assign cal_state_o = state_q;
   // Host-owned coefficients count only once their commit has swapped, so the neutral banks
   // after a core reset are never marked fit.
   assign coef_ok_o = state_q == CAL_TRACK

@@ -55,9 +55,23 @@ module tic_qual
   typedef logic [QUAL_COUNT_W-1:0] count_t;
   typedef logic [SUBBLOCK_W-1:0] subblock_t;
 
+  // CALIBRATION STATE
+  // Core control gives its state from a flop, so the flops below are loaded as for a
+  // calibrating core, and the state of the clock in which they are read replaces their values
+  // while calibration is off (no hold, no abort, the QUAL_* values of the previous clock). The
+  // outputs are the same, clock for clock, as those of flops loaded with the next state.
   logic calibrating;
+  qual_cfg_t cfg_off_q;  // QUAL_* of the previous clock
 
   assign calibrating = cal_state_i != CAL_OFF;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_off_q <= '0;
+    end else begin
+      cfg_off_q <= qual_cfg_i;
+    end
+  end
 
   // INPUT STAGE
   // The slip of a clock arrives one clock ahead of its beat, and in 8-way mode the first clock
@@ -98,7 +112,9 @@ module tic_qual
   logic guard_prev_1_q;
   logic guard_start_1;
   logic [SAMPLE_W-1:0] thresh_q;
+  logic [SAMPLE_W-1:0] thresh;
   logic hold_q;
+  logic hold;
 
   assign guard_start_1 = side_1_q.valid && side_1_q.guard && !guard_prev_1_q;
 
@@ -110,11 +126,11 @@ module tic_qual
       if (side_1_q.slot) begin
         guard_prev_1_q <= side_1_q.guard;
       end
-      if (guard_start_1 || !calibrating || hold_q) begin
-        thresh_q <= qual_cfg_i.impulse_thresh;
-      end
+      thresh_q <= (guard_start_1 || hold) ? qual_cfg_i.impulse_thresh : thresh;
     end
   end
+
+  assign thresh = calibrating ? thresh_q : cfg_off_q.impulse_thresh;
 
   // HIGHPASS
   // In 8-way mode lane j + 8 follows lane j of its own beat, and lane j follows lane j + 8 of
@@ -190,7 +206,7 @@ module tic_qual
   logic signed [DIFF_W:0] thresh_twice;
   logic [COUNT_W-1:0] clip_pop;
 
-  assign thresh_twice = {1'b0, thresh_q, 1'b0};
+  assign thresh_twice = {1'b0, thresh, 1'b0};
 
   always_comb begin
     clip_pop = '0;
@@ -210,7 +226,7 @@ module tic_qual
       slip_3_q <= slip_2_q;
       clip_pop_3_q <= clip_pop;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        impulse_3_q[lane] <= side_2_q.valid && (thresh_q != '0) &&
+        impulse_3_q[lane] <= side_2_q.valid && (thresh != '0) &&
             ((DIFF_W + 1)'(diff_2_q[lane]) > thresh_twice ||
              (DIFF_W + 1)'(diff_2_q[lane]) < -thresh_twice);
       end
@@ -354,14 +370,17 @@ module tic_qual
 
   // SETTINGS OF THE BATCH
   qual_cfg_t cfg_q;
+  qual_cfg_t cfg;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
-    end else if (guard_start_4_q || !calibrating || hold_q) begin
-      cfg_q <= qual_cfg_i;
+    end else begin
+      cfg_q <= (guard_start_4_q || hold) ? qual_cfg_i : cfg;
     end
   end
+
+  assign cfg = calibrating ? cfg_q : cfg_off_q;
 
   // SUB-BLOCK TESTS
   logic [TAG_W-1:0] power_tag;
@@ -395,9 +414,9 @@ module tic_qual
         snap_mode_q <= side_3_q.mode;
         snap_tag_q[TAG_IN_BATCH] <= accum_3;
         snap_tag_q[TAG_BATCH_LAST] <= accum_3 && side_3_q.batch_last;
-        snap_tone_fraction_q <= cfg_q.tone_fraction;
-        snap_tone_shift_q <= cfg_q.tone_shift;
-        snap_power_floor_q <= cfg_q.power_floor;
+        snap_tone_fraction_q <= cfg.tone_fraction;
+        snap_tone_shift_q <= cfg.tone_shift;
+        snap_power_floor_q <= cfg.power_floor;
       end
     end
   end
@@ -458,16 +477,16 @@ module tic_qual
       batch_clip_d = count_add(side_4_q.batch_first ? '0 : batch_clip_q, clip_pop_4_q);
       batch_impulse_d = count_add(side_4_q.batch_first ? '0 : batch_impulse_q, impulse_pop_4_q);
       batch_clip_hit =
-          count_hit(side_4_q.batch_first ? '0 : batch_clip_q, batch_clip_d, cfg_q.clip_limit);
+          count_hit(side_4_q.batch_first ? '0 : batch_clip_q, batch_clip_d, cfg.clip_limit);
       batch_impulse_hit = count_hit(side_4_q.batch_first ? '0 : batch_impulse_q, batch_impulse_d,
-                                    cfg_q.impulse_limit);
+                                    cfg.impulse_limit);
     end
 
     sub_clip_d = count_add(sub_start_4_q ? '0 : sub_clip_q, clip_pop_4_q);
     sub_impulse_d = count_add(sub_start_4_q ? '0 : sub_impulse_q, impulse_pop_4_q);
-    sub_clip_hit = count_hit(sub_start_4_q ? '0 : sub_clip_q, sub_clip_d, cfg_q.clip_limit);
+    sub_clip_hit = count_hit(sub_start_4_q ? '0 : sub_clip_q, sub_clip_d, cfg.clip_limit);
     sub_impulse_hit =
-        count_hit(sub_start_4_q ? '0 : sub_impulse_q, sub_impulse_d, cfg_q.impulse_limit);
+        count_hit(sub_start_4_q ? '0 : sub_impulse_q, sub_impulse_d, cfg.impulse_limit);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -513,15 +532,13 @@ module tic_qual
   assign release_hold = verdict_valid && !verdict_tag[TAG_DIRTY] && !verdict_tone &&
       !verdict_power && !next_dirty_q && !sample_dirty;
   assign any_event = events != '0;
-  assign abort_d = calibrating && !hold_q && any_event;
+  assign abort_d = !hold && any_event;
 
   always_comb begin
     cause_d = abort_d ? events : '0;
 
-    hold_d  = hold_q;
-    if (!calibrating) begin
-      hold_d = 1'b0;
-    end else if (any_event) begin
+    hold_d  = hold;
+    if (any_event) begin
       hold_d = 1'b1;
     end else if (release_hold) begin
       hold_d = 1'b0;
@@ -550,6 +567,8 @@ module tic_qual
       cause_q <= cause_d;
     end
   end
+
+  assign hold = calibrating && hold_q;
 
   // BATCH VERDICT
   // A batch that reaches its last beat although an abort cause hit it (because the framer had
@@ -609,7 +628,7 @@ module tic_qual
       .bad_i         (batch_bad_q),
       .mode_i        (batch_mode_q),
       .depth_i       (batch_depth_q),
-      .cfg_i         (cfg_q),
+      .cfg_i         (cfg),
       .track_i       (in_track),
       .gain_valid_i  (gain_valid_i),
       .highpass_sum_i(highpass_sum_i),
@@ -622,18 +641,18 @@ module tic_qual
   );
 
   // OUTPUTS
-  assign abort_o = abort_q;
-  assign hold_o = hold_q;
-  assign cause_o = cause_q;
+  assign abort_o = calibrating && abort_q;
+  assign hold_o = hold;
+  assign cause_o = calibrating ? cause_q : '0;
   assign impulse_count_o = impulse_pop_4_q;
 
   // ASSERTIONS
   `TIC_ASSERT(abort_raises_hold, clk_i, rst_ni, abort_o |-> hold_o)
   `TIC_ASSERT(abort_only_at_onset, clk_i, rst_ni, abort_o |-> !$past(hold_o))
   `TIC_ASSERT(abort_has_cause, clk_i, rst_ni, abort_o == (cause_o != '0))
-  `TIC_ASSERT(hold_ends_at_verdict, clk_i, rst_ni, $fell(hold_o) |-> $past
-                                                   (verdict_valid || !calibrating))
-  `TIC_ASSERT(no_hold_when_off, clk_i, rst_ni, !calibrating |=> !hold_o)
+  `TIC_ASSERT(hold_ends_at_verdict, clk_i, rst_ni, $fell(hold_o) |-> $past(verdict_valid)
+                                                   || !calibrating)
+  `TIC_ASSERT(no_hold_when_off, clk_i, rst_ni, !calibrating |-> !hold_o && !abort_o)
   `TIC_ASSERT(batch_ends_sub_block, clk_i, rst_ni, collect_start |-> sub_last_4_q)
   `TIC_ASSERT(one_sub_block_at_a_time, clk_i, rst_ni, snap_valid_q |-> !verdict_valid)
 

@@ -20,7 +20,7 @@ module tic_qual_reject
     /* verilator lint_off UNUSEDSIGNAL */  // only the spread limits are read
     input qual_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic track_i,
+    input logic track_i,  // track in this clock
     input logic gain_valid_i,
     input logic [NUM_CHANNELS-1:0][POWER_W-1:0] highpass_sum_i,
     input logic offset_valid_i,
@@ -106,6 +106,8 @@ module tic_qual_reject
   qual_cfg_t limits_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic track_q;
+  logic track;
+  logic collect_1_q;  // first clock after the last beat
   logic [LANE_IDX_W-1:0] mean_shift;
   logic [GAIN_CMP_W-1:0] gain_lhs_q;
   logic [GAIN_CMP_W-1:0] gain_rhs_q;
@@ -125,6 +127,9 @@ module tic_qual_reject
 
   assign mean_shift = (mode_i == MODE_8WAY) ? LANE_IDX_W'(SPREAD_SHIFT + LANE_IDX_W - 1) :
       LANE_IDX_W'(SPREAD_SHIFT + LANE_IDX_W);
+  // The state of the last beat's clock arrives from core control's flop one clock later.
+  assign track = collect_1_q ? track_i : track_q;
+
   assign offset_loose = OFFSET_CMP_W'(limits_q.spread_offset) <<
       (depth_i + DEPTH_LOG2_W'(OFFSET_LOOSE_SHIFT));
   assign offset_tight = OFFSET_CMP_W'(limits_q.spread_offset_track) << depth_i;
@@ -134,6 +139,7 @@ module tic_qual_reject
     if (!rst_ni) begin
       limits_q <= '0;
       track_q <= 1'b0;
+      collect_1_q <= 1'b0;
       gain_step_q <= 1'b0;
       skew_step_q <= 1'b0;
       gain_ready_q <= 1'b0;
@@ -145,8 +151,9 @@ module tic_qual_reject
     end else begin
       if (collect_i) begin
         limits_q <= cfg_i;
-        track_q  <= track_i;
       end
+      collect_1_q <= collect_i;
+      track_q <= track;
       gain_step_q <= gain_done;
       skew_step_q <= skew_done;
       gain_ready_q <= gain_step_q;
@@ -161,7 +168,7 @@ module tic_qual_reject
       if (offset_done) begin
         offset_reject_q <= ((limits_q.spread_offset != '0) &&
                             (OFFSET_CMP_W'(offset_spread) > offset_loose)) ||
-            (track_q && (limits_q.spread_offset_track != '0) && (offset_scaled > offset_tight));
+            (track && (limits_q.spread_offset_track != '0) && (offset_scaled > offset_tight));
       end
     end
   end

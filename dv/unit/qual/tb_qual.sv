@@ -30,7 +30,8 @@ module tb_qual;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   beat_t beat = '0;
-  cal_state_e cal_state = CAL_OFF;
+  cal_state_e cal_state = CAL_OFF;  // next state, as core control computes it
+  cal_state_e cal_state_q;  // its flop, which drives the unit
   batch_cfg_t batch_cfg = '0;
   qual_cfg_t qual_cfg = '0;
   logic slip = 1'b0;
@@ -52,7 +53,7 @@ module tb_qual;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .beat_i         (beat),
-      .cal_state_i    (cal_state),
+      .cal_state_i    (cal_state_q),
       .batch_cfg_i    (batch_cfg),
       .qual_cfg_i     (qual_cfg),
       .slip_i         (slip),
@@ -72,6 +73,14 @@ module tb_qual;
   );
 
   always #1 clk = ~clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_state_q <= CAL_OFF;
+    end else begin
+      cal_state_q <= cal_state;
+    end
+  end
 
   // LOGS
   beat_t beat_log[MAX_CLOCKS];
