@@ -4,5 +4,5 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/tic_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tic_reg_pkg.sv"
 
-// The last synchronizer stage is an asynchronous reset and is also read on the clock for iso_o.
+// The synchronized resets are asynchronous resets that the assertions also read on the clock.
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/tic_rst_sync.sv"
