@@ -317,7 +317,7 @@ that every value written into the store lies within the applied bounds.
    * - ``cal_state_o``, ``coef_ok_o``
      - out (core)
      - ``cal_state_e``, logic
-     - calibration state of the next clock (for tic_qual), coefficient fitness
+     - calibration state (for tic_qual), coefficient fitness
    * - ``guard_start_i``
      - in (core)
      - logic
@@ -615,8 +615,9 @@ Library
      - Ports
      - Use
    * - ``tic_rst_sync``
-     - ``clk_i``, ``rst_ni`` (pin), ``rst_no``, ``iso_o``
-     - three-flop reset synchronizer, both edges, with an isolation output
+     - ``clk_i``, ``rst_ni`` (pin), ``rst_no``, ``rst_data_no``, ``iso_o``
+     - three-flop reset synchronizer, both edges, with a copy of the reset
+       for logic (``rst_no`` drives only reset pins) and an isolation output
        one clock ahead of the reset
    * - ``tic_sync2``
      - ``clk_i``, ``rst_ni``, ``d_i``, ``q_o``
