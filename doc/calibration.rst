@@ -21,9 +21,9 @@ Flow
   each channel's position error, removes the mean and issues the divisions.
 * div is one pipelined normalizing divider with one issue per clock. It
   returns 18-bit signed fractions, saturating with an overflow flag.
-* gain_est squares the ``(1 - z^-1) / 2`` highpass of each channel's own
-  sequence and accumulates it, together with the broadband power, in 49-bit
-  unsigned sums. off_est sums each channel's samples.
+* gain_est accumulates the squared ``(1 - z^-1) / 2`` highpass of each
+  channel's own sequence, which qual forms, in 49-bit unsigned sums. off_est
+  sums each channel's samples.
 * lms updates one channel and parameter per clock. The reference is the mean
   over the active channels, the gain error is normalized on the divider so the
   loop gain is exactly mu, and leakage pulls toward the neutral value. It
@@ -104,14 +104,15 @@ calibration is off or the framer is held, the written values apply within
 four clocks of the write, so the test that ends a hold uses them.
 
 We form the highpass ``h = (x - x_prev) / 2`` of each channel's own sequence
-inside tic_qual instead of reading it from tic_gain_est. The highpass, the
-impulse detector and the sub-block tests are never clock gated. The
-estimator duty cycle (see "Duty cycle" below) gates only the estimators and
-the update logic, so the qualified bit and the abort causes stay valid for
-every sample in every batch period. The predecessor of a sample follows tic_gain_est (lane j of the
-previous valid beat, and in 8-way mode lane j + 8 of the previous beat for
-lane j and lane j of the same beat for lane j + 8). A sample whose predecessor
-is unknown, after a bubble or a mode change, gets a difference of 0.
+and its square inside tic_qual, and tic_gain_est takes the squares from there.
+The highpass, the impulse detector and the sub-block tests are never clock
+gated. The estimator duty cycle (see "Duty cycle" below) gates only the
+estimators and the update logic, so the qualified bit and the abort causes
+stay valid for every sample in every batch period. The predecessor of a
+sample in lane j is lane j of the previous valid beat in 16-way mode. In
+8-way mode it is lane j + 8 of the previous beat for lane j and lane j of the
+same beat for lane j + 8. A sample whose predecessor is unknown, after a
+bubble or a mode change, gets a difference of 0.
 
 Sample flags
 ~~~~~~~~~~~~

@@ -381,7 +381,8 @@ tic_qual
 tic_qual forms the qualified bit of every beat, holds and aborts batches
 through the framer, and rejects parts of a finished batch. It takes the gocorr
 output and forms its own highpass, so none of it depends on estimator logic
-that a duty cycle may gate. The rules are in "Qualification and rejection" of
+that a duty cycle may gate. Its lane squares of the highpass also feed
+tic_gain_est, so each square is formed once in the design. The rules are in "Qualification and rejection" of
 ``doc/calibration.rst``. The thresholds come as ``qual_cfg_t`` from
 ``tic_qual_pkg``, one field per ``QUAL_*`` field. tic_core_cfg takes them in
 the clock in which the framer latches the batch settings, and follows the
@@ -458,6 +459,11 @@ estimators.
      - out
      - 5
      - impulses of one beat, for ``CNT_IMPULSE``
+   * - ``square_side_o``, ``diff_sq_o``
+     - out
+     - ``beat_side_t``, 16 x 32
+     - a beat and the squares ``(x - x_prev)^2`` of its lanes, 0 without a
+       known previous sample, for tic_gain_est
    * - ``reject_valid_o``, ``reject_o``
      - out
      - 1, 3
@@ -473,6 +479,8 @@ Latencies count as in ``tic_pkg`` from the clock a beat is on ``beat_i``.
      - Clocks
    * - ``qual_o``
      - ``SKEWCORR_LATENCY``
+   * - ``square_side_o``, ``diff_sq_o``
+     - 3
    * - ``impulse_count_o``
      - 4
    * - ``abort_o``, ``hold_o``, ``cause_o`` from a beat
@@ -637,10 +645,12 @@ units and connected in tic_top. Latencies count as in ``tic_pkg``.
 
 tic_top connects them as follows.
 
-* tic_gain_est and tic_off_est take the gocorr output beat. The impulse
-  threshold of tic_gain_est is the batch's ``QUAL_IMPULSE.THRESH``. Its
-  impulse mask is not used, because tic_qual forms its own impulse flags on
-  logic that a duty cycle never gates.
+* tic_off_est takes the gocorr output beat. tic_gain_est takes the lane
+  squares of tic_qual with their beat (``square_side_o`` and ``diff_sq_o``).
+  Both leave flops of the ungated clock and are registered again on the
+  estimator clock, so a stopped clock only ever misses whole beats. The gate
+  opens at the guard, well before the first accumulated beat reaches the
+  estimator.
 * tic_skew_est takes ingest's phase vector and the batch markers through
   tic_batch_align, and its ``NOMINAL`` range through tic_core_cfg.
 * tic_lms takes its batch settings, mode and rejects from tic_batch_align.
@@ -711,42 +721,39 @@ The limits apply to ``q`` after rounding, so ``131071.5`` overflows and
 ``-131071.5`` gives -131072 without overflow. Results leave in request
 order, the tag unchanged, and a reset drops the requests in flight.
 
-.. list-table:: tic_gain_est (sums 6 clocks, impulse mask 3 clocks after the beat)
+.. list-table:: tic_gain_est (sums 3 clocks after the squares, 6 after the gocorr beat)
    :header-rows: 1
 
    * - Port
      - Dir
      - Width
      - Use
-   * - ``beat_i``
+   * - ``side_i``
      - in
-     - ``beat_t``
-     - gocorr output
-   * - ``impulse_thresh_i``
+     - ``beat_side_t``
+     - beat of the squares, ``tic_qual.square_side_o``
+   * - ``diff_sq_i``
      - in
-     - 16
-     - impulse threshold T on the highpass, in sample LSBs
-   * - ``impulse_o``
-     - out
-     - 16
-     - lane j set when ``|x - x_prev| > 2 T`` and the previous sample is known
+     - 16 x 32
+     - ``(x - x_prev)^2`` per lane, ``tic_qual.diff_sq_o``
    * - ``sums_valid_o``
      - out
      - 1
      - pulse after ``batch_last``
-   * - ``highpass_sum_o``, ``broadband_sum_o``
+   * - ``highpass_sum_o``
      - out
      - 16 x 49
-     - ``floor(sum (x - x_prev)^2 / 4)`` and ``sum x^2`` per channel, unsigned
+     - ``floor(sum (x - x_prev)^2 / 4)`` per channel, unsigned
 
 The previous sample is the channel's own: lane j of the previous valid beat
 in 16-way mode, and in 8-way mode lane j + 8 of the previous beat for lane j
 and lane j of the same beat for lane j + 8. The first sample of a batch uses
-the guard's last sample. Accumulation stops after 2^18 samples per channel.
-At that depth a channel stuck at -32768 gives a broadband sum of exactly
-2^48 and a channel toggling between the extremes a highpass sum below 2^48,
-so neither sum can wrap. The offset sums of tic_off_est reach -2^33 at most
-in the same case.
+the guard's last sample. tic_qual squares a difference of 0 where the
+previous sample is unknown, and tic_gain_est asserts that no batch starts on
+such a sample. Accumulation stops after 2^18 samples per channel. At that
+depth a channel toggling between the extremes gives a highpass sum below
+2^48, so the sum cannot wrap. The offset sums of tic_off_est reach -2^33 at
+most with a channel stuck at -32768.
 
 .. list-table:: tic_off_est (sums 4 clocks after the beat)
    :header-rows: 1

@@ -8,7 +8,8 @@ module tic_qual
     localparam int POWER_W = 49,
     localparam int OFFSET_SUM_W = 34,
     localparam int SKEW_SUM_W = 48,
-    localparam int COUNT_W = $clog2(NUM_LANES + 1)
+    localparam int COUNT_W = $clog2(NUM_LANES + 1),
+    localparam int DIFF_SQ_W = 2 * SAMPLE_W
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -30,13 +31,14 @@ module tic_qual
     output logic                                             hold_o,
     output cause_mask_t                                      cause_o,
     output logic        [     COUNT_W-1:0]                   impulse_count_o,
+    output beat_side_t                                       square_side_o,    // beat of diff_sq_o
+    output logic        [   NUM_LANES-1:0][   DIFF_SQ_W-1:0] diff_sq_o,
     output logic                                             reject_valid_o,
     output part_mask_t                                       reject_o
 );
 
   localparam int HALF_LANES = NUM_LANES / 2;
   localparam int DIFF_W = SAMPLE_W + 1;
-  localparam int DIFF_SQ_W = 2 * SAMPLE_W;
   localparam int SAMPLE_SQ_W = 2 * SAMPLE_W - 1;
   localparam int HP_W = DIFF_SQ_W + SUBBLOCK_LOG2 + 1;
   localparam int BB_W = SAMPLE_SQ_W + SUBBLOCK_LOG2;
@@ -626,6 +628,11 @@ module tic_qual
   assign hold_o = hold_q;
   assign cause_o = cause_q;
   assign impulse_count_o = impulse_pop_4_q;
+
+  // The highpass squares also feed tic_gain_est, which takes them behind the estimator clock
+  // gate, so they and their beat leave straight from flops of this ungated clock.
+  assign square_side_o = side_3_q;
+  assign diff_sq_o = hp_sq_3_q;
 
   // ASSERTIONS
   `TIC_ASSERT(abort_raises_hold, clk_i, rst_ni, abort_o |-> hold_o)

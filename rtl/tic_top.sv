@@ -110,6 +110,8 @@ module tic_top
   logic est_en;
   logic est_clk;
 
+  beat_side_t square_side;
+  logic [NUM_LANES-1:0][2*SAMPLE_W-1:0] diff_sq;
   logic gain_sums_valid;
   logic [NUM_CHANNELS-1:0][POWER_W-1:0] highpass_sum;
   logic offset_sums_valid;
@@ -155,8 +157,6 @@ module tic_top
 
   // statistics and results that only qualification or capture will read
   /* verilator lint_off UNUSEDSIGNAL */
-  lane_mask_t impulse;
-  logic [NUM_CHANNELS-1:0][POWER_W-1:0] broadband_sum;
   logic [NUM_CHANNELS-1:0][SKEW_SUM_W-1:0] skew_result_sum;
   logic [SKEW_SUM_W-1:0] skew_result_total;
   logic [SKEW_COUNT_W-1:0] skew_result_accepted;
@@ -291,6 +291,8 @@ module tic_top
       .hold_o         (qual_hold),
       .cause_o        (qual_cause),
       .impulse_count_o(qual_impulse_count),
+      .square_side_o  (square_side),
+      .diff_sq_o      (diff_sq),
       .reject_valid_o (qual_reject_valid),
       .reject_o       (qual_reject)
   );
@@ -319,14 +321,12 @@ module tic_top
 
   // ESTIMATORS
   tic_gain_est u_gain_est (
-      .clk_i           (est_clk),
-      .rst_ni          (core_rst_n),
-      .beat_i          (gocorr_beat),
-      .impulse_thresh_i(qual_cfg.impulse_thresh),
-      .impulse_o       (impulse),
-      .sums_valid_o    (gain_sums_valid),
-      .highpass_sum_o  (highpass_sum),
-      .broadband_sum_o (broadband_sum)
+      .clk_i         (est_clk),
+      .rst_ni        (core_rst_n),
+      .side_i        (square_side),
+      .diff_sq_i     (diff_sq),
+      .sums_valid_o  (gain_sums_valid),
+      .highpass_sum_o(highpass_sum)
   );
 
   tic_off_est u_off_est (

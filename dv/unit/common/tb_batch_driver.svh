@@ -1,7 +1,7 @@
 // Batch stimulus of the estimator testbenches, included inside the testbench module. The module
-// declares beat_in, SUMS_LATENCY and window_accum (the accum_o of its tic_batch_window), and
-// provides clock_beat(beat, accumulate) and reset_core(), which model and check one clock and one
-// reset of its own unit.
+// declares beat_in, SUMS_LATENCY, window_accum (the accum_o of its tic_batch_window) and
+// WINDOW_DELAY (clocks from beat_in to that window), and provides clock_beat(beat, accumulate)
+// and reset_core(), which model and check one clock and one reset of its own unit.
 
   localparam int HALF_LANES = NUM_LANES / 2;
   localparam sample_t FULL_LOW = sample_t'(-32768);
@@ -93,21 +93,37 @@
 
   // WINDOW CHECK
   // Every beat's window is compared with the plan, except from a batch left without its stop
-  // marker to the next guard or bubble, where the window may still be open.
+  // marker to the next guard or bubble, where the window may still be open. The plan of a beat
+  // waits WINDOW_DELAY clocks for the window to see it, and a reset drops the plans in flight.
+  typedef struct {
+    bit checked;
+    bit stop;
+    bit accumulate;
+  } window_plan_t;
+
   bit window_known = 1'b1;
   int stops_checked = 0;
+  window_plan_t window_plans[$];
 
   task automatic check_window(beat_t beat, bit accumulate);
+    window_plan_t plan;
     #1;
     if (beat.side.guard || beat.side.batch_stop || (beat.side.slot && !beat.side.valid)) begin
       window_known = 1'b1;
     end
-    if (!window_known) return;
-    if (beat.side.batch_stop) stops_checked++;
-    if (window_accum !== accumulate) begin
+    plan.checked = window_known;
+    plan.stop = beat.side.batch_stop;
+    plan.accumulate = accumulate;
+    window_plans.push_back(plan);
+    if (window_plans.size() <= WINDOW_DELAY) return;
+    plan = window_plans.pop_front();
+    if (!plan.checked) return;
+    if (plan.stop) stops_checked++;
+    if (window_accum !== plan.accumulate) begin
       errors++;
       if (errors <= 10) begin
-        $display("ERROR: cycle %0d window accum %b, want %b", cycle, window_accum, accumulate);
+        $display("ERROR: cycle %0d window accum %b, want %b", cycle, window_accum,
+                 plan.accumulate);
       end
     end
   endtask
@@ -189,6 +205,7 @@
       default: begin
         reset_core();
         window_known = 1'b1;
+        window_plans.delete();
         slots = 0;
       end
     endcase

@@ -5,6 +5,7 @@ module tb_off_est;
 
   localparam int OFFSET_SUM_W = 34;
   localparam int SUMS_LATENCY = 4;
+  localparam int WINDOW_DELAY = 0;
 
   typedef logic signed [OFFSET_SUM_W-1:0] offset_sum_t;
   typedef offset_sum_t [NUM_CHANNELS-1:0] offset_sums_t;

@@ -67,6 +67,10 @@ module tb_qual;
       .hold_o         (hold),
       .cause_o        (cause),
       .impulse_count_o(impulse_count),
+      /* verilator lint_off PINCONNECTEMPTY */  // the squares serve tic_gain_est
+      .square_side_o  (),
+      .diff_sq_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .reject_valid_o (reject_valid),
       .reject_o       (reject)
   );
