@@ -804,23 +804,15 @@ it adds lanes j and j + 8 into channel 2 j and holds the odd channels at zero.
      - 1
      - 3 clocks after an accumulation clock with a difference outside the
        window
-   * - ``result_sum_o``, ``result_total_o``
+   * - ``result_sum_o``
      - out
-     - 16 x 48, 48
-     - per-channel interval sums and their total S
-   * - ``result_accepted_o``, ``result_skipped_o``, ``result_slips_o``
-     - out
-     - 23, 23, 19
-     - counts of differences and of slip clocks
+     - 16 x 48
+     - per-channel interval sums
    * - ``result_valid_o``, ``result_ok_o``
      - out
      - 1 each
      - pulse C + 7 clocks after ``batch_last_i``, and whether divisions
        follow
-   * - ``ref_interval_o``
-     - out
-     - 16
-     - reference interval per 16-way sample, 0 for none
    * - ``div_req_valid_o``, ``div_num_o``, ``div_den_o``, ``div_tag_o``
      - out
      - 1, 49, 49, 6
@@ -923,7 +915,7 @@ every numerator below 2^44 in magnitude, so none of the 48-bit sums or
      - out
      - 1, 4, ``chan_param_t``, 3
      - candidates on C consecutive clocks in channel order
-   * - ``update_done_o``, ``converged_o``, ``busy_o``
+   * - ``update_done_o``, ``converged_o``
      - out
      - 1 each
      - done 2 clocks after the last candidate, with the convergence result

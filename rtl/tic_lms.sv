@@ -44,7 +44,6 @@ module tic_lms
     input  logic         [      KIND_W-1:0]                   div_kind_i,
     // store and candidates
     input  store_t                                            store_i,
-    output logic                                              busy_o,
     output logic                                              cand_valid_o,
     output logic         [  LANE_IDX_W-1:0]                   cand_chan_o,
     output chan_param_t                                       cand_o,
@@ -247,8 +246,6 @@ module tic_lms
       index_q <= index_d;
     end
   end
-
-  assign busy_o = state_q != LMS_IDLE;
 
   // REFERENCE PASS
   // One channel per clock is read and summed. The skew sum covers the even channels in
@@ -594,6 +591,7 @@ module tic_lms
               cand_valid_o |-> state_q == LMS_STREAM || state_q == LMS_FINISH)
   `TIC_ASSERT(done_after_every_channel, clk_i, rst_ni,
               update_done_o |-> state_q == LMS_FINISH && out_count_q == active_count)
+  `TIC_ASSERT(idle_after_done, clk_i, rst_ni, update_done_o |=> state_q == LMS_IDLE)
   `TIC_ASSERT(done_pulse, clk_i, rst_ni, update_done_o |=> !update_done_o)
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -26,11 +26,6 @@ module tic_skew_est
     output logic                                      result_valid_o,
     output logic                                      result_ok_o,
     output logic        [NUM_CHANNELS-1:0][SUM_W-1:0] result_sum_o,
-    output logic        [       SUM_W-1:0]            result_total_o,
-    output logic        [     COUNT_W-1:0]            result_accepted_o,
-    output logic        [     COUNT_W-1:0]            result_skipped_o,
-    output logic        [SLIP_COUNT_W-1:0]            result_slips_o,
-    output phase_t                                    ref_interval_o,
     output logic                                      div_req_valid_o,
     output logic signed [       DIV_W-1:0]            div_num_o,
     output logic        [       DIV_W-1:0]            div_den_o,
@@ -346,7 +341,6 @@ module tic_skew_est
       .complete_i     (bank_skipped_q == '0),
       .accepted_i     (bank_accepted_q),
       .busy_o         (seq_busy),
-      .total_o        (result_total_o),
       .result_valid_o (result_valid_o),
       .result_ok_o    (result_ok_o),
       .ref_update_o   (seq_update),
@@ -369,11 +363,7 @@ module tic_skew_est
     end
   end
 
-  assign ref_interval_o = ref_q;
   assign result_sum_o = bank_sum_q;
-  assign result_accepted_o = bank_accepted_q;
-  assign result_skipped_o = bank_skipped_q;
-  assign result_slips_o = bank_slips_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -19,7 +19,6 @@ module tic_skew_est_seq
     input  logic                                      complete_i,       // nothing skipped
     input  logic        [     COUNT_W-1:0]            accepted_i,
     output logic                                      busy_o,
-    output logic        [       SUM_W-1:0]            total_o,
     output logic                                      result_valid_o,
     output logic                                      result_ok_o,
     output logic                                      ref_update_o,
@@ -214,7 +213,6 @@ module tic_skew_est_seq
     end
   end
 
-  assign total_o = SUM_W'(total_q);
   assign result_valid_o = result_valid_q;
   assign result_ok_o = ok_q;
   assign ref_update_o = ref_update_q;

@@ -84,6 +84,7 @@ module tic_top
   logic enter_hold;
   logic reject;
   logic rollback_done;
+  cal_state_e cal_state;
 
   // CALIBRATION LOOP
   localparam int POWER_W = 49;
@@ -93,8 +94,6 @@ module tic_top
   localparam int KIND_W = 2;
   localparam int DIV_TAG_W = LANE_IDX_W + KIND_W;
   localparam int SKEW_SUM_W = 48;
-  localparam int SKEW_COUNT_W = DEPTH_LOG2_MAX + LANE_IDX_W + 1;
-  localparam int SLIP_COUNT_W = DEPTH_LOG2_MAX + 1;
   localparam logic [KIND_W-1:0] SKEW_KIND = 2'd1;
   localparam logic [KIND_W-1:0] GAIN_KIND = 2'd2;
 
@@ -125,6 +124,7 @@ module tic_top
   logic skew_slip;
   logic skew_result_valid;
   logic skew_result_ok;
+  logic [NUM_CHANNELS-1:0][SKEW_SUM_W-1:0] skew_result_sum;
   logic skew_req_valid;
   logic signed [DIV_W-1:0] skew_req_num;
   logic [DIV_W-1:0] skew_req_den;
@@ -154,18 +154,6 @@ module tic_top
   logic update_done;
   logic update_converged;
   logic [2:0] update_rejected;
-
-  // statistics and results that only qualification or capture will read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CHANNELS-1:0][SKEW_SUM_W-1:0] skew_result_sum;
-  logic [SKEW_SUM_W-1:0] skew_result_total;
-  logic [SKEW_COUNT_W-1:0] skew_result_accepted;
-  logic [SKEW_COUNT_W-1:0] skew_result_skipped;
-  logic [SLIP_COUNT_W-1:0] skew_result_slips;
-  phase_t skew_ref_interval;
-  logic lms_busy;
-  cal_state_e cal_state;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // QUALIFICATION
   tic_qual_pkg::qual_cfg_t qual_cfg_req;
@@ -340,28 +328,23 @@ module tic_top
   tic_skew_est #(
       .DIV_KIND(SKEW_KIND)
   ) u_skew_est (
-      .clk_i            (est_clk),
-      .rst_ni           (core_rst_n),
-      .phase_i          (skew_phase),
-      .accum_i          (skew_accum),
-      .batch_last_i     (skew_batch_last),
-      .abort_i          (skew_abort),
-      .nominal_min_i    (skew_nominal.min),
-      .nominal_max_i    (skew_nominal.max),
-      .ref_clear_i      (ref_clear),
-      .slip_o           (skew_slip),
-      .result_valid_o   (skew_result_valid),
-      .result_ok_o      (skew_result_ok),
-      .result_sum_o     (skew_result_sum),
-      .result_total_o   (skew_result_total),
-      .result_accepted_o(skew_result_accepted),
-      .result_skipped_o (skew_result_skipped),
-      .result_slips_o   (skew_result_slips),
-      .ref_interval_o   (skew_ref_interval),
-      .div_req_valid_o  (skew_req_valid),
-      .div_num_o        (skew_req_num),
-      .div_den_o        (skew_req_den),
-      .div_tag_o        (skew_req_tag)
+      .clk_i          (est_clk),
+      .rst_ni         (core_rst_n),
+      .phase_i        (skew_phase),
+      .accum_i        (skew_accum),
+      .batch_last_i   (skew_batch_last),
+      .abort_i        (skew_abort),
+      .nominal_min_i  (skew_nominal.min),
+      .nominal_max_i  (skew_nominal.max),
+      .ref_clear_i    (ref_clear),
+      .slip_o         (skew_slip),
+      .result_valid_o (skew_result_valid),
+      .result_ok_o    (skew_result_ok),
+      .result_sum_o   (skew_result_sum),
+      .div_req_valid_o(skew_req_valid),
+      .div_num_o      (skew_req_num),
+      .div_den_o      (skew_req_den),
+      .div_tag_o      (skew_req_tag)
   );
 
   // SHARED DIVIDER
@@ -423,7 +406,6 @@ module tic_top
       .div_chan_i     (div_res_chan),
       .div_kind_i     (div_res_kind),
       .store_i        (store),
-      .busy_o         (lms_busy),
       .cand_valid_o   (cand_valid),
       .cand_chan_o    (cand_chan),
       .cand_o         (cand),

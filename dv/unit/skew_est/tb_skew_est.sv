@@ -92,16 +92,18 @@ module tb_skew_est;
       .result_valid_o   (result_valid),
       .result_ok_o      (result_ok),
       .result_sum_o     (result_sum),
-      .result_total_o   (result_total),
-      .result_accepted_o(result_accepted),
-      .result_skipped_o (result_skipped),
-      .result_slips_o   (result_slips),
-      .ref_interval_o   (ref_interval),
       .div_req_valid_o  (div_req_valid),
       .div_num_o        (div_num),
       .div_den_o        (div_den),
       .div_tag_o        (div_tag)
   );
+
+  // The total, the counts and the reference have no port, so they are read inside the unit.
+  assign result_total = SUM_W'(dut.u_seq.total_q);
+  assign result_accepted = dut.bank_accepted_q;
+  assign result_skipped = dut.bank_skipped_q;
+  assign result_slips = dut.bank_slips_q;
+  assign ref_interval = dut.ref_q;
 
   initial begin
     clk = 1'b0;
@@ -409,7 +411,7 @@ module tb_skew_est;
       if (slip !== want_slip) fail($sformatf("slip_o %0b, expected %0b", slip, want_slip));
       if (slip === 1'b1) seen_slip_clocks++;
       if (exp_ref.exists(cycle) && ref_interval !== exp_ref[cycle]) begin
-        fail($sformatf("ref_interval_o %0d, expected %0d", ref_interval, exp_ref[cycle]));
+        fail($sformatf("reference %0d, expected %0d", ref_interval, exp_ref[cycle]));
       end
       exp_slip.delete(cycle);
       exp_ref.delete(cycle);
@@ -436,10 +438,10 @@ module tb_skew_est;
                    "sum %0d is %0d, expected %0d", chan, result_sum[chan], result.sums[chan]));
             end
           end
-          if (result_total !== SUM_W'(result.total)) fail("result_total_o");
-          if (result_accepted !== COUNT_W'(result.accepted)) fail("result_accepted_o");
-          if (result_skipped !== COUNT_W'(result.skipped)) fail("result_skipped_o");
-          if (result_slips !== SLIP_COUNT_W'(result.slips)) fail("result_slips_o");
+          if (result_total !== SUM_W'(result.total)) fail("result total");
+          if (result_accepted !== COUNT_W'(result.accepted)) fail("result accepted count");
+          if (result_skipped !== COUNT_W'(result.skipped)) fail("result skipped count");
+          if (result_slips !== SLIP_COUNT_W'(result.slips)) fail("result slip count");
           if (result_ok !== result.ok) fail("result_ok_o");
         end
       end
