@@ -114,6 +114,7 @@ package tic_tests_pkg;
   `include "test_interf_duty.svh"
   `include "test_cal_clip.svh"
   `include "test_mode_switch.svh"
+  `include "test_reset_track.svh"
   `include "test_cal_phase_wrap_8way.svh"
   `include "test_cal_mu_midbatch_8way.svh"
   `include "test_irq.svh"
@@ -128,6 +129,8 @@ package tic_tests_pkg;
   `include "test_clip_count_in_hold.svh"
   `include "test_clip_after_hold.svh"
   `include "test_held_mode_change_gated.svh"
+  `include "test_cal_ref_power_converge.svh"
+  `include "test_cal_depth_stuck.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -203,6 +206,10 @@ package tic_tests_pkg;
       "clip_count_in_hold": clip_count_in_hold(env);
       "clip_after_hold": clip_after_hold(env);
       "held_mode_change_gated": held_mode_change_gated(env);
+      "reset_track": test_reset_track(env, name, MODE_16WAY);
+      "reset_track_8way": test_reset_track(env, name, MODE_8WAY);
+      "cal_ref_power_converge": test_cal_ref_power_converge(env);
+      "cal_depth_stuck": test_cal_depth_stuck(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
