@@ -5,7 +5,10 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and recomputed its
 budgets. A second review of the plan added cases 18 to 23. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it.
-Tests named ``test_*`` are top-level tests run by ``make test``.
+Tests named ``test_*`` are top-level tests run by ``make test``. A
+``dv/unit`` testbench, a proof of ``make formal`` or an RTL assertion named
+in a row is listed with what it checks, and a row that names no top-level
+test for a point is checked there only.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +32,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - ``make spur`` (float and bit-accurate sweep over alternating, split,
        period-4, period-8 and random patterns, both modes, and the corner),
        ``dv/unit/skewcorr`` and every top-level test bit-exact against the
-       formulas
+       formulas, ``test_converge`` and ``test_converge_8way`` (RTL spurs from
+       reset), ``test_skew_limit`` (the +-0.15 Ts corner at 0.9 of Nyquist
+       against the float loop model, since it misses -60 dBc)
    * - 2
      - A leading-one shift as gain normalization makes the loop gain vary by
        up to two with input level, so the loop can diverge near a power of
@@ -37,7 +42,11 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - serious
      - The gain error is normalized on the shared divider.
      - ``test_cal_ref_power`` (every gain step equals ``-rnd(E, 2 + MU.gain)``
-       at reference powers 4 % below and 4 % above 2^38)
+       at reference powers 4 % below and 4 % above 2^38),
+       ``test_cal_ref_power_converge`` (gain errors of up to 3 % converge at
+       reference powers 5 % below and 5 % above 2^38, every channel's
+       residual shrinking by ``1 - 2^-MU.gain`` in each update without a
+       change of sign)
    * - 3
      - A slew-limited channel winds up the estimator store, then overshoots.
        Rollback of a bank but not the store applies a correction twice.
@@ -91,7 +100,14 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - serious
      - Applied settings live in the core and change only through commits. A
        core reset sends the state machine to acquire.
-     - ``test_reset_apb``, ``test_reset_core``
+     - ``test_reset_apb`` and ``test_reset_core`` (16-way, calibration off),
+       ``test_reset_track`` and ``test_reset_track_8way`` (each reset alone in
+       the middle of a batch while tracking, an APB access in the first clock
+       after each release, acquire after the core reset in the mode
+       requested, the register-file reset in 8-way mode taking effect through
+       a drain at its commit point, and the latency measured on marker beats
+       before and after each reset), ``test_latency`` (the latency after each
+       reset with calibration off)
    * - 8
      - With a stage in bypass the estimators see uncorrected data and the
        store drifts to its bound.
@@ -115,8 +131,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - minor
      - Batch settings are latched at the batch's first beat.
      - ``dv/unit/ingest`` (settings latched at the guard start),
-       ``test_cal_mu_midbatch`` (MU written in mid-batch applies from the
-       next batch's update)
+       ``test_cal_mu_midbatch`` and ``test_cal_mu_midbatch_8way`` (MU written
+       in mid-batch applies from the next batch's update), ``test_cal_depth``
+       (the depth written in mid-batch, the update of that batch bit-exact)
    * - 11
      - A host commit just after a swap lands inside the next batch's
        accumulation.
@@ -131,7 +148,10 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        qualified.
      - minor
      - Disqualifying flags are stretched over +-6 beats.
-     - ``test_flags``, ``test_valid_drop``, ``dv/unit/qual``
+     - ``test_flags`` (clip, invalid and interference flags),
+       ``test_valid_drop`` (invalid clocks), ``test_interf_duty`` (the 13
+       beats around each impulse), ``test_mode_8way`` (beats after the
+       drain, whose TUSER bits the scoreboard checks), ``dv/unit/qual``
    * - 13
      - A 48-bit power sum wraps at depth 2^18 with a channel stuck at full
        scale.
@@ -139,14 +159,20 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - Power sums are 49 bits.
      - ``test_cal_depth`` (depths 2^12 and 2^18, one channel stuck at code 0,
        squared-difference sums of the other channels above 2^48, updates
-       bit-exact). The stuck channel's broadband sum reaches exactly 2^48 but
-       feeds no update until qualification is built.
+       bit-exact), ``test_cal_depth_stuck`` (a channel stuck at code 0 from
+       the guard of a 2^18 batch, with the tone test on, aborts in the first
+       sub-block and nothing is learned), ``dv/unit/gain_est`` (the stuck
+       channel's broadband sum of exactly 2^48). The tone test works on
+       sub-block sums, so the batch broadband sum is checked only by the
+       unit testbench.
    * - 14
      - Gain bounds that exclude 1 make bypass either not a pass-through or a
        bound violation.
      - minor
      - Such a bound write gets PSLVERR.
-     - ``test_reg_map``, ``dv/unit/regs``
+     - ``test_reg_map`` (each of the six bounds written one step past its
+       neutral value and one merged by PSTRB past it gets PSLVERR and keeps
+       its value), ``dv/unit/regs``
    * - 15
      - ``adc_valid_i`` low for one clock makes the next phase difference a
        slip.
@@ -166,10 +192,10 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
        guard.
      - budget
      - One item per clock on the whole update path, worst case asserted.
-     - ``update_clock_bound`` and ``update_swaps_before_batch`` in
-       tic_core_ctrl, and the scoreboard's check that every automatic swap
-       lands before the next batch's first accumulated beat, in every
-       top-level test
+     - the assertions ``update_clock_bound`` and
+       ``update_swaps_before_batch`` in tic_core_ctrl, and the scoreboard's
+       check that every automatic swap lands before the next batch's first
+       accumulated beat, in every top-level test
    * - 18
      - A batch aborted in acquire sends the state to hold, and the next
        accepted batch moves it to track with half-corrected gains. A mode
@@ -210,8 +236,9 @@ Tests named ``test_*`` are top-level tests run by ``make test``.
      - Reset assertion is synchronized too, and the running domain isolates
        the other one a clock before its reset asserts.
      - ``dv/unit/lib`` (synchronizer timing and isolation order),
-       ``test_reset_core``, ``test_reset_apb``, ``test_soak_cal`` (each reset
-       alone while the loop runs)
+       ``test_reset_core``, ``test_reset_apb``, ``test_reset_track``,
+       ``test_reset_track_8way``, ``test_soak_cal`` (each reset alone while
+       the loop runs)
    * - 22
      - While a disturbance holds the framer off there is no guard, so host
        commits and rollbacks wait for the whole disturbance.
