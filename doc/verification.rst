@@ -65,9 +65,22 @@ Top-level tests
    * - ``cal_depth``
      - a full-scale square wave at depth 2^12 and then 2^18, with one channel
        stuck at code 0, so that the power sums pass 2^48
+   * - ``cal_depth_stuck``
+     - with the tone test on (``FRACTION = 1``, ``SHIFT = 4``), one channel
+       stuck at code 0 from the guard of a 2^18 batch aborts in the first
+       sub-block with ``CNT_ABORT_TONE`` at 1, the state holds and the store
+       stays as it was, and once the channel is released the hold ends and a
+       2^18 batch starts
    * - ``cal_ref_power``
      - a reference power just below and just above 2^38, with every gain step
        equal to ``-rnd(E, 2 + MU.gain)`` of the divider's quotient
+   * - ``cal_ref_power_converge``
+     - gain errors of up to 3 % from reset with the reference power 5 % below
+       2^38, then new errors with it 5 % above. In each of seven updates on
+       either side every channel's residual gain error, against the rms of
+       the corrected gains, must be ``1 - 2^-MU.gain`` of the one before
+       within 10 % and 0.06 % of full gain, keep its sign, and end below
+       0.2 %.
    * - ``cal_slew``
      - one channel that needs +3 % gain with ``SLEW_GAIN = 300`` rises at the
        limit without overshoot and settles within 0.1 % of the needed ratio
@@ -156,10 +169,22 @@ Top-level tests
      - an abort under ``ROLLBACK_AUTO`` with a host rollback pending, which
        gives one rollback and one swap
    * - ``latency``
-     - latency of 53 clocks in both modes and after each reset
+     - latency of 53 clocks on marker beats with calibration off, in 16-way
+       mode and after a core reset and a register file reset in it, and in
+       8-way mode and after a core reset in it
    * - ``reset_core``, ``reset_apb``
-     - each reset alone in mid-traffic, with an APB transfer in the first
-       clock after it ends
+     - each reset alone in mid-traffic in 16-way mode with calibration off,
+       with an APB transfer in the first clock after it ends
+   * - ``reset_track``, ``reset_track_8way``
+     - the loop at depth 2^12 in track in 16-way or 8-way mode, then a core
+       reset and later a register file reset, each alone in the middle of a
+       batch, with an APB transfer whose setup is in the first clock after
+       the pin rises. After the core reset the state is acquire in the
+       requested mode until two converged updates. The register file reset
+       keeps track in 16-way mode, and in 8-way mode it keeps 8-way beats up
+       to its commit point, drains to 16-way mode with ``MODE_DONE`` and
+       restarts acquire. The latency is measured on marker beats before and
+       after each reset and drain.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -331,7 +356,6 @@ Top-level tests
        written after the estimator clock has stopped in the hold. When the
        gate reopens at the next guard, no estimator accumulates a beat before
        the batch starts, which the assertions of tic_gain_est check.
-
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``
      - the interference scenarios of "Interference scenarios" below, each
@@ -357,6 +381,72 @@ Top-level tests
        trigger captures with ``SOURCE`` abort. After the hold, phase steps in
        two batches in a row each abort by slip, the second dropping the skew
        estimator's reference, and calibration is then turned off in hold.
+
+Corner cases and invariants
+---------------------------
+
+Each corner case, invariant and target of the block has a top-level test.
+Where a point is also proved or checked in a unit testbench, the last
+column names it. The scoreboard checks every beat of every test bit-exact
+against the model's bank of the epoch in its TUSER, at an input-to-output
+distance of exactly ``LATENCY``, so every test also checks the single bank
+and the latency of every beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Top-level tests
+     - Elsewhere
+   * - a tone at exactly fs/16
+     - ``interf_fs16_reset`` (from reset), ``interf_tone1`` (in track),
+       ``cal_offset_track`` (0.5 % of full scale in track)
+     - ``dv/unit/qual``
+   * - a phase wrap between two channels in one clock
+     - ``cal_phase_wrap``, ``cal_phase_wrap_8way`` (a wrap at every channel
+       pair in the accumulated clocks, counted by the test)
+     - ``dv/unit/skew_est``
+   * - a 16-to-8 mode switch while tracking
+     - ``mode_switch``, ``cal_track_rule``, ``cal_rollback`` (rollback after
+       the switch)
+     -
+   * - skew at its limit near 0.9 of Nyquist
+     - ``skew_limit`` (against the float loop model, -60 dBc is not met, see
+       the known issues of the README)
+     - ``make spur`` (float and bit-accurate cascade)
+   * - a change to ``MU`` in the middle of a batch
+     - ``cal_mu_midbatch``, ``cal_mu_midbatch_8way``
+     - ``dv/unit/ingest``
+   * - active coefficients always from one complete bank
+     - every test, through the scoreboard
+     - proofs ``coef_bank`` and ``coef_whole``, and ``coef_build`` (bounded,
+       lanes 0 and 15). Their twins in ``tic_coef_checks`` are bound only in
+       the coef unit testbench, not in the top-level build.
+   * - no coefficient leaves its programmed bounds
+     - ``bounds``, ``cal_rollback``, ``soak``, ``soak_cal``, and the assertion
+       ``store_within_bounds`` of tic_coef in every test
+     - proofs ``coef_store`` and ``builder_bounds``, ``dv/unit/coef``
+   * - the gearbox loses and duplicates no sample
+     - every 8-way test, through the scoreboard, and the gearbox assertions
+       of tic_ingest in every test
+     - proof ``ingest_gearbox``, ``dv/unit/ingest``
+   * - latency fixed at 53 clocks, the same in both modes and across resets
+     - ``latency``, ``mode_switch``, ``reset_track``, ``reset_track_8way``
+       (marker beats), and the scoreboard in every test
+     -
+   * - the interference scenarios with the 3 dB and one-batch figures
+     - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
+       ``interf_impulse``, ``interf_off``, ``interf_slip``, with the recovery
+       bound ``N + 961`` as one batch
+     - ``dv/unit/qual``
+   * - the spur target in both modes within 128K samples per channel
+     - ``converge`` (six tone and pattern pairs), ``converge_8way`` (two
+       seeds)
+     - ``make converge`` (7 tones by 5 patterns in each mode, not in CI)
+   * - each reset alone in mid-traffic, an access in the first clock after it
+     - ``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``,
+       ``irq``, ``capture_reset``, ``soak_cal``
+     - ``dv/unit/lib`` (synchronizers)
 
 Interference scenarios
 ----------------------
