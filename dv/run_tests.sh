@@ -94,6 +94,7 @@ TESTS=(
   "reset_track_8way 929"
   "cal_ref_power_converge 937"
   "cal_depth_stuck 941"
+  "converge_8way_reset 972"
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"

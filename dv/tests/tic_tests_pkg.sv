@@ -107,6 +107,7 @@ package tic_tests_pkg;
   `include "test_cal_commit_held.svh"
   `include "test_cal_collide.svh"
   `include "test_converge.svh"
+  `include "test_converge_8way_reset.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
   `include "test_interf_common.svh"
@@ -210,6 +211,7 @@ package tic_tests_pkg;
       "reset_track_8way": test_reset_track(env, name, MODE_8WAY);
       "cal_ref_power_converge": test_cal_ref_power_converge(env);
       "cal_depth_stuck": test_cal_depth_stuck(env);
+      "converge_8way_reset": test_converge_8way_reset(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
