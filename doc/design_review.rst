@@ -5,10 +5,10 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and recomputed its
 budgets. A second review of the plan added cases 18 to 23. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it.
-Tests named ``test_*`` are top-level tests run by ``make test``. A
-``dv/unit`` testbench, a proof of ``make formal`` or an RTL assertion named
-in a row is listed with what it checks, and a row that names no top-level
-test for a point is checked there only.
+Tests named ``test_*`` are top-level tests run by ``make test``. The other
+entries are unit testbenches in ``dv/unit``, RTL assertions, which run in
+every top-level test, and make targets. Where a point of a row is checked
+only by one of these, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -33,8 +33,8 @@ test for a point is checked there only.
        period-4, period-8 and random patterns, both modes, and the corner),
        ``dv/unit/skewcorr`` and every top-level test bit-exact against the
        formulas, ``test_converge`` and ``test_converge_8way`` (RTL spurs from
-       reset), ``test_skew_limit`` (the +-0.15 Ts corner at 0.9 of Nyquist
-       against the float loop model, since it misses -60 dBc)
+       reset), ``test_skew_limit`` (the +-0.15 Ts corner at 0.9 of Nyquist,
+       held to the float loop model because both miss -60 dBc there)
    * - 2
      - A leading-one shift as gain normalization makes the loop gain vary by
        up to two with input level, so the loop can diverge near a power of
@@ -124,8 +124,10 @@ test for a point is checked there only.
      - Budget on seven updates with six needed.
      - ``test_converge`` and ``test_converge_8way`` (from reset with default
        registers, every interleaving spur below -60 dBc in the window ending
-       at sample 131,072 per channel), ``make converge`` over 7 tones by 5
-       skew patterns in each mode
+       at sample 131,072 per channel), ``test_converge_8way_reset`` (the same
+       with the core leaving reset in 8-way mode, so the window ends 131,072
+       samples per channel after the reset), ``make converge`` over 7 tones
+       by 5 skew patterns in each mode
    * - 10
      - A depth or mu written in mid-batch is read by that batch's update.
      - minor

@@ -232,6 +232,12 @@ Top-level tests
        seven updates and carry epoch 9, one more for the mode commit. The
        spur limit and the SNDR margin are those of ``converge``, against the
        float loop model in 8-way mode. CI runs two seeds.
+   * - ``converge_8way_reset``
+     - as ``converge_8way``, but ``CTRL.MODE = 1`` is written before the core
+       leaves reset, so the first beat is an 8-way beat and the window ends
+       131,072 samples per channel after the reset. The window carries epoch
+       8, the reset commit and seven updates. CI runs one seed, 0.85 of
+       Nyquist with random skews.
    * - ``skew_error``
      - ``LIVE_SKEW`` after each of seven updates from reset against the
        converter's skews less their mean, at most 5e-4 Ts rms per channel,
@@ -440,8 +446,9 @@ and the latency of every beat.
        bound ``N + 961`` as one batch
      - ``dv/unit/qual``
    * - the spur target in both modes within 128K samples per channel
-     - ``converge`` (six tone and pattern pairs), ``converge_8way`` (two
-       seeds)
+     - ``converge`` (six tone and pattern pairs), ``converge_8way_reset``
+       (from the core reset), ``converge_8way`` (two seeds, counted from
+       the mode commit one batch period after the reset)
      - ``make converge`` (7 tones by 5 patterns in each mode, not in CI)
    * - each reset alone in mid-traffic, an access in the first clock after it
      - ``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``,
