@@ -12,11 +12,12 @@ design.
 Running
 -------
 
-``make test`` runs ``dv/run_units.sh`` (unit testbenches, the model's
-self-test, the filter package and register header checks, and the spur
-sweep) and then ``dv/run_tests.sh`` (the top-level tests on fixed seeds). A
-test listed in ``dv/tests/known_issues.txt`` still runs and is reported, but
-does not fail the run. ``make mutants`` runs the deliberate test bugs of
+``make test`` runs ``dv/run_units.sh`` (unit testbenches, the models'
+self-tests, the filter package and register header checks, the spur sweep
+and the float loop model) beside ``dv/run_tests.sh`` (the top-level tests on
+fixed seeds), and fails when either has a failure. A test listed in
+``dv/tests/known_issues.txt`` still runs and is reported, but does not fail
+the run. ``make mutants`` runs the deliberate test bugs of
 ``dv/mutants/mutants.tsv``. Every testbench is built with Verilator's
 ``--x-assign unique --x-initial unique`` and run with
 ``+verilator+rand+reset+2`` on its seed, so flops without a reset and
@@ -614,11 +615,10 @@ Calibration soak
 ----------------
 
 ``soak_cal`` runs 100,000 clocks after the reset commit, which takes about
-15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds,
-each of which shows one design case of its known issue within that length.
-Longer runs on many seeds are made by calling the testbench binary directly.
-``+SOAK_NO_ROLLBACK_AUTO`` leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a
-run can look past the known issue of automatic rollbacks.
+15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds
+(8, 53, 61 and 84), which all pass. Longer runs on many seeds are made by
+calling the testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO`` leaves
+``CTRL.ROLLBACK_AUTO`` clear for the whole run.
 
 The converter carries a tone of half full scale, whose own highpass reaches
 0.3 of full scale and 37 % of its power. The random ``QUAL_IMPULSE`` and
@@ -829,8 +829,8 @@ four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
 ``N passed, N failed`` line. ``JOBS``, ``FORMAL_TIMEOUT`` (seconds) and
 ``FORMAL_BUILD`` (the log folder, ``build/formal`` by default) override
 these. A proof fails when any of its tasks errors, times out or ends
-undecided. The target is not part of CI, because ``coef_build`` alone takes
-more than 20 minutes of solver time for lane 0.
+undecided. ``.ci/run`` runs the target as one of its steps, and
+``coef_build`` takes most of its time.
 
 Coverage
 --------
