@@ -616,8 +616,8 @@ Calibration soak
 
 ``soak_cal`` runs 100,000 clocks after the reset commit, which takes about
 15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds
-(8, 53, 61 and 84), which all pass. Longer runs on many seeds are made by
-calling the testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO`` leaves
+(8, 53, 61 and 84). Longer runs on many seeds are made by calling the
+testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO`` leaves
 ``CTRL.ROLLBACK_AUTO`` clear for the whole run.
 
 The converter carries a tone of half full scale, whose own highpass reaches
