@@ -1,6 +1,6 @@
-// A channel stuck at full scale from the guard of a 2^18 batch. Its highpass power is 0, so the
-// aliased-tone test must abort in the first sub-block, and nothing may be learned from it.
-// Over the whole batch its power sum would reach 2^48, which a 48-bit sum would wrap to 0.
+// STUCK CHANNEL AT DEPTH 2^18
+// Over the whole batch the stuck channel's power sum reaches 2^48, which a 48-bit sum would
+// wrap to 0. The tone test works on sub-blocks, so it must abort in the first one.
 task automatic test_cal_depth_stuck(tic_env env);
   localparam int DEPTH_SHORT = 12;
   localparam int DEPTH_LONG = 18;

@@ -1,7 +1,6 @@
-// Gain convergence from a full gain mismatch with the reference power just below and then just
-// above 2^38. The loop gain is 2^-MU.gain on both sides, so every channel's residual gain error
-// must shrink by that factor in every update without changing sign. A normalization by the
-// leading one of the reference power would nearly double the loop gain below 2^38.
+// GAIN CONVERGENCE AROUND A POWER OF TWO
+// A normalization by the leading one of the reference power would nearly double the loop gain
+// just below 2^38, so the residuals are followed on both sides of it.
 localparam int CONVERGE_POWER_DEPTH = 12;
 localparam int CONVERGE_POWER_LOG2 = 38;
 localparam int CONVERGE_POWER_UPDATES = 7;

@@ -1,8 +1,6 @@
 // 8-WAY CONVERGENCE FROM THE CORE RESET
-// CTRL.MODE = 1 is written before the core leaves reset, so the first beat is an 8-way beat and
-// every other register keeps its default. Input clocks count from the first clock of that beat,
-// so the window ending with clock 131,072 ends 131,072 samples per channel after the reset and
-// follows the reset commit and seven updates.
+// CTRL.MODE is written before the core leaves reset, so unlike converge_8way the clocks count
+// from the reset itself.
 task automatic test_converge_8way_reset(tic_env env);
   converge_case_t run;
   tic_src_tone tone;

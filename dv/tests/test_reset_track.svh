@@ -1,7 +1,6 @@
-// Each reset alone while the loop tracks, in the middle of a batch. A core reset must send the
-// state to acquire and keep the requested mode, and a register file reset must be applied like
-// a host commit of the reset values, so in 8-way mode it returns the core to 16-way mode only
-// through a drain. The latency is measured with marker beats on both sides of every reset.
+// RESETS IN TRACK
+// A register file reset in 8-way mode may reach the core only through the commit of its reset
+// values, which drains to 16-way mode at the next guard.
 localparam int RESET_TRACK_DEPTH = 12;
 localparam int RESET_TRACK_MID = GUARD_CLOCKS + 1500;  // offset of each reset in its batch
 
