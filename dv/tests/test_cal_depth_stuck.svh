@@ -70,8 +70,7 @@ task automatic test_cal_depth_stuck(tic_env env);
   // RELEASE, THE HOLD ENDS AND A 2^18 BATCH STARTS
   release_at = env.vif.cycle;
   env.drv.conv.channel[stuck] = kept;
-  while (env.sb.held && env.sb.model_cycle < release_at + 4 * GUARD_CLOCKS)
-    env.vif.wait_cycles(1);
+  while (env.sb.held && env.sb.model_cycle < release_at + 4 * GUARD_CLOCKS) env.vif.wait_cycles(1);
   tb_check(!env.sb.held, "model hold did not end after the stuck channel was released");
   while (env.sb.guard_at == guard && env.sb.model_cycle < release_at + 8 * GUARD_CLOCKS)
     env.vif.wait_cycles(1);

@@ -53,20 +53,21 @@ task automatic test_cal_ref_power_converge(tic_env env);
       tone = new(amplitude[side], TONE_FREQ, 0.4);
       env.drv.set_source(tone);
       foreach (residual[m])
-        env.drv.conv.channel[m].gain_error = rng.uniform_range(
-            -CONVERGE_POWER_GAIN_ERROR, CONVERGE_POWER_GAIN_ERROR
-        );
+      env.drv.conv.channel[m].gain_error =
+          rng.uniform_range(-CONVERGE_POWER_GAIN_ERROR, CONVERGE_POWER_GAIN_ERROR);
       cal.wait_model(guard);
       cal.wait_updates(0);
       cal.read_live(live);
     end
     converge_power_residuals(env, live, previous);
     worst = 0.0;
-    foreach (previous[m]) if ((previous[m] < 0.0 ? -previous[m] : previous[m]) > worst)
+    foreach (previous[m])
+    if ((previous[m] < 0.0 ? -previous[m] : previous[m]) > worst)
       worst = previous[m] < 0.0 ? -previous[m] : previous[m];
-    tb_check(worst > 0.5 * CONVERGE_POWER_GAIN_ERROR, $sformatf(
-             "amplitude %.3f: largest starting residual %.4f, stimulus is weak", amplitude[side],
-             worst));
+    tb_check(
+        worst > 0.5 * CONVERGE_POWER_GAIN_ERROR, $sformatf(
+        "amplitude %.3f: largest starting residual %.4f, stimulus is weak", amplitude[side], worst
+        ));
 
     for (int k = 0; k < CONVERGE_POWER_UPDATES; k++) begin
       string what = $sformatf("amplitude %.3f update %0d", amplitude[side], k);
@@ -83,8 +84,8 @@ task automatic test_cal_ref_power_converge(tic_env env);
       for (int m = 0; m < NUM_CHANNELS; m++) power_sum += record.stats.highpass[m];
       ratio = real'(power_sum / NUM_CHANNELS) / real'(longint'(1) <<< CONVERGE_POWER_LOG2);
       tb_check(side == 0 ? (ratio >= 0.93 && ratio < 1.0) : (ratio > 1.0 && ratio <= 1.07),
-               $sformatf("%s: P_ref is %.4f of 2^%0d, stimulus is wrong", what, ratio,
-                         CONVERGE_POWER_LOG2));
+               $sformatf(
+               "%s: P_ref is %.4f of 2^%0d, stimulus is wrong", what, ratio, CONVERGE_POWER_LOG2));
 
       // EVERY RESIDUAL SHRINKS BY 1 - MU
       converge_power_residuals(env, live, residual);
@@ -117,11 +118,15 @@ task automatic test_cal_ref_power_converge(tic_env env);
     end
 
     worst = 0.0;
-    foreach (residual[m]) if ((residual[m] < 0.0 ? -residual[m] : residual[m]) > worst)
+    foreach (residual[m])
+    if ((residual[m] < 0.0 ? -residual[m] : residual[m]) > worst)
       worst = residual[m] < 0.0 ? -residual[m] : residual[m];
     tb_check(worst <= CONVERGE_POWER_FINAL, $sformatf(
-             "amplitude %.3f: largest residual %.5f after %0d updates", amplitude[side], worst,
-             CONVERGE_POWER_UPDATES));
+             "amplitude %.3f: largest residual %.5f after %0d updates",
+             amplitude[side],
+             worst,
+             CONVERGE_POWER_UPDATES
+             ));
     $display("amplitude %.3f: largest residual %.5f after %0d updates, step error up to %.3f",
              amplitude[side], worst, CONVERGE_POWER_UPDATES, worst_ratio_error);
   end

@@ -17,7 +17,7 @@ task automatic test_converge_8way_reset(tic_env env);
   run.skew_max = REF_SKEW_MAX;
   tone = converge_source(env, run);
 
-  run.window_epoch  = WINDOW_EPOCH;
+  run.window_epoch = WINDOW_EPOCH;
   env.sb.cal_period = GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT);
   env.start();
   env.set_ctrl(1'b1, MODE_8WAY);

@@ -68,7 +68,8 @@ class tic_reset_track_steps;
     env.core_reset_pulse(6, "core reset in track");
     release_clock = env.vif.cycle;
     forget_epochs();
-    env.apb.read_check(ADDR_CTRL, env.image[ADDR_CTRL], '1, "CTRL in the first clock after release");
+    env.apb.read_check(ADDR_CTRL, env.image[ADDR_CTRL], '1,
+                       "CTRL in the first clock after release");
     tb_check(env.apb.last_end_cycle == release_clock + 2, $sformatf(
              "%s: the access after the core reset ended in clock %0d, release in %0d",
              name,
@@ -93,18 +94,24 @@ class tic_reset_track_steps;
     int unsigned marker;
     int unsigned release_clock;
     int unsigned start;
-    cal_state_e state_before = env.sb.state();
+    cal_state_e  state_before = env.sb.state();
     mark_before(mode, marker);
 
     env.apb_reset_pulse(6);
     release_clock = env.vif.cycle;
     env.apb.read_check(ADDR_CTRL, 32'h1, '1, "CTRL in the first clock after release");
-    tb_check(env.apb.last_end_cycle <= release_clock + 8, $sformatf(
-             "%s: the access after the register reset ended in clock %0d, release in %0d",
-             name,
-             env.apb.last_end_cycle,
-             release_clock
-             ));
+    // The register file leaves reset three clocks after the pin, and only then may the transfer
+    // take its setup and complete.
+    tb_check(
+        env.apb.last_end_cycle >= release_clock + 4 && env.apb.last_end_cycle <= release_clock + 8,
+        $sformatf(
+        "%s: the access after the register reset ended in clock %0d, release in %0d",
+        name,
+        env.apb.last_end_cycle,
+        release_clock
+        ));
+    $display("%s: access after the register reset ended %0d clocks after the release", name,
+             env.apb.last_end_cycle - release_clock);
     env.write_reg(ADDR_BATCH, RESET_TRACK_DEPTH);
     start = env.vif.cycle;
 
@@ -132,9 +139,10 @@ class tic_reset_track_steps;
                guard + INGEST_LATENCY + LATENCY,
                guard
                ));
-      tb_check(env.sb.last_gap_length >= MODE_DRAIN_CLOCKS &&
-                   env.sb.last_gap_length <= MODE_DRAIN_CLOCKS + 4, $sformatf(
-               "%s: tvalid low for %0d clocks in the drain", name, env.sb.last_gap_length));
+      tb_check(
+          env.sb.last_gap_length >= MODE_DRAIN_CLOCKS &&
+                   env.sb.last_gap_length <= MODE_DRAIN_CLOCKS + 4,
+          $sformatf("%s: tvalid low for %0d clocks in the drain", name, env.sb.last_gap_length));
       steps.measure_latency(mark_old, MODE_8WAY, "8-way, before the drain of the register reset");
       steps.measure_latency(mark_new, MODE_16WAY, "16-way, after the drain of the register reset");
       env.apb.read_check(ADDR_IRQ_STATUS, 32'h1 << IRQ_MODE_DONE, 32'h1 << IRQ_MODE_DONE,
@@ -164,8 +172,15 @@ task automatic test_reset_track(tic_env env, string name, mode_e mode);
   tic_src_tone tone;
 
   tb_watchdog_cycles = 500000;
-  tone = new(REF_AMPLITUDE, tic_src_tone::coherent_freq(SWITCH_TONE_BIN, WINDOW_POINTS),
-             env.drv.conv.generator().uniform_range(0.0, 2.0 * PI));
+  tone = new(
+      REF_AMPLITUDE,
+      tic_src_tone::coherent_freq(
+          SWITCH_TONE_BIN, WINDOW_POINTS
+      ),
+      env.drv.conv.generator().uniform_range(
+          0.0, 2.0 * PI
+      )
+  );
   env.drv.conv.use_reference_setup();
   void'(env.drv.conv.draw_mismatch("random"));
   env.drv.kind = tic_adc_driver::SRC_MODEL;
