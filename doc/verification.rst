@@ -80,8 +80,8 @@ Top-level tests
        2^38, then new errors with it 5 % above. In each of seven updates on
        either side every channel's residual gain error, against the rms of
        the corrected gains, must be ``1 - 2^-MU.gain`` of the one before
-       within 10 % and 0.06 % of full gain, keep its sign, and end below
-       0.2 %.
+       within 10 % of it and 0.06 %, keep its sign while above 0.24 %, and
+       end below 0.2 %.
    * - ``cal_slew``
      - one channel that needs +3 % gain with ``SLEW_GAIN = 300`` rises at the
        limit without overshoot and settles within 0.1 % of the needed ratio

@@ -49,6 +49,12 @@ task automatic test_cal_depth_stuck(tic_env env);
            env.sb.aborts_seen - aborts,
            2 * ABORT_REACH
            ));
+  tb_check(env.sb.hold_from <= guard + ABORT_REACH, $sformatf(
+           "stuck channel %0d: abort in input cycle %0d, after the first sub-block of guard %0d",
+           stuck,
+           env.sb.hold_from,
+           guard
+           ));
   tb_check(env.sb.state() == CAL_HOLD, $sformatf(
            "stuck channel %0d: model in %s after the abort", stuck, env.sb.state().name()));
   cal.check_state("after the tone abort");
