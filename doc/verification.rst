@@ -77,7 +77,7 @@ Top-level tests
        equal to ``-rnd(E, 2 + MU.gain)`` of the divider's quotient
    * - ``cal_ref_power_converge``
      - gain errors of up to 3 % from reset with the reference power 5 % below
-       2^38, then new errors with it 5 % above. In each of seven updates on
+       2^38, then new errors with it 5 % above. In each of six updates on
        either side every channel's residual gain error, against the rms of
        the corrected gains, must be ``1 - 2^-MU.gain`` of the one before
        within 10 % of it and 0.06 %, keep its sign while above 0.24 %, and

@@ -3,7 +3,7 @@
 // just below 2^38, so the residuals are followed on both sides of it.
 localparam int CONVERGE_POWER_DEPTH = 12;
 localparam int CONVERGE_POWER_LOG2 = 38;
-localparam int CONVERGE_POWER_UPDATES = 7;
+localparam int CONVERGE_POWER_UPDATES = 6;
 localparam real CONVERGE_POWER_GAIN_ERROR = 0.03;
 localparam real CONVERGE_POWER_NOISE = 0.0006;  // residual from the code steps of the tone
 localparam real CONVERGE_POWER_SLACK = 0.1;  // of the previous residual, for the E^2 term

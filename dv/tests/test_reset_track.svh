@@ -3,6 +3,9 @@
 // values, which drains to 16-way mode at the next guard.
 localparam int RESET_TRACK_DEPTH = 12;
 localparam int RESET_TRACK_MID = GUARD_CLOCKS + 1500;  // offset of each reset in its batch
+// errors small enough that the loop reaches track within a few updates
+localparam real RESET_TRACK_GAIN = 0.0005;
+localparam real RESET_TRACK_SKEW = 0.0002;
 
 class tic_reset_track_steps;
 
@@ -129,7 +132,8 @@ class tic_reset_track_steps;
           return;
         end
       end
-      steps.change_odd_channels(MODE_16WAY);
+      env.drv.scramble_odd = 1'b0;
+      for (int m = 1; m < NUM_CHANNELS; m += 2) env.drv.conv.set_channel(m, 0.0, 0.0, 0.0);
       env.wait_swaps_seen(4 * env.sb.batch_period);
       while (env.vif.cycle < mark_new + LATENCY + 40) env.vif.wait_cycles(1);
       tb_check(steps.previous_last == guard + INGEST_LATENCY + LATENCY, $sformatf(
@@ -181,8 +185,7 @@ task automatic test_reset_track(tic_env env, string name, mode_e mode);
           0.0, 2.0 * PI
       )
   );
-  env.drv.conv.use_reference_setup();
-  void'(env.drv.conv.draw_mismatch("random"));
+  env.drv.conv.randomize_errors(RESET_TRACK_GAIN, 0.0, RESET_TRACK_SKEW);
   env.drv.kind = tic_adc_driver::SRC_MODEL;
   env.drv.set_source(tone);
   env.start();
