@@ -12,11 +12,12 @@ design.
 Running
 -------
 
-``make test`` runs ``dv/run_units.sh`` (unit testbenches, the model's
-self-test, the filter package and register header checks, and the spur
-sweep) and then ``dv/run_tests.sh`` (the top-level tests on fixed seeds). A
-test listed in ``dv/tests/known_issues.txt`` still runs and is reported, but
-does not fail the run. ``make mutants`` runs the deliberate test bugs of
+``make test`` runs ``dv/run_units.sh`` (unit testbenches, the models'
+self-tests, the filter package and register header checks, the spur sweep
+and the float loop model) beside ``dv/run_tests.sh`` (the top-level tests on
+fixed seeds), and fails when either has a failure. A test listed in
+``dv/tests/known_issues.txt`` still runs and is reported, but does not fail
+the run. ``make mutants`` runs the deliberate test bugs of
 ``dv/mutants/mutants.tsv``. Every testbench is built with Verilator's
 ``--x-assign unique --x-initial unique`` and run with
 ``+verilator+rand+reset+2`` on its seed, so flops without a reset and
@@ -65,9 +66,22 @@ Top-level tests
    * - ``cal_depth``
      - a full-scale square wave at depth 2^12 and then 2^18, with one channel
        stuck at code 0, so that the power sums pass 2^48
+   * - ``cal_depth_stuck``
+     - with the tone test on (``FRACTION = 1``, ``SHIFT = 4``), one channel
+       stuck at code 0 from the guard of a 2^18 batch aborts in the first
+       sub-block with ``CNT_ABORT_TONE`` at 1, the state holds and the store
+       stays as it was, and once the channel is released the hold ends and a
+       2^18 batch starts
    * - ``cal_ref_power``
      - a reference power just below and just above 2^38, with every gain step
        equal to ``-rnd(E, 2 + MU.gain)`` of the divider's quotient
+   * - ``cal_ref_power_converge``
+     - gain errors of up to 3 % from reset with the reference power 5 % below
+       2^38, then new errors with it 5 % above. In each of six updates on
+       either side every channel's residual gain error, against the rms of
+       the corrected gains, must be ``1 - 2^-MU.gain`` of the one before
+       within 10 % of it and 0.06 %, keep its sign while above 0.24 %, and
+       end below 0.2 %.
    * - ``cal_slew``
      - one channel that needs +3 % gain with ``SLEW_GAIN = 300`` rises at the
        limit without overshoot and settles within 0.1 % of the needed ratio
@@ -156,10 +170,22 @@ Top-level tests
      - an abort under ``ROLLBACK_AUTO`` with a host rollback pending, which
        gives one rollback and one swap
    * - ``latency``
-     - latency of 53 clocks in both modes and after each reset
+     - latency of 53 clocks on marker beats with calibration off, in 16-way
+       mode and after a core reset and a register file reset in it, and in
+       8-way mode and after a core reset in it
    * - ``reset_core``, ``reset_apb``
-     - each reset alone in mid-traffic, with an APB transfer in the first
-       clock after it ends
+     - each reset alone in mid-traffic in 16-way mode with calibration off,
+       with an APB transfer in the first clock after it ends
+   * - ``reset_track``, ``reset_track_8way``
+     - the loop at depth 2^12 in track in 16-way or 8-way mode, then a core
+       reset and later a register file reset, each alone in the middle of a
+       batch, with an APB transfer whose setup is in the first clock after
+       the pin rises. After the core reset the state is acquire in the
+       requested mode until two converged updates. The register file reset
+       keeps track in 16-way mode, and in 8-way mode it keeps 8-way beats up
+       to its commit point, drains to 16-way mode with ``MODE_DONE`` and
+       restarts acquire. The latency is measured on marker beats before and
+       after each reset and drain.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -207,6 +233,12 @@ Top-level tests
        seven updates and carry epoch 9, one more for the mode commit. The
        spur limit and the SNDR margin are those of ``converge``, against the
        float loop model in 8-way mode. CI runs two seeds.
+   * - ``converge_8way_reset``
+     - as ``converge_8way``, but ``CTRL.MODE = 1`` is written before the core
+       leaves reset, so the first beat is an 8-way beat and the window ends
+       131,072 samples per channel after the reset. The window carries epoch
+       8, the reset commit and seven updates. CI runs one seed, 0.85 of
+       Nyquist with random skews.
    * - ``skew_error``
      - ``LIVE_SKEW`` after each of seven updates from reset against the
        converter's skews less their mean, at most 5e-4 Ts rms per channel,
@@ -331,7 +363,6 @@ Top-level tests
        written after the estimator clock has stopped in the hold. When the
        gate reopens at the next guard, no estimator accumulates a beat before
        the batch starts, which the assertions of tic_gain_est check.
-
    * - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``
      - the interference scenarios of "Interference scenarios" below, each
@@ -357,6 +388,73 @@ Top-level tests
        trigger captures with ``SOURCE`` abort. After the hold, phase steps in
        two batches in a row each abort by slip, the second dropping the skew
        estimator's reference, and calibration is then turned off in hold.
+
+Corner cases and invariants
+---------------------------
+
+Each corner case, invariant and target of the block has a top-level test.
+Where a point is also proved or checked in a unit testbench, the last
+column names it. The scoreboard checks every beat of every test bit-exact
+against the model's bank of the epoch in its TUSER, at an input-to-output
+distance of exactly ``LATENCY``, so every test also checks the single bank
+and the latency of every beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Top-level tests
+     - Elsewhere
+   * - a tone at exactly fs/16
+     - ``interf_fs16_reset`` (from reset), ``interf_tone1`` (in track),
+       ``cal_offset_track`` (0.5 % of full scale in track)
+     - ``dv/unit/qual``
+   * - a phase wrap between two channels in one clock
+     - ``cal_phase_wrap``, ``cal_phase_wrap_8way`` (a wrap at every channel
+       pair in the accumulated clocks, counted by the test)
+     - ``dv/unit/skew_est``
+   * - a 16-to-8 mode switch while tracking
+     - ``mode_switch``, ``cal_track_rule``, ``cal_rollback`` (rollback after
+       the switch)
+     -
+   * - skew at its limit near 0.9 of Nyquist
+     - ``skew_limit`` (against the float loop model, -60 dBc is not met, see
+       the known issues of the README)
+     - ``make spur`` (float and bit-accurate cascade)
+   * - a change to ``MU`` in the middle of a batch
+     - ``cal_mu_midbatch``, ``cal_mu_midbatch_8way``
+     - ``dv/unit/ingest``
+   * - active coefficients always from one complete bank
+     - every test, through the scoreboard
+     - proofs ``coef_bank`` and ``coef_whole``, and ``coef_build`` (bounded,
+       lanes 0 and 15). Their twins in ``tic_coef_checks`` are bound only in
+       the coef unit testbench, not in the top-level build.
+   * - no coefficient leaves its programmed bounds
+     - ``bounds``, ``cal_rollback``, ``soak``, ``soak_cal``, and the assertion
+       ``store_within_bounds`` of tic_coef in every test
+     - proofs ``coef_store`` and ``builder_bounds``, ``dv/unit/coef``
+   * - the gearbox loses and duplicates no sample
+     - every 8-way test, through the scoreboard, and the gearbox assertions
+       of tic_ingest in every test
+     - proof ``ingest_gearbox``, ``dv/unit/ingest``
+   * - latency fixed at 53 clocks, the same in both modes and across resets
+     - ``latency``, ``mode_switch``, ``reset_track``, ``reset_track_8way``
+       (marker beats), and the scoreboard in every test
+     -
+   * - the interference scenarios with the 3 dB and one-batch figures
+     - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
+       ``interf_impulse``, ``interf_off``, ``interf_slip``, with the recovery
+       bound ``N + 961`` as one batch
+     - ``dv/unit/qual``
+   * - the spur target in both modes within 128K samples per channel
+     - ``converge`` (six tone and pattern pairs), ``converge_8way_reset``
+       (from the core reset), ``converge_8way`` (two seeds, counted from
+       the mode commit one batch period after the reset)
+     - ``make converge`` (7 tones by 5 patterns in each mode, not in CI)
+   * - each reset alone in mid-traffic, an access in the first clock after it
+     - ``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``,
+       ``irq``, ``capture_reset``, ``soak_cal``
+     - ``dv/unit/lib`` (synchronizers)
 
 Interference scenarios
 ----------------------
@@ -517,11 +615,10 @@ Calibration soak
 ----------------
 
 ``soak_cal`` runs 100,000 clocks after the reset commit, which takes about
-15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds,
-each of which shows one design case of its known issue within that length.
-Longer runs on many seeds are made by calling the testbench binary directly.
-``+SOAK_NO_ROLLBACK_AUTO`` leaves ``CTRL.ROLLBACK_AUTO`` clear, so that such a
-run can look past the known issue of automatic rollbacks.
+15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds
+(8, 53, 61 and 84). Longer runs on many seeds are made by calling the
+testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO`` leaves
+``CTRL.ROLLBACK_AUTO`` clear for the whole run.
 
 The converter carries a tone of half full scale, whose own highpass reaches
 0.3 of full scale and 37 % of its power. The random ``QUAL_IMPULSE`` and
@@ -732,8 +829,8 @@ four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
 ``N passed, N failed`` line. ``JOBS``, ``FORMAL_TIMEOUT`` (seconds) and
 ``FORMAL_BUILD`` (the log folder, ``build/formal`` by default) override
 these. A proof fails when any of its tasks errors, times out or ends
-undecided. The target is not part of CI, because ``coef_build`` alone takes
-more than 20 minutes of solver time for lane 0.
+undecided. ``.ci/run`` runs the target as one of its steps, and
+``coef_build`` takes most of its time.
 
 Coverage
 --------
