@@ -816,6 +816,10 @@ Where requests meet
   file's reset ends is served normally and sees the reset values. The
   automatic commit of the reset values acts as a ``COMMIT.APPLY`` write
   whose access clock is the second clock after the reset ends.
+* A transfer that is in its setup or access phase while the register file
+  is in reset waits with ``pready_o`` low. The clock after the reset ends
+  counts as its setup clock, so it completes one clock later and sees the
+  reset values. A write of that transfer acts on the reset register file.
 * A transfer whose setup phase is in the first clock after the core's reset
   ends (the first clock in which ``STATUS.CORE_RESET`` reads 0) reaches the
   core normally. ``LIVE_*`` then read the neutral store and ``CAP_STATUS``
