@@ -4,6 +4,7 @@
 module tic_core_cfg
   import tic_pkg::*;
   import tic_qual_pkg::qual_cfg_t;
+  import tic_reg_pkg::BATCH_CFG_RESET;
 (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -47,13 +48,15 @@ module tic_core_cfg
   // NOMINAL and the batch settings keep their last value while the register file is isolated,
   // so skew_est and the framer never sample them mid-reset. The framer latches the batch
   // settings at a guard start without a register stage, so a write still takes the next guard.
+  // They reset to the register file's reset values, because a core reset that ends inside a
+  // register-file reset runs on the held values until the register file returns.
   nominal_t   nominal_q;
   batch_cfg_t batch_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nominal_q   <= '0;
-      batch_cfg_q <= '0;
+      batch_cfg_q <= BATCH_CFG_RESET;
     end else if (!regs_iso_i) begin
       nominal_q   <= nominal_i;
       batch_cfg_q <= batch_cfg_i;

@@ -112,20 +112,10 @@ module tic_reg_file
   localparam data_t CAP_ADDR_MASK = data_t'((1 << $bits(tic_capture_pkg::cap_sel_t)) - 1);
 
   localparam data_t CTRL_RESET = data_t'(1 << CTRL_CAL_EN);
-  localparam data_t BATCH_RESET = data_t'(DEPTH_LOG2_DEFAULT);
-  localparam data_t MU_RESET = 32'h0000_0011;
-  localparam data_t CONV_RESET = 32'h0000_0040;
 
   localparam int STAGE_GAIN_LSB = 0;
   localparam int STAGE_OFFSET_LSB = 2;
   localparam int STAGE_SKEW_LSB = 4;
-  localparam int BATCH_DUTY_LSB = 8;
-  localparam int MU_GAIN_LSB = 0;
-  localparam int MU_OFFSET_LSB = 4;
-  localparam int MU_SKEW_LSB = 8;
-  localparam int LEAK_GAIN_LSB = 16;
-  localparam int LEAK_OFFSET_LSB = 20;
-  localparam int LEAK_SKEW_LSB = 24;
 
   localparam int STATUS_MODE = 2;
   localparam int STATUS_COMMIT_PENDING = 3;
@@ -659,15 +649,7 @@ module tic_reg_file
     req_o.bounds = bounds_q;
     req_o.slew = slew_q;
 
-    batch_cfg_o.depth_log2 = batch_q[DEPTH_LOG2_W-1:0];
-    batch_cfg_o.duty = batch_q[BATCH_DUTY_LSB+:4];
-    batch_cfg_o.mu_gain = mu_q[MU_GAIN_LSB+:4];
-    batch_cfg_o.mu_offset = mu_q[MU_OFFSET_LSB+:4];
-    batch_cfg_o.mu_skew = mu_q[MU_SKEW_LSB+:4];
-    batch_cfg_o.leak_gain = mu_q[LEAK_GAIN_LSB+:4];
-    batch_cfg_o.leak_offset = mu_q[LEAK_OFFSET_LSB+:4];
-    batch_cfg_o.leak_skew = mu_q[LEAK_SKEW_LSB+:4];
-    batch_cfg_o.conv_thresh = conv_q[15:0];
+    batch_cfg_o = batch_cfg_from_words(batch_q, mu_q, conv_q);
   end
 
   assign nominal_o  = nominal_t'(nominal_q);

@@ -117,4 +117,37 @@ package tic_reg_pkg;
   localparam offset_t SLEW_OFFSET_DEFAULT = offset_t'(16384);
   localparam skew_t SLEW_SKEW_DEFAULT = skew_t'(32768);
 
+  localparam data_t BATCH_RESET = data_t'(DEPTH_LOG2_DEFAULT);
+  localparam data_t MU_RESET = 32'h0000_0011;
+  localparam data_t CONV_RESET = 32'h0000_0040;
+
+  // BATCH SETTINGS
+  localparam int BATCH_DUTY_LSB = 8;
+  localparam int MU_GAIN_LSB = 0;
+  localparam int MU_OFFSET_LSB = 4;
+  localparam int MU_SKEW_LSB = 8;
+  localparam int LEAK_GAIN_LSB = 16;
+  localparam int LEAK_OFFSET_LSB = 20;
+  localparam int LEAK_SKEW_LSB = 24;
+
+  // BATCH, MU and CONV words to the settings that a batch latches
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits are ignored
+  function automatic batch_cfg_t batch_cfg_from_words(data_t batch_word, data_t mu_word,
+                                                      data_t conv_word);
+    batch_cfg_t cfg;
+    cfg.depth_log2 = batch_word[DEPTH_LOG2_W-1:0];
+    cfg.duty = batch_word[BATCH_DUTY_LSB+:4];
+    cfg.mu_gain = mu_word[MU_GAIN_LSB+:4];
+    cfg.mu_offset = mu_word[MU_OFFSET_LSB+:4];
+    cfg.mu_skew = mu_word[MU_SKEW_LSB+:4];
+    cfg.leak_gain = mu_word[LEAK_GAIN_LSB+:4];
+    cfg.leak_offset = mu_word[LEAK_OFFSET_LSB+:4];
+    cfg.leak_skew = mu_word[LEAK_SKEW_LSB+:4];
+    cfg.conv_thresh = conv_word[15:0];
+    return cfg;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam batch_cfg_t BATCH_CFG_RESET = batch_cfg_from_words(BATCH_RESET, MU_RESET, CONV_RESET);
+
 endpackage
