@@ -484,3 +484,41 @@ being changed. Two slices of tic_skewcorr are units of their own:
 
 A unit run charges 625 ps to every input, which the whole design replaces
 with the real path. The figures above are from ``make synth``.
+
+tic_gain_est used to form the highpass and the sample squares of every lane
+itself, which tic_qual also forms. It now takes the highpass squares of
+tic_qual, and its broadband sums and impulse mask are gone. We ran both units
+before and after that change with the targets named in the table, each run
+with ``JOBS=1``. The figures of ``make synth`` above were taken before the
+change and have not been repeated.
+
+.. list-table:: Shared highpass squares, ``make synth-unit-tic_gain_est`` and ``make synth-unit-tic_qual``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack (ps)
+   * - tic_gain_est, before
+     - 83,933
+     - 10,644
+     - 410.5
+   * - tic_gain_est, after
+     - 15,591
+     - 2,079
+     - 685.6
+   * - tic_qual, before
+     - 127,693
+     - 16,326
+     - 170.8
+   * - tic_qual, after
+     - 127,824
+     - 16,363
+     - 219.7
+
+The worst path of tic_gain_est now starts at ``side_i`` and ends in the
+window flop ``u_window.open_q``, with the 625 ps input charge. In tic_top
+that input leaves a flop of tic_qual. Its worst path between flops has
+1,175.8 ps. tic_qual keeps its size within 0.3 %, and its worst path still
+runs from the stage-3 beat into the sub-block sums (``side_3_q``, which the
+netlist now names ``square_side_o``).

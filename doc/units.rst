@@ -382,16 +382,16 @@ tic_qual forms the qualified bit of every beat, holds and aborts batches
 through the framer, and rejects parts of a finished batch. It takes the gocorr
 output and forms its own highpass, so none of it depends on estimator logic
 that a duty cycle may gate. Its lane squares of the highpass also feed
-tic_gain_est, so each square is formed once in the design. The rules are in "Qualification and rejection" of
-``doc/calibration.rst``. The thresholds come as ``qual_cfg_t`` from
-``tic_qual_pkg``, one field per ``QUAL_*`` field. tic_core_cfg takes them in
-the clock in which the framer latches the batch settings, and follows the
-register file while calibration is off, during a drain or while the hold is
-high. tic_qual latches them again at the guard start on its own input, and
-follows them directly while calibration is off or a hold is in force. The
-tone and power tests of a sub-block use the values of its last beat, so the
-last sub-block of a period is tested with its own values although the next
-guard has started.
+tic_gain_est, so each square is formed once in the design. The rules are in
+"Qualification and rejection" of ``doc/calibration.rst``. The thresholds come
+as ``qual_cfg_t`` from ``tic_qual_pkg``, one field per ``QUAL_*`` field.
+tic_core_cfg takes them in the clock in which the framer latches the batch
+settings, and follows the register file while calibration is off, during a
+drain or while the hold is high. tic_qual latches them again at the guard
+start on its own input, and follows them directly while calibration is off
+or a hold is in force. The tone and power tests of a sub-block use the
+values of its last beat, so the last sub-block of a period is tested with
+its own values although the next guard has started.
 tic_qual is built from tic_qual_flags (flag window and delay line),
 tic_qual_power (tone and power tests of a sub-block) and tic_qual_reject
 (batch-end rejects, with one tic_qual_spread per statistic that scans one
