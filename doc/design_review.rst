@@ -163,10 +163,9 @@ only by one of these, the row says so.
        squared-difference sums of the other channels above 2^48, updates
        bit-exact), ``test_cal_depth_stuck`` (a channel stuck at code 0 from
        the guard of a 2^18 batch, with the tone test on, aborts in the first
-       sub-block and nothing is learned), ``dv/unit/gain_est`` (the stuck
-       channel's broadband sum of exactly 2^48). The tone test works on
-       sub-block sums, so the batch broadband sum is checked only by the
-       unit testbench.
+       sub-block and nothing is learned). No batch sum of x^2 is kept, because
+       the tone and power-floor tests work on sub-block sums, so the 49-bit
+       batch sums are the highpass sums of ``test_cal_depth``.
    * - 14
      - Gain bounds that exclude 1 make bypass either not a pass-through or a
        bound violation.
