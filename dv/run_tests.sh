@@ -95,6 +95,7 @@ TESTS=(
   "cal_ref_power_converge 937"
   "cal_depth_stuck 941"
   "converge_8way_reset 972"
+  "reset_in_apb_reset 923"
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"

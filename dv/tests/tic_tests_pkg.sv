@@ -132,6 +132,7 @@ package tic_tests_pkg;
   `include "test_held_mode_change_gated.svh"
   `include "test_cal_ref_power_converge.svh"
   `include "test_cal_depth_stuck.svh"
+  `include "test_reset_in_apb_reset.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -212,6 +213,7 @@ package tic_tests_pkg;
       "cal_ref_power_converge": test_cal_ref_power_converge(env);
       "cal_depth_stuck": test_cal_depth_stuck(env);
       "converge_8way_reset": test_converge_8way_reset(env);
+      "reset_in_apb_reset": reset_in_apb_reset(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
