@@ -787,6 +787,8 @@ class tic_scoreboard;
   endfunction
 
   // u_coef after the swap against the model
+  // The fields are cast to int for the messages, because Verilator formats a signed field of a
+  // packed struct array together with the bits above it.
   protected function void check_design_swap(commit_t c, int epoch);
     design_swap_t d;
     if (design_swaps.size() == 0) begin
@@ -812,12 +814,12 @@ class tic_scoreboard;
                 c.what,
                 m,
                 d.cycle,
-                d.store[m].gain,
-                d.store[m].offset,
-                d.store[m].skew,
-                c.store[m].gain,
-                c.store[m].offset,
-                c.store[m].skew
+                int'(d.store[m].gain),
+                int'(d.store[m].offset),
+                int'(d.store[m].skew),
+                int'(c.store[m].gain),
+                int'(c.store[m].offset),
+                int'(c.store[m].skew)
                 ));
         break;
       end
@@ -829,12 +831,12 @@ class tic_scoreboard;
                 c.what,
                 lane,
                 d.cycle,
-                d.bank[lane].gain,
-                d.bank[lane].offset,
-                d.bank[lane].r,
-                c.bank[lane].gain,
-                c.bank[lane].offset,
-                c.bank[lane].r
+                int'(d.bank[lane].gain),
+                int'(d.bank[lane].offset),
+                int'(d.bank[lane].r),
+                int'(c.bank[lane].gain),
+                int'(c.bank[lane].offset),
+                int'(c.bank[lane].r)
                 ));
         break;
       end
