@@ -381,6 +381,12 @@ must be held low for at least four clocks before the first use.
      - The register file requests a commit of its reset values, exactly as a
        host write of ``COMMIT.APPLY``. The first APB transfer may start in the
        first clock after release.
+   * - ``rst_ni`` released while ``presetn_i`` is low
+     - The core behaves as after a core reset alone and runs on the register
+       file's reset values. They are its applied settings and batch
+       settings, and its pending commit takes them, ``OVR_*`` included, at
+       the usual commit point. The commit of the reset values that the
+       register file requests on its release follows as a second commit.
 
 Capture
 -------

@@ -368,12 +368,16 @@ built in the clock after ``update_done_i``. The state machine follows
 "States" in ``doc/calibration.rst`` and takes an update's outcome at its
 swap and an abort in the clock after ``abort_i``. While ``hold_i`` is high and
 no update is running, a pending commit takes its commit point without a guard.
+A core that leaves its reset inside a register-file reset takes its pending
+commit with the register file's reset values, while a commit requested before
+the register file entered its reset waits for that reset to end.
 An abort under ``ROLLBACK_AUTO`` leaves a rollback request that waits for a
 commit point like a host rollback, unless the rollback of a rejected update
 serves it first. The RTL asserts that the swap of an update comes at most
 177 clocks after the batch's last beat and before the next
-``batch_first_i``, and that a commit with calibration off or while held swaps
-within 128 clocks.
+``batch_first_i``, that a commit with calibration off or while held swaps
+within 128 clocks, and that no ``batch_first_i`` comes before the first swap
+after a core reset.
 
 tic_qual
 --------

@@ -67,7 +67,7 @@ module tic_core_ctrl
   typedef logic [RUN_W-1:0] run_t;
   typedef logic [DRAIN_COUNT_W-1:0] drain_count_t;
 
-  // Used only while the register file is in reset when the core leaves its own reset.
+  // Register file reset values, for a core that leaves its reset while that file is in reset.
   localparam applied_t APPLIED_RESET = '{
       cal_en: 1'b1,
       mode: MODE_16WAY,
@@ -86,6 +86,7 @@ module tic_core_ctrl
 
   // STATE
   logic         boot_q;  // first clock after reset
+  logic         regs_seen_q;  // register file out of reset since the core's reset
   applied_t     applied_q;
   applied_t     applied_d;
   logic         request_q;  // apply waiting for its commit point
@@ -141,6 +142,16 @@ module tic_core_ctrl
   // beats already run in the requested mode.
   assign applied_o = (boot_q && !regs_iso_i) ? req_i : applied_q;
 
+  // REQUESTED SETTINGS
+  // A core that leaves its reset inside a register-file reset takes its pending commit at the
+  // usual commit point, with the register file's reset values. A commit requested before the
+  // register file entered its reset waits for that reset to end.
+  applied_t req;
+  logic     regs_ready;
+
+  assign req        = regs_iso_i ? APPLIED_RESET : req_i;
+  assign regs_ready = !regs_iso_i || !regs_seen_q;
+
   // COMMIT POINT
   // A host rollback waits for the same commit point as an apply and shares its build. It
   // drops the update in flight, whose statistics were measured against the store it replaces.
@@ -170,12 +181,12 @@ module tic_core_ctrl
   // clock too.
   assign held           = hold_i && !batch_last_i && !update_live_q && !update_swap_q;
   assign host_pending   = request_q || rollback_request_q || abort_request_q;
-  assign commit_ready   = host_pending && !active_q && !drain_q && !build_busy_i && !regs_iso_i;
+  assign commit_ready   = host_pending && !active_q && !drain_q && !build_busy_i && regs_ready;
   assign commit_point   = commit_ready && (!applied_o.cal_en || guard_start_i || held);
   assign apply_point    = commit_point && request_q;
   assign rollback_point = commit_point && (rollback_request_q || abort_request_q);
-  assign mode_change    = apply_point && (req_i.mode != applied_o.mode);
-  assign update_drop    = rollback_point || mode_change || (apply_point && !req_i.cal_en);
+  assign mode_change    = apply_point && (req.mode != applied_o.mode);
+  assign update_drop    = rollback_point || mode_change || (apply_point && !req.cal_en);
   assign update_merge   = apply_point && update_live_q && !update_drop;
   assign update_end     = update_done_i && update_live_q;
   assign auto_rollback  = update_end && update_rejected_i && applied_o.rollback_auto;
@@ -199,7 +210,7 @@ module tic_core_ctrl
   always_comb begin
     applied_d = applied_o;
     if (apply_point) begin
-      applied_d = req_i;
+      applied_d = req;
       applied_d.mode = applied_o.mode;
     end
     if (mode_switch) begin
@@ -319,6 +330,7 @@ module tic_core_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boot_q              <= 1'b1;
+      regs_seen_q         <= 1'b0;
       applied_q           <= APPLIED_RESET;
       request_q           <= 1'b1;
       rollback_request_q  <= 1'b0;
@@ -355,6 +367,7 @@ module tic_core_ctrl
       reject_q            <= 1'b0;
     end else begin
       boot_q             <= 1'b0;
+      regs_seen_q        <= regs_seen_q || !regs_iso_i;
       applied_q          <= applied_d;
       request_q          <= request_d;
       rollback_request_q <= rollback_request_d;
@@ -365,7 +378,7 @@ module tic_core_ctrl
       drain_count_q      <= drain_count_d;
       switch_wait_q      <= switch_wait_d;
       if (mode_change) begin
-        mode_next_q <= req_i.mode;
+        mode_next_q <= req.mode;
         switch_rollback_q <= rollback_point;
       end else if (mode_switch) begin
         switch_rollback_q <= 1'b0;
@@ -513,6 +526,19 @@ module tic_core_ctrl
 
   `TIC_ASSERT(update_clock_bound, clk_i, rst_ni,
               (update_live_q || update_swap_q) |-> update_clocks_q <= UPDATE_CLOCKS_MAX)
+
+  // swap since the core's reset, so that no batch accumulates on the neutral banks
+  logic swapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swapped_q <= 1'b0;
+    end else if (swap_i) begin
+      swapped_q <= 1'b1;
+    end
+  end
+
+  `TIC_ASSERT(reset_commit_before_batch, clk_i, rst_ni, batch_first_i |-> swapped_q || swap_i)
 `endif
 
 endmodule
