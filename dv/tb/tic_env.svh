@@ -397,6 +397,7 @@ class tic_env;
     vif.drive_point();
     vif.rst_n = 1'b1;
     applied   = requested();
+    if (vif.presetn !== 1'b1) sb.register_reset(vif.cycle);
     sb.core_release(applied, ovr_values(), vif.cycle, what);
     commits_expected++;
   endtask
@@ -409,10 +410,12 @@ class tic_env;
     release_core(what);
   endtask
 
-  // presetn low for a while; on release the register file commits its reset values
+  // presetn low for a while; on release the register file commits its reset values, and a core
+  // released inside the pulse takes them at once
   task automatic apb_reset_pulse(int unsigned low_cycles);
     vif.drive_point();
     vif.presetn = 1'b0;
+    reset_image();
     vif.wait_cycles(low_cycles - 1);
     vif.drive_point();
     vif.presetn = 1'b1;

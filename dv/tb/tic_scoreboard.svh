@@ -373,7 +373,9 @@ class tic_scoreboard;
     if (!reset_pending) apply_release();
   endfunction
 
-  // register file reset ends in this cycle, and the core has kept the settings from before it
+  // The register file's reset values are in force from this cycle, at the end of a register-file
+  // reset or at a core release inside one. In a register-file reset the core keeps the settings
+  // from before it.
   function void register_reset(int unsigned cycle);
     settings_t s;
     s.cycle = cycle;
