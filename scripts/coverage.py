@@ -3,37 +3,113 @@
 import argparse
 import collections
 import os
+import re
 import subprocess
 import sys
 
 TARGET = 90.0
 
 
-def parse_key(key):
-    fields = {}
-    for item in key.split("\001")[1:]:
-        name, _, value = item.partition("\002")
-        fields[name] = value
-    return fields
+class ToolError(Exception):
+    pass
 
 
-def read_data(path, merged):
+def tool(*arguments):
+    command = ["verilator_coverage", *arguments]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, check=False)
+    except OSError as error:
+        raise ToolError(f"cannot run verilator_coverage: {error}") from error
+    if result.returncode:
+        last = (result.stderr or result.stdout).strip().splitlines()[-1:]
+        raise ToolError(f"{' '.join(command[:3])} ... exit {result.returncode}: "
+                        + " ".join(last))
+    return result.stdout
+
+
+def read_records(path):
+    """The points of a data file that verilator_coverage wrote, as (fields, key, count)."""
+    records = []
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             if not line.startswith("C '"):
                 continue
-            key, _, count = line[3:].rpartition("' ")
-            merged[key] += int(count)
+            key, _, count = line[3:].rstrip("\n").rpartition("' ")
+            fields = dict(item.partition("\002")[::2] for item in key.split("\001")[1:])
+            records.append((fields, key, count))
+    return records
 
 
-def line_span(fields):
-    lines = set()
-    for part in fields.get("S", fields.get("l", "")).split(","):
-        if not part:
-            continue
-        first, _, last = part.partition("-")
-        lines.update(range(int(first), int(last or first) + 1))
+def write_records(path, records):
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for _, key, count in records:
+            handle.write(f"C '{key}' {count}\n")
+
+
+# Verilator keeps a point per parameter set (page v_line/tic_lane_fold__I10_O11) and per group
+# of instances (hier), so both are reduced to the file's name and verilator_coverage then adds
+# the counts of one source position.
+def by_position(fields, key):
+    unit = os.path.splitext(fields["f"])[0]
+    parts = []
+    for item in key.split("\001")[1:]:
+        name, _, value = item.partition("\002")
+        if name == "page":
+            value = value.split("/")[0] + "/" + unit
+        elif name == "h":
+            value = unit
+        parts.append(f"\001{name}\002{value}")
+    return "".join(parts)
+
+
+def read_info(path):
+    """Line counts per file from the lcov file of verilator_coverage --write-info."""
+    lines = collections.defaultdict(dict)
+    source = None
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith("SF:"):
+                source = text[3:]
+            elif text.startswith("DA:"):
+                number, count = text[3:].split(",")[:2]
+                lines[source][int(number)] = int(count)
     return lines
+
+
+SUMMARY = re.compile(r"^\s*(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
+
+
+def summary(report):
+    """Hit and total per point type of the first 'Coverage Summary' of a report."""
+    totals = {}
+    for text in report.splitlines():
+        match = SUMMARY.match(text)
+        if match:
+            totals.setdefault(match.group(1), (int(match.group(2)), int(match.group(3))))
+        elif totals:
+            break
+    return totals
+
+
+def per_unit(report):
+    """Hit and total per unit and point type of the hierarchy part of a report."""
+    units = collections.defaultdict(dict)
+    unit = None
+    section = False
+    for text in report.splitlines():
+        if text.startswith("Hierarchy Coverage Summary"):
+            section = True
+        elif section and text and not text.startswith(" "):
+            break
+        elif section and text.startswith("  ") and not text.startswith("    "):
+            unit = text.strip()
+        elif section and unit:
+            match = SUMMARY.match(text)
+            if match:
+                units[unit][match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    return units
 
 
 def read_exclusions(path):
@@ -47,19 +123,28 @@ def read_exclusions(path):
             if len(parts) != 3 or not all(parts):
                 sys.exit(f"{path}:{number}: expected 'file | source text | reason'")
             exclusions.append({"file": parts[0], "text": parts[1], "reason": parts[2],
-                               "where": f"{path}:{number}", "lines": 0, "branches": 0})
+                               "where": f"{path}:{number}", "at": set(), "lines": 0,
+                               "branches": 0})
     return exclusions
 
 
-def excluded_lines(exclusions, sources):
+def find_exclusions(exclusions):
     by_file = collections.defaultdict(set)
     for exclusion in exclusions:
-        lines = sources.get(exclusion["file"], [])
-        for number, text in enumerate(lines, 1):
-            if exclusion["text"] in text:
-                by_file[exclusion["file"]].add(number)
-                exclusion.setdefault("at", []).append(number)
+        if not os.path.isfile(exclusion["file"]):
+            continue
+        with open(exclusion["file"], encoding="utf-8") as handle:
+            for number, text in enumerate(handle, 1):
+                if exclusion["text"] in text:
+                    exclusion["at"].add(number)
+        by_file[exclusion["file"]] |= exclusion["at"]
     return by_file
+
+
+def fail(text):
+    print(f"FAIL   coverage: {text}")
+    print("0 passed, 1 failed")
+    return 1
 
 
 def main():
@@ -76,95 +161,120 @@ def main():
     data_dir = os.path.join(args.build, "coverage")
     runs_file = os.path.join(data_dir, "runs.txt")
     if not os.path.isfile(runs_file):
-        print(f"FAIL   coverage: no {runs_file}, run the tests with COVERAGE=1 first")
-        print("0 passed, 1 failed")
-        return 1
+        return fail(f"no {runs_file}, run the tests with COVERAGE=1 first")
 
-    # MERGE
-    merged = collections.Counter()
+    # RUN DATA
+    inputs = []
     missing = []
-    runs = 0
     with open(runs_file, encoding="utf-8") as handle:
         for entry in handle:
             if not entry.strip():
                 continue
             name, seed = entry.split()[:2]
             path = os.path.join(data_dir, f"{name}_{seed}.dat")
-            if not os.path.isfile(path):
+            if os.path.isfile(path):
+                inputs.append(path)
+            else:
                 missing.append(f"{name} seed {seed}")
-                continue
-            read_data(path, merged)
-            runs += 1
-    if missing:
+    if missing or not inputs:
         for run in missing:
             print(f"FAIL   coverage: no data from {run}")
         print("0 passed, 1 failed")
         return 1
-    merged_file = os.path.join(data_dir, "merged.dat")
-    with open(merged_file, "w", encoding="utf-8") as handle:
-        handle.write("# SystemC::Coverage-3\n")
-        for key in sorted(merged):
-            handle.write(f"C '{key}' {merged[key]}\n")
 
-    # POINTS BY FILE
-    # Points of every instance and parameter set of a module merge by source position.
-    files = collections.defaultdict(lambda: {"line": {}, "branch": collections.Counter()})
+    try:
+        return report(args, data_dir, inputs)
+    except ToolError as error:
+        return fail(str(error))
+
+
+def report(args, data_dir, inputs):
+    # MERGE
+    merged_file = os.path.join(data_dir, "merged.dat")
+    tool("--write", merged_file, *inputs)
+    records = read_records(merged_file)
+    print(f"{len(inputs)} runs merged into {merged_file}")
+
+    # SELECTION
+    # The RTL's lines and branches, the branches without those on excluded lines, and the cover
+    # points of the test plan and of the RTL, each written as its own data file.
+    exclusions = read_exclusions(args.exclusions)
+    excluded = find_exclusions(exclusions)
+    code = []
+    branches = []
     plan = []
-    for key, count in merged.items():
-        fields = parse_key(key)
+    for fields, key, count in records:
         path = fields.get("f", "")
         kind = fields.get("t")
-        if kind == "covergroup" and path.startswith(args.plan):
-            plan.append((fields["h"].removeprefix("__vlAnonCG_"), count))
+        if kind in ("line", "branch") and path.startswith(args.rtl):
+            code.append((fields, by_position(fields, key), count))
+            line = int(fields["l"])
+            if kind == "branch" and line not in excluded.get(path, ()):
+                branches.append((fields, by_position(fields, key), count))
+            elif kind == "branch":
+                for exclusion in exclusions:
+                    if exclusion["file"] == path and line in exclusion["at"]:
+                        exclusion["branches"] += 1
+        elif kind == "covergroup" and path.startswith(args.plan):
+            plan.append((fields, key, count))
         elif kind == "user" and path.startswith((args.plan, args.rtl)):
-            plan.append((fields["page"].split("/")[-1].split("__")[0] + "." + fields["o"], count))
-        elif path.startswith(args.rtl) and kind in ("line", "branch"):
-            entry = files[path]
-            for number in line_span(fields):
-                entry["line"][number] = entry["line"].get(number, 0) + count
-            if kind == "branch":
-                entry["branch"][(int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))] \
-                    += count
+            plan.append((fields, key, count))
+    code_file = os.path.join(data_dir, "rtl_code.dat")
+    branch_file = os.path.join(data_dir, "rtl_branches.dat")
+    plan_file = os.path.join(data_dir, "plan.dat")
+    write_records(code_file, code)
+    write_records(branch_file, branches)
+    write_records(plan_file, plan)
+    # The branch counts are a tool merge of the positions above, so the holes are read back.
+    merged_branches = os.path.join(data_dir, "rtl_branches_merged.dat")
+    tool("--write", merged_branches, branch_file)
 
-    sources = {}
-    for path in files:
-        with open(path, encoding="utf-8") as handle:
-            sources[path] = handle.read().splitlines()
-    exclusions = read_exclusions(args.exclusions)
-    excluded = excluded_lines(exclusions, sources)
+    # LINES
+    # A source line counts once, hit when any point on it or spanning it was hit.
+    info_file = os.path.join(data_dir, "rtl_code.info")
+    tool("--write-info", info_file, code_file)
+    line_counts = read_info(info_file)
+    for exclusion in exclusions:
+        found = line_counts.get(exclusion["file"], {})
+        exclusion["lines"] = sum(1 for number in exclusion["at"] if number in found)
+    for path, numbers in excluded.items():
+        for number in numbers:
+            line_counts.get(path, {}).pop(number, None)
 
-    # LINES AND BRANCHES
+    # BRANCHES
+    branch_report = tool("--report", "summary,hier", branch_file)
+    branch_hit, branch_count = summary(branch_report).get("branch", (0, 0))
+    branch_units = per_unit(branch_report)
+
+    # TABLE
     status = 0
-    totals = [0, 0, 0, 0]
+    line_hit = 0
+    line_count = 0
     holes = []
-    print(f"{runs} runs merged into {merged_file}")
+    missed = collections.defaultdict(list)
+    for fields, _, count in read_records(merged_branches):
+        if not int(count):
+            missed[fields["f"]].append((int(fields["l"]), fields.get("o", "")))
     print(f"{'file':28} {'lines':>15} {'branches':>15}")
-    for path in sorted(files):
-        skip = excluded.get(path, set())
-        lines = {n: c for n, c in files[path]["line"].items() if n not in skip}
-        branches = [(n, o, c) for (n, _, o), c in files[path]["branch"].items() if n not in skip]
-        for exclusion in exclusions:
-            if exclusion["file"] != path:
-                continue
-            at = set(exclusion.get("at", []))
-            exclusion["lines"] += sum(1 for n in files[path]["line"] if n in at)
-            exclusion["branches"] += sum(1 for b in files[path]["branch"] if b[0] in at)
-        line_hit = sum(1 for c in lines.values() if c)
-        branch_hit = sum(1 for b in branches if b[2])
-        totals[0] += line_hit
-        totals[1] += len(lines)
-        totals[2] += branch_hit
-        totals[3] += len(branches)
-        line_text = ratio(line_hit, len(lines))
-        branch_text = ratio(branch_hit, len(branches))
-        print(f"{path[len(args.rtl):]:28} {line_text:>15} {branch_text:>15}")
-        missed_lines = sorted(n for n, c in lines.items() if not c)
-        missed_branches = sorted((n, o) for n, o, c in branches if not c)
-        holes.append((len(missed_lines) + len(missed_branches), path, missed_lines,
-                      missed_branches))
-    line_total = 100.0 * totals[0] / max(totals[1], 1)
-    branch_total = 100.0 * totals[2] / max(totals[3], 1)
-    print(f"{'total':28} {ratio(totals[0], totals[1]):>15} {ratio(totals[2], totals[3]):>15}")
+    for path in sorted(set(line_counts) | set(missed)):
+        counts = line_counts.get(path, {})
+        hit = sum(1 for count in counts.values() if count)
+        line_hit += hit
+        line_count += len(counts)
+        unit = os.path.splitext(path)[0]
+        unit_hit, unit_count = branch_units.get(unit, {}).get("branch", (0, 0))
+        print(f"{path[len(args.rtl):]:28} {ratio(hit, len(counts)):>15} "
+              f"{ratio(unit_hit, unit_count):>15}")
+        missed_lines = sorted(number for number, count in counts.items() if not count)
+        holes.append((len(missed_lines) + len(missed[path]), path, missed_lines,
+                      sorted(missed[path])))
+    print(f"{'total':28} {ratio(line_hit, line_count):>15} "
+          f"{ratio(branch_hit, branch_count):>15}")
+    if sum(unit.get("branch", (0, 0))[1] for unit in branch_units.values()) != branch_count:
+        print("FAIL   coverage: branch counts per file do not add up to the total")
+        status = 1
+    line_total = 100.0 * line_hit / max(line_count, 1)
+    branch_total = 100.0 * branch_hit / max(branch_count, 1)
 
     # HOLES
     shown = holes if args.uncovered else sorted(holes, reverse=True)[:8]
@@ -172,8 +282,7 @@ def main():
     for count, path, missed_lines, missed_branches in shown:
         if not count:
             continue
-        ranges = compress(missed_lines)
-        print(f"  {path}: lines {ranges or '-'}")
+        print(f"  {path}: lines {compress(missed_lines) or '-'}")
         if missed_branches:
             print("    branches " + ", ".join(f"{n} {o}" for n, o in missed_branches))
 
@@ -184,38 +293,63 @@ def main():
     for exclusion in stale:
         print(f"FAIL   exclusion {exclusion['where']} matches no coverage point: "
               f"{exclusion['file']} | {exclusion['text']}")
-        status = 1
 
     # COVER POINTS
-    # The test plan's from dv/tb, and the RTL's own cover properties.
-    plan.sort()
-    plan_hit = sum(1 for _, c in plan if c)
-    print(f"cover points: {plan_hit}/{len(plan)} hit")
-    for name, count in plan:
-        if not count:
-            print(f"  never hit: {name}")
-    if not plan:
-        print("FAIL   no cover points in the data")
+    # The test plan's covergroups from dv/tb, and the cover properties of dv/tb and the RTL.
+    plan_totals = summary(tool("--report", "summary", plan_file))
+    plan_hit = sum(plan_totals.get(kind, (0, 0))[0] for kind in ("covergroup", "user"))
+    plan_count = sum(plan_totals.get(kind, (0, 0))[1] for kind in ("covergroup", "user"))
+    plan_dir = os.path.join(data_dir, "plan_annotated")
+    tool("--annotate", plan_dir, "--annotate-points", "--annotate-all", "--annotate-min", "1",
+         plan_file)
+    never = never_hit(plan_dir)
+    print(f"cover points: {plan_hit}/{plan_count} hit")
+    for name in never:
+        print(f"  never hit: {name}")
+    if len(never) != plan_count - plan_hit:
+        print(f"FAIL   coverage: {len(never)} cover points listed as never hit, "
+              f"{plan_count - plan_hit} in the summary")
         status = 1
+    if not plan_count:
+        print("FAIL   no cover points in the data")
 
     # RESULT
-    results = [("lines", line_total >= TARGET, f"{line_total:.1f} %, target {TARGET:.0f} %"),
-               ("branches", branch_total >= TARGET, f"{branch_total:.1f} %, target {TARGET:.0f} %"),
-               ("cover points", plan and plan_hit == len(plan), f"{plan_hit} of {len(plan)} hit"),
+    results = [("lines", line_count and line_total >= TARGET,
+                f"{line_total:.1f} %, target {TARGET:.0f} %"),
+               ("branches", branch_count and branch_total >= TARGET,
+                f"{branch_total:.1f} %, target {TARGET:.0f} %"),
+               ("cover points", plan_count and plan_hit == plan_count,
+                f"{plan_hit} of {plan_count} hit"),
                ("exclusions", not stale, f"{len(stale)} match nothing")]
     passed = 0
     for name, good, text in results:
         print(f"{'PASS' if good else 'FAIL'}   coverage {name}, {text}")
         passed += 1 if good else 0
-        status |= 0 if good else 1
-    print(f"{passed} passed, {len(results) - passed} failed")
+    failed = len(results) - passed + status
+    print(f"{passed} passed, {failed} failed")
 
     # ANNOTATED SOURCES
-    annotated = os.path.join(data_dir, "annotated")
-    subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1",
-                    merged_file], stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                   check=False)
-    return status
+    tool("--annotate", os.path.join(data_dir, "annotated"), "--annotate-min", "1", merged_file)
+    return 1 if failed else 0
+
+
+def never_hit(folder):
+    """Names of the points that an annotation with --annotate-points marks as not covered."""
+    names = {}
+    point = re.compile(r"^-0+\s+point: type=(\w+) comment=(\S*) hier=(\S+)")
+    for name in sorted(os.listdir(folder)):
+        with open(os.path.join(folder, name), encoding="utf-8") as handle:
+            for text in handle:
+                match = point.match(text)
+                if not match:
+                    continue
+                # A point is listed on every line that its statement spans.
+                kind, comment, hier = match.groups()
+                if kind == "covergroup":
+                    names[(name, hier)] = hier.removeprefix("__vlAnonCG_")
+                else:
+                    names[(name, hier)] = os.path.splitext(name)[0] + "." + comment
+    return sorted(names.values())
 
 
 def ratio(hit, total):
