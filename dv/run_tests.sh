@@ -143,13 +143,22 @@ verilate() {
 # classes, which are built at -O0.
 demote_initial() {
   local classes="${BUILD}/obj/Vtic_tb_classes.mk"
-  local file name
+  local file name group
   for file in $(grep -l '^VlCoroutine Vtic_tb___024root___eval_initial__' \
       "${BUILD}"/obj/Vtic_tb___024root__[0-9]*.cpp); do
     name=$(basename "${file}" .cpp)
-    grep -q "^  ${name} \\\\$" "${classes}" || continue
-    sed -i -e "/^  ${name} \\\\$/d" \
-      -e "s/^VM_CLASSES_SLOW += \\\\$/&\n  ${name} \\\\/" "${classes}"
+    if grep -q "^  ${name} \\\\$" "${classes}"; then
+      sed -i "/^  ${name} \\\\$/d" "${classes}"
+    elif grep -q run_test "${file}"; then
+      # With few jobs Verilator can put the file of run_test into a fast output group, where
+      # gcc spent more than 20 minutes of CPU time on it at -O1, so it is taken out.
+      group=$(grep -l "^#include \"${name}.cpp\"$" "${BUILD}"/obj/Vtic_tb_vm_classes_[0-9]*.cpp) \
+        || continue
+      sed -i "/^#include \"${name}.cpp\"$/d" ${group}
+    else
+      continue
+    fi
+    sed -i "s/^VM_CLASSES_SLOW += \\\\$/&\n  ${name} \\\\/" "${classes}"
   done
 }
 
