@@ -56,9 +56,9 @@ test-top:
 	dv/run_tests.sh
 
 # COVERAGE
-# The top-level tests are built with line, branch and cover point counters unless COVERAGE=0 is
-# given, which costs about a fifth of their run time. make coverage merges the data of the last
-# make test and fails when a run left none.
+# The top-level tests are built with cover point counters, and with line and branch counters in
+# rtl/ (dv/coverage.vlt), unless COVERAGE=0 is given. make coverage merges and counts the data of
+# the last make test with verilator_coverage and fails when a run left none.
 test test-top: export COVERAGE ?= 1
 
 coverage:

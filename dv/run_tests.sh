@@ -116,9 +116,10 @@ mkdir -p "${BUILD}/logs"
 cd "${ROOT}"
 build_start=$(date +%s)
 
+# Line and branch counters go in rtl/ only (dv/coverage.vlt), the cover points stay everywhere.
 coverage_options=()
 if [[ ${COVERAGE} == 1 ]]; then
-  coverage_options=(--coverage-line --coverage-user dv/tb/tic_coverage_exit.sv)
+  coverage_options=(--coverage-line --coverage-user dv/coverage.vlt dv/tb/tic_coverage_exit.sv)
   mkdir -p "${BUILD}/coverage"
   printf '%s\n' "${TESTS[@]}" > "${BUILD}/coverage/runs.txt"
 fi
