@@ -732,28 +732,52 @@ four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
 ``N passed, N failed`` line. ``JOBS``, ``FORMAL_TIMEOUT`` (seconds) and
 ``FORMAL_BUILD`` (the log folder, ``build/formal`` by default) override
 these. A proof fails when any of its tasks errors, times out or ends
-undecided. The target is not part of CI, because ``coef_build`` alone takes
-more than 20 minutes of solver time for lane 0.
+undecided. The target is part of CI, where ``coef_build`` takes most of its
+time (see "Continuous integration" below).
 
 Coverage
 --------
 
 ``make test`` builds the top-level testbench with Verilator's line, branch
 and user coverage (``COVERAGE=0`` turns it off), and every run writes its own
-data file to ``build/tb/coverage``. ``make coverage`` merges the data of the
-runs of the last ``make test`` with ``scripts/coverage.py``. A run that ends
-on ``$fatal``, a known issue included, still writes its data through an exit
-callback (``dv/tb/tic_coverage_exit.sv``), so its stimulus counts. A run
-killed at its time limit or by a crash leaves none, and ``make coverage``
-then fails and names it. It
-prints lines and branches per RTL file and in total, the largest holes
-(``--uncovered`` lists every one) and every cover point that was never hit,
-and writes the merged data and annotated sources next to the run data. It
-passes when all of the following hold:
+data file to ``build/tb/coverage``. Line and branch counters are placed in
+``rtl/`` only. ``dv/coverage.vlt`` turns them off in the testbench, the models
+and Verilator's std package, which leaves the covergroups and cover
+properties of ``dv/tb`` in place. A run that ends on ``$fatal``, a known
+issue included, still writes its data through an exit callback
+(``dv/tb/tic_coverage_exit.sv``), so its stimulus counts. A run killed at its
+time limit or by a crash leaves none, and ``make coverage`` then fails and
+names it.
+
+``make coverage`` runs ``scripts/coverage.py``, which leaves the merging and
+counting to ``verilator_coverage`` and writes every file it makes next to the
+run data:
+
+* ``--write merged.dat`` merges the runs of the last ``make test``.
+* The line and branch points of ``rtl/`` go to ``rtl_code.dat``, and the
+  branch points without those on excluded lines to ``rtl_branches.dat``. In
+  both, the parameter set and instance path of a point are replaced by its
+  file, so the tool adds up the counts of one source position.
+* ``--write-info rtl_code.info`` gives the line figure. A source line counts
+  once, and is hit when a point on it or on a statement that spans it was
+  hit. Excluded lines are then dropped.
+* ``--report summary,hier`` on ``rtl_branches.dat`` gives the branch figure,
+  per file and in total.
+* The cover points of ``dv/tb`` and of the RTL go to ``plan.dat``. Its
+  ``--report summary`` gives the covergroup and user totals, and its
+  ``--annotate-points`` listing names the points never hit.
+* ``--annotate annotated`` writes the annotated sources of the whole merge.
+
+Dropping records from a data file is the way the ``verilator_coverage``
+manual gives to leave points out. The script prints lines and branches per
+RTL file and in total, the largest holes (``--uncovered`` lists every one)
+and every cover point that was never hit. It fails when
+``verilator_coverage`` fails or a report has no summary, and passes when all
+of the following hold:
 
 * at least 90 % of the lines and 90 % of the branches of ``rtl/`` are hit,
   each counted over the whole design after exclusions,
-* every exclusion matches at least one line,
+* every exclusion matches at least one line or branch,
 * every cover point of the test plan below and of the RTL is hit.
 
 We count a point of a module once per source position, merged over every
@@ -767,7 +791,8 @@ without coverage.
 Verilator places a line point on each block of procedural statements and a
 branch point on each side of an ``if``, a ``case`` item and a conditional
 operator. Continuous assignments carry none, and expression and toggle
-coverage are not collected, so the line figure counts statement blocks.
+coverage are not collected, so the line figure counts the source lines of
+statement blocks.
 
 The counters cost CPU time in every top-level run, which we measured with
 the testbench built with and without them, the same seeds run side by side
@@ -801,12 +826,15 @@ on a loaded machine:
      - 149.8 s
      - 174.6 s
 
-That is 17 % over these runs, far less than a second simulation of the
-whole suite, so ``make test`` carries the counters and ``make coverage``
-adds only the merge (about a second). The longest run stays near 40 s of
-CPU time, well inside the 600 s limit of a run.
+That is 17 % over these runs, measured with counters in every file,
+far less than a second simulation of the whole suite, so ``make test``
+carries the counters and ``make coverage`` adds only the merge (about 4 s of
+CPU time). The longest run stays near 40 s of CPU time, well inside the
+600 s limit of a run.
 
-The suite of ``make test`` gives the following, with the exclusions below.
+The top-level tests of ``make test`` (run as ``make test-top``, all 81
+passing) give the following with the exclusions below, measured by
+``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -815,10 +843,10 @@ The suite of ``make test`` gives the following, with the exclusions below.
      - Hit
      - Target
    * - Lines of ``rtl/``
-     - 2506 of 2506 (100 %)
+     - 2503 of 2503 (100 %)
      - 90 %
    * - Branches of ``rtl/``
-     - 802 of 802 (100 %)
+     - 800 of 800 (100 %)
      - 90 %
    * - Cover points
      - 84 of 84
@@ -917,3 +945,78 @@ a rename there must be followed in the bind.
        that waits for a record, a trigger and a history swap while a read
        waits, a read of no buffer
      - tic_capture
+
+Continuous integration
+----------------------
+
+``.ci/run`` is the test command of the project. It installs NumPy, SciPy and
+ccache when they are missing and then runs the six targets of CI. Lint and
+elaboration are single-threaded, so they run side by side, and
+``make test``, ``make mutants``, ``make formal`` and ``make coverage`` follow
+one after the other. Each target prints its wall-clock time and the run ends
+with one ``N passed, N failed`` line over the summary lines of every target.
+A target that prints no summary line counts as failed.
+
+The run must finish within 60 minutes on two cores, which leaves little
+margin, so we looked for CPU time that no check needs. These changes were
+measured and kept:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Before
+     - After
+   * - ``make lint`` and ``make elab`` side by side, pinned to two cores
+       that also ran other jobs
+     - 580 s one after the other
+     - 394 s
+   * - the file of the initial coroutine that calls ``run_test`` built at
+       -O0 with two jobs too, as ``dv/run_tests.sh`` intends (Verilator's
+       output groups had put it into a group built at -O1)
+     - more than 1315 s of CPU time for its group, stopped unfinished
+     - 77 s of CPU time for the file
+
+The following were measured and not taken:
+
+* Other engines for lane 0 of ``coef_build`` at the same depth and with the
+  same properties, all started on the same loaded machine (about 25 other
+  jobs). ``smtbmc bitwuzla`` proved all 60 steps in 631 s of CPU time and
+  spent 7 minutes of wall-clock time in step 46, where every engine slowed
+  down. ``smtbmc yices`` reached step 46 sooner, but was still in it after
+  11 minutes (197 s of CPU time in all) and was stopped.
+  ``smtbmc boolector`` needed 187 s of CPU time to reach step 26, which
+  bitwuzla reached in about a minute of wall-clock time. ``abc bmc3``
+  reached step 45 in 35 s of CPU time after a two-minute conversion to an
+  AIG, then spent 144 s of CPU time and 25 minutes in step 46 without
+  finishing it.
+* Splitting ``coef_build`` into more tasks saves no CPU time, and its two
+  lanes already run as two tasks beside the other proofs.
+
+ccache already serves the Verilator run-time library to every unit and
+mutant build of a run. The cache starts empty when the run gets a fresh
+``HOME``, as in the pinned runs below.
+
+``.ci/run`` on a clean clone, pinned to two cores with ``taskset`` and a
+fresh ``HOME``, took the following (seconds of wall-clock time):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - lint
+     - elab
+     - test
+     - mutants
+     - formal
+     - coverage
+     - total
+   * - before the changes above, cores 0 and 1, the other six running a
+       layout and a test run
+     - 27
+     - 44
+     - 1641
+     - 908
+     - 910
+     - 1
+     - 3534

@@ -87,7 +87,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make lint` | Verilator `-Wall` and slang on the whole design (waivers in `syn/verilator_waivers.vlt`), and the Verible layout of every RTL file (`syn/verible.flags`) |
 | `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model and the top-level tests |
-| `make coverage` | merges the line, branch and cover point data of the last `make test`, whose top-level tests are built with coverage counters (`COVERAGE=0` turns them off), and checks 90 % of the RTL's lines and branches, the exclusions of `dv/coverage_exclusions.txt` and every test-plan cover point (see "Coverage" in `doc/verification.rst`) |
+| `make coverage` | merges and counts with `verilator_coverage` the line, branch and cover point data of the last `make test`, whose top-level tests are built with coverage counters in `rtl/` (`COVERAGE=0` turns them off), and checks 90 % of the RTL's lines and branches, the exclusions of `dv/coverage_exclusions.txt` and every test-plan cover point (see "Coverage" in `doc/verification.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make calmodel` | the float model of the whole calibration loop from reset, both modes |
@@ -118,8 +118,8 @@ uninitialized variables start from random values drawn from the test's seed.
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
-| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,506 of 2,506 lines, 802 of 802 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
-| CPU time of six long top-level runs with the coverage counters on | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
+| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,503 of 2,503 lines, 800 of 800 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
+| CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +316 and +71.5 ps at WC, +599 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_ingest at 2083 ps, same figures | 0, 0, +823 and +62.4 ps at WC, +1101 and +16.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
 | `make lint`, `make elab` and `make test` on a clean clone, 6 of the 8 cores (the other two ran the pinned `.ci/run` below) | lint 23 s, elab 53 s, test 475 s | about ten minutes | `make lint elab test` |
