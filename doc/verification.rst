@@ -830,7 +830,10 @@ That is 17 % over these runs, measured with counters in every file,
 far less than a second simulation of the whole suite, so ``make test``
 carries the counters and ``make coverage`` adds only the merge (about 4 s of
 CPU time). The longest run stays near 40 s of CPU time, well inside the
-600 s limit of a run.
+600 s limit of a run. With the line and branch counters in ``rtl/`` only,
+the same six runs took 7 % less CPU time than with counters in every file
+(see "Continuous integration"), and ``irq`` seed 421 gave the same line,
+branch and cover point report from a data file of 221 kB instead of 581 kB.
 
 The top-level tests of ``make test`` (run as ``make test-top``, all 81
 passing) give the following with the exclusions below, measured by
@@ -976,6 +979,11 @@ measured and kept:
        output groups had put it into a group built at -O1)
      - more than 1315 s of CPU time for its group, stopped unfinished
      - 77 s of CPU time for the file
+   * - line and branch counters in ``rtl/`` only, six top-level runs of the
+       coverage table above built both ways with three jobs and run side by
+       side on six loaded cores
+     - 229.1 s of CPU time
+     - 212.3 s (7 % less)
 
 The following were measured and not taken:
 
