@@ -1028,3 +1028,18 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - 910
      - 1
      - 3534
+   * - with them, cores 6 and 7, which other jobs also used (load average
+       11 to 29 on the eight cores)
+     - 71
+     - 114
+     - 2219
+     - 968
+     - 805
+     - 3
+     - 4119
+
+The run with the changes passed all 166 checks and used 6012 s of CPU time
+against 6667 s before, but it took 4119 s because the other jobs left it
+about three quarters of its two cores (6012 s of CPU time in 4119 s). It
+therefore does not show that the 60 minutes are met. Its proofs took 805 s,
+of which ``coef_build`` took 714 s.

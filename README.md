@@ -76,7 +76,8 @@ in `doc/timing.rst`, and the design review in `doc/design_review.rst`.
 ## Building and testing
 
 The test command is `make lint elab test mutants formal coverage`. `.ci/run`
-installs the Python packages, runs these six targets one by one, prints the time of each,
+installs the Python packages, runs these six targets (lint and elab side by side, the others
+one by one), prints the time of each,
 and ends with one `N passed, N failed` line over all of them. The tools are
 Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11 with
 NumPy and SciPy. Every testbench is built so that flops without a reset and
@@ -123,7 +124,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +316 and +71.5 ps at WC, +599 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_ingest at 2083 ps, same figures | 0, 0, +823 and +62.4 ps at WC, +1101 and +16.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
 | `make lint`, `make elab` and `make test` on a clean clone, 6 of the 8 cores (the other two ran the pinned `.ci/run` below) | lint 23 s, elab 53 s, test 475 s | about ten minutes | `make lint elab test` |
-| `.ci/run` on a clean clone, pinned to 2 cores while the other six ran a layout and a test run, 166 checks | 3534 s (lint 27 s, elab 44 s, test 1641 s, mutants 908 s, formal 910 s, coverage 1 s), 6667 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
+| `.ci/run` on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
 
 ## Known issues
 
@@ -143,6 +144,10 @@ uninitialized variables start from random values drawn from the test's seed.
   been run as a whole.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
-- `.ci/run` pinned to 2 cores took 3534 s, within 66 s of the 60-minute
-  aim. The top-level tests (1641 s) and the proofs (910 s, of which the
-  bank-equals-store proof takes 807 s on one core) are the largest steps.
+- The last `.ci/run` pinned to 2 cores took 4119 s, over the 60-minute aim,
+  while other jobs took about a quarter of those two cores. Its CPU time was
+  6012 s, against 6667 s for the earlier pinned run that took 3534 s on
+  quieter cores. A run on two otherwise idle cores has not been made since
+  the changes in "Continuous integration" of `doc/verification.rst`. The
+  top-level tests (2219 s) and the mutants (968 s) are the largest steps,
+  and the bank-equals-store proof took 714 s of the 805 s of the proofs.
