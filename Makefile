@@ -83,8 +83,10 @@ filters:
 
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each run on a copy of the RTL
-# against its unit test. Only units whose own tests pass are listed.
-MUTANT_UNITS := ingest framer gocorr coef skewcorr regs qual lib div gain_est off_est skew_est lms capture
+# against its unit test, or against a short top-level test for tic_top, tic_core_cfg and
+# tic_batch_align, which have no testbench of their own. Only units whose tests pass are listed.
+MUTANT_UNITS := ingest framer gocorr coef skewcorr regs qual lib div gain_est off_est skew_est lms \
+  capture top core_cfg batch_align
 
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)

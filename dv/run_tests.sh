@@ -10,6 +10,12 @@ WALL_TIMEOUT="${WALL_TIMEOUT:-3600}"
 # COVERAGE=1 builds with line, branch and cover point counters, and each run writes its own data
 # file to coverage/ in the build folder for make coverage, also when it fails.
 COVERAGE="${COVERAGE:-0}"
+# TEST_STEPS picks "build", "run" or both. The mutant runner builds a copy once and runs it once
+# per mutant, with TEST_PLUSARGS added to every run and TEST_TAG naming its log folder.
+TEST_STEPS="${TEST_STEPS:-build run}"
+TEST_PLUSARGS="${TEST_PLUSARGS:-}"
+TEST_TAG="${TEST_TAG:-}"
+LOGS="${BUILD}/logs${TEST_TAG:+-${TEST_TAG}}"
 
 # TESTS AND SEEDS
 TESTS=(
@@ -111,8 +117,9 @@ if [[ -n "${ONLY:-}" ]]; then
 fi
 
 # BUILD
-rm -rf "${BUILD}"
-mkdir -p "${BUILD}/logs"
+[[ " ${TEST_STEPS} " == *" build "* ]] && rm -rf "${BUILD}"
+rm -rf "${LOGS}"
+mkdir -p "${LOGS}"
 cd "${ROOT}"
 build_start=$(date +%s)
 
@@ -160,18 +167,21 @@ compile() {
     OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 }
 
-if ! { verilate && demote_initial && compile; } > "${BUILD}/build.log" 2>&1; then
-  tail -n 40 "${BUILD}/build.log"
-  echo "build failed, log in ${BUILD}/build.log"
-  echo "0 passed, ${#TESTS[@]} failed"
-  exit 1
+if [[ " ${TEST_STEPS} " == *" build "* ]]; then
+  if ! { verilate && demote_initial && compile; } > "${BUILD}/build.log" 2>&1; then
+    tail -n 40 "${BUILD}/build.log"
+    echo "build failed, log in ${BUILD}/build.log"
+    echo "0 passed, ${#TESTS[@]} failed"
+    exit 1
+  fi
+  echo "build: $(( $(date +%s) - build_start )) s"
 fi
-echo "build: $(( $(date +%s) - build_start )) s"
+[[ " ${TEST_STEPS} " == *" run "* ]] || exit 0
 
 # RUN
 run_one() {
   local name="$1" seed="$2"
-  local log="${BUILD}/logs/${name}_${seed}.log"
+  local log="${LOGS}/${name}_${seed}.log"
   local start status
   start=$(date +%s)
   # calibration runs from reset need about 135,000 clocks, and tests write files under +OUT
@@ -183,14 +193,15 @@ run_one() {
     ulimit -t "${TIMEOUT}"
     exec timeout "${WALL_TIMEOUT}" "${BUILD}/obj/tic_tb" +TEST="${name}" +SEED="${seed}" \
       +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100000 \
-      +OUT="${BUILD}/out" +verilator+coverage+file+"${BUILD}/coverage/${name}_${seed}.dat" \
-      "${cycles[@]}"
+      +OUT="${BUILD}/out${TEST_TAG:+-${TEST_TAG}}" \
+      +verilator+coverage+file+"${BUILD}/coverage/${name}_${seed}.dat" "${cycles[@]}" \
+      ${TEST_PLUSARGS}
   ) > "${log}" 2>&1
   status=$?
-  echo "${name} ${status} $(( $(date +%s) - start ))" > "${BUILD}/logs/${name}_${seed}.result"
+  echo "${name} ${status} $(( $(date +%s) - start ))" > "${LOGS}/${name}_${seed}.result"
 }
 export -f run_one
-export BUILD TIMEOUT WALL_TIMEOUT
+export BUILD LOGS TIMEOUT WALL_TIMEOUT TEST_TAG TEST_PLUSARGS
 
 # Longest runs first, so that the last ones to finish are short
 LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_error cal_states "
@@ -205,8 +216,8 @@ failed=0
 known=0
 for entry in "${TESTS[@]}"; do
   read -r name seed <<< "${entry}"
-  log="${BUILD}/logs/${name}_${seed}.log"
-  read -r _ status seconds < "${BUILD}/logs/${name}_${seed}.result" 2>/dev/null || { status=255; seconds=0; }
+  log="${LOGS}/${name}_${seed}.log"
+  read -r _ status seconds < "${LOGS}/${name}_${seed}.result" 2>/dev/null || { status=255; seconds=0; }
   design_asserts=$(grep -c "Assertion failed in tic_tb.u_dut" "${log}" 2>/dev/null)
   design_asserts=${design_asserts:-0}
   reason=""

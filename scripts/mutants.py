@@ -17,8 +17,14 @@ WORK = ROOT / "build" / "mutants"
 MAX_WAIVED = 2
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
-# unit: (control files, datapath files, test), longest build and runs first
+# unit: (control files, datapath files, test), longest build and runs first. A unit with no
+# testbench of its own names a top-level test of dv/run_tests.sh, and all top-level rows share
+# one build.
+TOP_TESTS = "dv/run_tests.sh"
 UNITS = {
+    "top": (["rtl/tic_top.sv"], [], f"{TOP_TESTS} cal_commit"),
+    "core_cfg": (["rtl/tic_core_cfg.sv"], [], f"{TOP_TESTS} apb_reset_batch"),
+    "batch_align": (["rtl/tic_batch_align.sv"], [], f"{TOP_TESTS} cal_valid_drop"),
     "qual": (["rtl/tic_qual.sv", "rtl/tic_qual_flags.sv", "rtl/tic_qual_reject.sv"],
              ["rtl/tic_qual_power.sv", "rtl/tic_qual_spread.sv"], "dv/unit/qual/run.sh"),
     "coef": (["rtl/tic_coef.sv"], ["rtl/tic_coef_builder.sv"], "dv/unit/coef/run.sh"),
@@ -32,10 +38,11 @@ UNITS = {
     "ingest": ([], ["rtl/tic_ingest.sv", "rtl/lib/tic_sync2.sv"], "dv/unit/ingest/run.sh"),
     "framer": (["rtl/tic_framer.sv"], [], "dv/unit/ingest/run.sh"),
     "gain_est": (["rtl/tic_batch_window.sv"], ["rtl/tic_gain_est.sv"], "dv/unit/gain_est/run.sh"),
-    "off_est": ([], ["rtl/tic_off_est.sv"], "dv/unit/off_est/run.sh"),
+    "off_est": ([], ["rtl/tic_off_est.sv", "rtl/tic_lane_fold.sv"], "dv/unit/off_est/run.sh"),
     "div": ([], ["rtl/tic_div.sv"], "dv/unit/div/run.sh"),
     "gocorr": ([], ["rtl/tic_gocorr.sv"], "dv/unit/gocorr/run.sh"),
-    "lib": (["rtl/lib/tic_rst_sync.sv"], ["rtl/lib/tic_ram_sp.sv"], "dv/unit/lib/run.sh"),
+    "lib": (["rtl/lib/tic_rst_sync.sv", "rtl/lib/tic_clock_gate.sv"], ["rtl/lib/tic_ram_sp.sv"],
+            "dv/unit/lib/run.sh"),
 }
 
 # Fixed operator list, old text and its replacement.
@@ -152,11 +159,16 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    known = {name for unit in args.units for name in UNITS[unit][0] + UNITS[unit][1]}
+    for name in args.files:
+        if name not in known:
+            sys.exit(f"{name} is not a file of the units asked for")
     for kind, index in (("control", 0), ("datapath", 1)):
         pool = []
         owner = {}
         for unit in args.units:
-            for place in candidates(UNITS[unit][index]):
+            files = [name for name in UNITS[unit][index] if not args.files or name in args.files]
+            for place in candidates(files):
                 if tuple(place.split(":")) not in taken:
                     pool.append(place)
                     owner[place] = unit
@@ -194,11 +206,48 @@ def make_copy(name):
 def child_env(**values):
     env = dict(os.environ)
     env["JOBS"] = "1"
+    env["COVERAGE"] = "0"
     env.update(values)
     return env
 
 
-def run_one(row, timeout):
+def script_of(test):
+    """The script that builds and runs a test: a unit's run.sh, or dv/run_tests.sh followed by
+    the name of a top-level test."""
+    return test.split()[0]
+
+
+def top_names(rows):
+    return " ".join(sorted({row["test"].split()[1] for row in rows}))
+
+
+def test_env(rows, **values):
+    if script_of(rows[0]["test"]) == TOP_TESTS:
+        values["ONLY"] = top_names(rows)
+    return child_env(**values)
+
+
+# A failed top-level run is a kill unless it only ran out of time, or nothing was built.
+TOP_FAILED = re.compile(r"^FAIL\s+\S+\s+seed\s+\d+\s+\d+ s\s+(.*)$", re.M)
+TOP_TIME_OUT = ("wall-clock timeout", "CPU time limit")
+
+
+def top_outcome(status, text):
+    if status is None:
+        return "survived (wall-clock time-out)"
+    if "build failed" in text:
+        return "no build"
+    if status == 0:
+        return "survived"
+    reasons = TOP_FAILED.findall(text)
+    if not reasons:
+        return "no verdict"
+    if all(reason.startswith(TOP_TIME_OUT) for reason in reasons):
+        return "survived (time-out)"
+    return "killed"
+
+
+def run_one(row, timeout, jobs=1):
     copy = make_copy(f"m{row['id']}")
     target = copy / row["file"]
     lines = target.read_text().splitlines()
@@ -208,6 +257,15 @@ def run_one(row, timeout):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
+    if script_of(row["test"]) == TOP_TESTS:
+        env = test_env([row], JOBS=str(jobs))
+        status, text = watched(["bash", str(copy / TOP_TESTS)], copy, env, timeout)
+        outcome = top_outcome(status, text)
+        (copy / "build").mkdir(exist_ok=True)
+        (copy / "build" / "mutant.log").write_text(text)
+        if outcome == "killed":
+            shutil.rmtree(copy, ignore_errors=True)
+        return row, outcome
     try:
         result = subprocess.run(["bash", str(copy / row["test"])], cwd=copy, capture_output=True,
                                 text=True, timeout=timeout, env=child_env())
@@ -224,9 +282,9 @@ def run_one(row, timeout):
 
 
 # SHARED BUILDS
-# The mutants of one test are built into one copy of the RTL, each mutated line switched at run
-# time by +tic_mutant=N, so the copy is built once and run once per mutant. With no mutant
-# selected the copy must pass its test. A row whose line cannot be switched in place, a copy
+# The mutants of one unit script, or all top-level rows, are built into one copy of the RTL,
+# each mutated line switched at run time by +tic_mutant=N, so the copy is built once and run
+# once per mutant. With no mutant selected the copy must pass the tests of its rows. A row whose line cannot be switched in place, a copy
 # that does not build, and an unexpected survivor are all run again on a copy of their own.
 SELECTOR = """
 // Mutant switch of the shared mutant build, 0 for none.
@@ -294,13 +352,30 @@ def switched(old, new, select):
             if old_header.group(2) == "if":
                 inner = f"({select}) ? ({new_inner}) : ({old_inner})"
             else:
+                # A generate loop needs constant bounds.
                 old_parts, new_parts = split_top(old_inner, ";"), split_top(new_inner, ";")
-                if len(old_parts) != 3 or len(new_parts) != 3 or old_parts[0] != new_parts[0] or \
-                        old_parts[2] != new_parts[2]:
+                if len(old_parts) != 3 or len(new_parts) != 3 or old_parts[2] != new_parts[2] or \
+                        old_parts[0].split()[0] == "genvar":
                     return None
-                inner = f"{old_parts[0]}; ({select}) ? ({new_parts[1].strip()}) : " \
-                        f"({old_parts[1].strip()});{old_parts[2]}"
+                init, test = old_parts[0], old_parts[1].strip()
+                if old_parts[0] != new_parts[0]:
+                    start = re.compile(r"(.*?\w+\s*=)(.*)$")
+                    old_start, new_start = start.match(old_parts[0]), start.match(new_parts[0])
+                    if not old_start or not new_start or old_start.group(1) != new_start.group(1):
+                        return None
+                    init = f"{old_start.group(1)} ({select}) ? ({new_start.group(2).strip()}) : " \
+                           f"({old_start.group(2).strip()})"
+                if old_parts[1] != new_parts[1]:
+                    test = f"({select}) ? ({new_parts[1].strip()}) : ({old_parts[1].strip()})"
+                inner = f"{init}; {test};{old_parts[2]}"
             return f"{old_header.group(0)}{inner}){old[old_end:]}{comment}"
+    port = re.compile(r"(\.\w+\s*)\((.+)\)(,?)$")
+    old_port, new_port = port.match(old), port.match(new)
+    if old_port and new_port:
+        if old_port.group(1) != new_port.group(1) or old_port.group(3) != new_port.group(3):
+            return None
+        return (f"{old_port.group(1)}(({select}) ? ({new_port.group(2)}) : "
+                f"({old_port.group(2)})){old_port.group(3)}{comment}")
     # A line that starts with a parenthesis ends a statement begun on an earlier line.
     if old.endswith(";") and new.endswith(";") and re.match(r"[A-Za-z_]", old) and \
             not DECLARATION.match(old) and not DECLARATION.match(new):
@@ -308,22 +383,58 @@ def switched(old, new, select):
     return None
 
 
-def shared_copy(test, rows):
-    """Writes the switched copy for one test and returns the rows it holds and those left over."""
-    copy = make_copy(f"shared-{Path(test).parent.name}")
+def closes(text):
+    """True for a line after which a new statement starts."""
+    code = code_part(text).strip()
+    return not code or code.startswith("`") or re.search(r"(;|\bbegin|\bend|\bendcase|\belse)$",
+                                                          code) is not None
+
+
+def statement(lines, index, reach=8):
+    """First and last index of a statement of several lines that holds lines[index], or None."""
+    first = index
+    while first > 0 and not closes(lines[first - 1]) and index - first < reach:
+        first -= 1
+    last = index
+    while not re.search(r"(;|\bbegin)$", code_part(lines[last]).rstrip()) and \
+            last - index < reach and last + 1 < len(lines):
+        last += 1
+    if first == last or (first > 0 and not closes(lines[first - 1])) or \
+            not re.search(r"(;|\bbegin)$", code_part(lines[last]).rstrip()):
+        return None
+    return first, last
+
+
+def joined(lines):
+    return " ".join(code_part(text).strip() for text in lines)
+
+
+def shared_copy(script, rows):
+    """Writes the switched copy for one script and returns the rows it holds and those left
+    over. A line that cannot be switched alone is switched with the rest of its statement."""
+    copy = make_copy("shared-top" if script == TOP_TESTS else f"shared-{Path(script).parent.name}")
     held, left = [], []
     changed = {}
     for row in rows:
         target = copy / row["file"]
         lines = changed.get(row["file"]) or target.read_text().splitlines()
         index = locate(lines, row)
-        line = switched(row["old"], row["new"], f"tic_mutant_pkg::active == {row['id']}") \
-            if index is not None else None
+        select = f"tic_mutant_pkg::active == {row['id']}"
+        line = switched(row["old"], row["new"], select) if index is not None else None
+        span = statement(lines, index) if index is not None and line is None else None
+        if span:
+            first, last = span
+            mutated = lines[first:last + 1]
+            mutated[index - first] = row["new"]
+            line = switched(joined(lines[first:last + 1]), joined(mutated), select)
+            index = first
         if line is None:
             left.append(row)
             continue
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + line
+        if span:
+            lines[first + 1:last + 1] = [""] * (last - first)
         changed[row["file"]] = lines
         held.append(row)
     for name, lines in changed.items():
@@ -374,30 +485,42 @@ def watched(command, cwd, env, timeout, stop=None):
     return process.returncode, "".join(lines)
 
 
-def shared_step(copy, test, timeout, steps, tag="", mutant=0):
-    env = child_env(UNIT_STEPS=steps, UNIT_TAG=tag, UNIT_PLUSARGS=f"+tic_mutant={mutant}")
-    stop = FAILED_CHECK if mutant else None
-    status, text = watched(["bash", str(copy / test)], copy, env, timeout, stop)
-    if status is None:
-        return None
+def shared_step(copy, rows, timeout, steps, tag="", mutant=0, jobs=1):
+    """One step of a shared copy for the tests of rows. Returns the status and output, the
+    status None after a time-out."""
+    script = script_of(rows[0]["test"])
+    if script == TOP_TESTS:
+        # One top-level build runs on all cores of the pool, because it is the longest step.
+        env = test_env(rows, TEST_STEPS=steps, TEST_TAG=tag, TEST_PLUSARGS=f"+tic_mutant={mutant}")
+        if steps == "build":
+            env["JOBS"] = str(jobs)
+        stop = None
+    else:
+        env = child_env(UNIT_STEPS=steps, UNIT_TAG=tag, UNIT_PLUSARGS=f"+tic_mutant={mutant}")
+        stop = FAILED_CHECK if mutant else None
+    status, text = watched(["bash", str(copy / script)], copy, env, timeout, stop)
     (copy / "build").mkdir(exist_ok=True)
     (copy / "build" / f"{steps}{'-' + tag if tag else ''}.log").write_text(text)
-    return 1 if status == "stopped" else status
+    return (1 if status == "stopped" else status), text
 
 
-def prepare_group(test, rows, timeout):
+def prepare_group(script, rows, timeout, jobs):
     """Builds one shared copy and runs it with no mutant; returns the copy, held and left rows."""
-    copy, held, left = shared_copy(test, rows)
+    copy, held, left = shared_copy(script, rows)
     if not held:
         return copy, [], left
-    if shared_step(copy, test, timeout, "build") != 0 or \
-            shared_step(copy, test, timeout, "run", "base", 0) != 0:
+    if shared_step(copy, held, timeout, "build", jobs=jobs)[0] != 0 or \
+            shared_step(copy, held, timeout, "run", "base", 0)[0] != 0:
+        print(f"{script}: the shared copy does not build or fails with no mutant, "
+              f"log in {copy.relative_to(ROOT)}/build")
         return copy, [], rows
     return copy, held, left
 
 
 def run_shared(copy, row, timeout):
-    status = shared_step(copy, row["test"], timeout, "run", f"m{row['id']}", int(row["id"]))
+    status, text = shared_step(copy, [row], timeout, "run", f"m{row['id']}", int(row["id"]))
+    if script_of(row["test"]) == TOP_TESTS:
+        return row, top_outcome(status, text)
     if status is None:
         return row, "survived (wall-clock time-out)"
     return row, "survived" if status == 0 else "killed"
@@ -443,14 +566,14 @@ def outcomes(rows, args):
 
         if args.separate:
             for row in rows:
-                start("separate", run_one, row, args.timeout)
+                start("separate", run_one, row, args.timeout, args.jobs)
         else:
             groups = {}
             for row in sorted(rows, key=lambda row: order.index(row["unit"])):
-                groups.setdefault(row["test"], []).append(row)
-            for test, group in groups.items():
-                start("prepared", lambda *values: (values[0], *prepare_group(*values)), test, group,
-                      args.timeout)
+                groups.setdefault(script_of(row["test"]), []).append(row)
+            for script, group in groups.items():
+                start("prepared", lambda *values: (values[0], *prepare_group(*values)), script,
+                      group, args.timeout, args.jobs)
         while pending:
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -462,19 +585,20 @@ def outcomes(rows, args):
                     for row in held:
                         start("shared", run_shared, copy, row, args.timeout)
                     for row in left:
-                        start("separate", run_one, row, args.timeout)
+                        start("separate", run_one, row, args.timeout, args.jobs)
                     continue
                 row, outcome = future.result()
                 expected = row["waiver"].startswith(("eqy ", "waived:"))
                 if future.kind == "shared" and outcome.startswith("survived") and not expected:
-                    start("separate", run_one, row, args.timeout)
+                    start("separate", run_one, row, args.timeout, args.jobs)
                 else:
                     results[row["id"]] = outcome
     return results
 
 
 def run(args):
-    rows = [row for row in read_table() if row["unit"] in args.units]
+    rows = [row for row in read_table()
+            if row["unit"] in args.units and (not args.rows or row["id"] in args.rows)]
     if not rows:
         print("no mutant rows for the units asked for")
         return 1
@@ -514,6 +638,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=15, help="rows per class")
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--files", nargs="+", default=[],
+                             help="draw only from these files of the units")
     draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int,
@@ -523,6 +649,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per step")
     run_parser.add_argument("--separate", action="store_true",
                             help="build every mutant on a copy of its own")
+    run_parser.add_argument("--rows", nargs="+", default=[], help="run only these row ids")
     run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
