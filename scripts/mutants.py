@@ -345,8 +345,10 @@ def switched(old, new, select):
     if old_header and new_header and old_header.group(0) == new_header.group(0):
         old_end = parenthesized(old, old_header.end() - 1)
         new_end = parenthesized(new, new_header.end() - 1)
+        # A named block may be a generate block, whose condition must be constant.
         if old_end and new_end and old[old_end:] == new[new_end:] and \
-                re.match(r"\s*begin\b", old[old_end:]):
+                re.match(r"\s*begin\b", old[old_end:]) and \
+                not re.match(r"\s*begin\s*:", old[old_end:]):
             old_inner = old[old_header.end():old_end - 1]
             new_inner = new[new_header.end():new_end - 1]
             if old_header.group(2) == "if":
