@@ -148,8 +148,8 @@ def write_table(rows):
     lines = ["# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the product,",
              "# and run against the named test. Rows are only added, except one that does not build",
              "# or whose line is gone. A survivor's last column names its equivalence proof",
-             "# (eqy FILE: reason), which every run repeats, or waives it (waived: reason), at most",
-             "# two rows.",
+             "# (eqy FILE: reason, or sby FILE: reason), which every run repeats, or waives it",
+             "# (waived: reason), at most two rows.",
              "\t".join(COLUMNS)]
     lines += ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
     TABLE.write_text("\n".join(lines) + "\n")
@@ -267,8 +267,10 @@ def run_one(row, timeout, jobs=1):
             shutil.rmtree(copy, ignore_errors=True)
         return row, outcome
     try:
+        # A lint step fails on warnings that the build accepts, so only build and run.
         result = subprocess.run(["bash", str(copy / row["test"])], cwd=copy, capture_output=True,
-                                text=True, timeout=timeout, env=child_env())
+                                text=True, timeout=timeout,
+                                env=child_env(UNIT_STEPS="build run"))
     except subprocess.TimeoutExpired:
         return row, "survived (wall-clock time-out)"
     if result.returncode == 0:
@@ -380,7 +382,8 @@ def switched(old, new, select):
                 f"({old_port.group(2)})){old_port.group(3)}{comment}")
     # A line that starts with a parenthesis ends a statement begun on an earlier line.
     if old.endswith(";") and new.endswith(";") and re.match(r"[A-Za-z_]", old) and \
-            not DECLARATION.match(old) and not DECLARATION.match(new):
+            not DECLARATION.match(old) and not DECLARATION.match(new) and \
+            not re.search(r"\bbegin\b", old):
         return f"if ({select}) begin {new} end else begin {old} end{comment}"
     return None
 
@@ -402,7 +405,8 @@ def statement(lines, index, reach=8):
             last - index < reach and last + 1 < len(lines):
         last += 1
     if first == last or (first > 0 and not closes(lines[first - 1])) or \
-            not re.search(r"(;|\bbegin)$", code_part(lines[last]).rstrip()):
+            not re.search(r"(;|\bbegin)$", code_part(lines[last]).rstrip()) or \
+            any(re.search(r"\bbegin\b", code_part(text)) for text in lines[first:last]):
         return None
     return first, last
 
@@ -542,13 +546,22 @@ def mutant_copy(row):
     return True
 
 
+# An eqy proof fits a fault that is washed out within a few clocks of any state. A fault in a
+# reset value needs a proof that starts both copies from one state and resets them at any
+# clock, as the SymbiYosys miters do, because the eqy partitions of tic_core_ctrl pass a reset
+# value mutant that its unit test kills (row 62).
+PROOFS = ("eqy ", "sby ")
+
+
 def prove(row, jobs):
     """Runs the row's equivalence proof against its own mutated copy."""
     if not mutant_copy(row):
         return False
-    script = row["waiver"].split(":", 1)[0].split()[1]
-    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(WORK / f"eqy-{row['id']}"),
-                             script], cwd=ROOT, capture_output=True, text=True)
+    tool, script = row["waiver"].split(":", 1)[0].split()
+    folder = str(WORK / f"{tool}-{row['id']}")
+    command = ["eqy", "-f", "-j", str(jobs), "-d", folder, script] if tool == "eqy" else \
+        ["sby", "-f", "-d", folder, script]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     return result.returncode == 0
 
 
@@ -590,7 +603,7 @@ def outcomes(rows, args):
                         start("separate", run_one, row, args.timeout, args.jobs)
                     continue
                 row, outcome = future.result()
-                expected = row["waiver"].startswith(("eqy ", "waived:"))
+                expected = row["waiver"].startswith(PROOFS + ("waived:",))
                 if future.kind == "shared" and outcome.startswith("survived") and not expected:
                     start("separate", run_one, row, args.timeout, args.jobs)
                 else:
@@ -612,7 +625,7 @@ def run(args):
         failed += 1
     results = outcomes(rows, args)
     proofs = [row for row in rows
-              if results[row["id"]].startswith("survived") and row["waiver"].startswith("eqy ")]
+              if results[row["id"]].startswith("survived") and row["waiver"].startswith(PROOFS)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(proofs))) as pool:
         proved = dict(zip([row["id"] for row in proofs],
                           pool.map(lambda row: prove(row, args.jobs), proofs)))
