@@ -96,6 +96,7 @@ TESTS=(
   "clip_count_in_hold 913"
   "clip_after_hold 917"
   "held_mode_change_gated 919"
+  "reset_in_apb_reset 923"
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"

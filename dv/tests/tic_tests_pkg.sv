@@ -128,6 +128,7 @@ package tic_tests_pkg;
   `include "test_clip_count_in_hold.svh"
   `include "test_clip_after_hold.svh"
   `include "test_held_mode_change_gated.svh"
+  `include "test_reset_in_apb_reset.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -203,6 +204,7 @@ package tic_tests_pkg;
       "clip_count_in_hold": clip_count_in_hold(env);
       "clip_after_hold": clip_after_hold(env);
       "held_mode_change_gated": held_mode_change_gated(env);
+      "reset_in_apb_reset": reset_in_apb_reset(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
