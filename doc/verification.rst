@@ -160,6 +160,11 @@ Top-level tests
    * - ``reset_core``, ``reset_apb``
      - each reset alone in mid-traffic, with an APB transfer in the first
        clock after it ends
+   * - ``reset_in_apb_reset``
+     - a core reset released while ``presetn_i`` is still low, with the
+       registers at their defaults. The core must run a whole batch on the
+       register reset values with no abort, and the loop goes on after the
+       register file returns (a known issue).
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -917,3 +922,197 @@ a rename there must be followed in the bind.
        that waits for a record, a trigger and a history swap while a read
        waits, a read of no buffer
      - tic_capture
+
+Mutants
+-------
+
+A mutant is a deliberate one-line fault, a test bug that shows whether a
+test notices a change to the line. Every mutant is applied to a copy of the
+RTL under ``build/mutants``, never to ``rtl/``. All of them are kept in one
+table, ``dv/mutants/mutants.tsv``, with the unit, the class, the file and
+line, the old and the new text, the test that must catch it, and for a
+survivor its equivalence proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Test
+     - Control rows
+     - Datapath rows
+   * - framer
+     - tic_framer
+     - ``dv/unit/ingest/run.sh``
+     - 15
+     - 0
+   * - ingest
+     - tic_ingest, tic_sync2
+     - ``dv/unit/ingest/run.sh``
+     - 0
+     - 7
+   * - regs
+     - tic_reg_file, tic_core_ctrl
+     - ``dv/unit/regs/run.sh``
+     - 16
+     - 0
+   * - coef
+     - tic_coef, tic_coef_builder
+     - ``dv/unit/coef/run.sh``
+     - 2
+     - 8
+   * - qual
+     - tic_qual, tic_qual_flags, tic_qual_reject, tic_qual_power,
+       tic_qual_spread
+     - ``dv/unit/qual/run.sh``
+     - 2
+     - 4
+   * - skewcorr
+     - tic_skewcorr and its filter, stage, tree, window and line
+     - ``dv/unit/skewcorr/run.sh``
+     - 0
+     - 8
+   * - skew_est
+     - tic_skew_est_seq, tic_skew_est
+     - ``dv/unit/skew_est/run.sh``
+     - 2
+     - 1
+   * - gocorr
+     - tic_gocorr
+     - ``dv/unit/gocorr/run.sh``
+     - 0
+     - 3
+   * - capture
+     - tic_capture
+     - ``dv/unit/capture/run.sh``
+     - 2
+     - 0
+   * - lms
+     - tic_lms, tic_lms_step
+     - ``dv/unit/lms/run.sh``
+     - 1
+     - 1
+   * - gain_est
+     - tic_batch_window, tic_gain_est
+     - ``dv/unit/gain_est/run.sh``
+     - 0
+     - 1
+   * - off_est
+     - tic_off_est, tic_lane_fold
+     - ``dv/unit/off_est/run.sh``
+     - 0
+     - 1
+   * - div
+     - tic_div
+     - ``dv/unit/div/run.sh``
+     - 0
+     - 0
+   * - lib
+     - tic_rst_sync, tic_clock_gate, tic_ram_sp
+     - ``dv/unit/lib/run.sh``
+     - 0
+     - 0
+   * - core_cfg
+     - tic_core_cfg
+     - top-level ``reset_core``
+     - 1
+     - 0
+   * - batch_align
+     - tic_batch_align
+     - top-level ``abort_rollback_done``, ``reset_core``
+     - 2
+     - 0
+   * - top
+     - tic_top
+     - top-level, chosen by the line
+     - 0
+     - 0
+
+That is 77 rows, 43 in control logic and 34 in the datapath. tic_top,
+tic_core_cfg and tic_batch_align have no testbench of their own, so each of
+their rows names the short test of ``dv/run_tests.sh`` that exercises what
+the line does. The class follows the file, as listed in
+``scripts/mutants.py``.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``scripts/mutants.py draw`` takes the units and, with ``--files``, a subset
+of their files. It lists every line of design logic that holds an operator
+of the fixed list below, leaving out declarations, assertions and blocks
+compiled only in simulation, and picks ``--count`` lines per class with
+``shuf`` on a random source made from ``--seed``. The fault of a line with
+several operators is picked the same way. The operators are:
+
+* ``==`` and ``!=``, ``&&`` and ``||``, ``&`` and ``|``, ``+`` and ``-``,
+  ``1'b0`` and ``1'b1``, each turned into the other,
+* ``>>>`` into ``>>``, ``<`` into ``<=``, ``>`` into ``>=`` and ``>=`` into
+  ``>``,
+* ``'0`` into ``'1``, and a ``!`` or ``~`` dropped.
+
+The binary operators other than the logical ones count only between spaces.
+
+The table is committed before any of its new rows is run, with the draw
+command and seed in the commit message. Rows are only added. A row leaves
+the table only when it does not build or its line is gone, and a later draw
+only adds rows. The last draw (seed 20261221, 12 rows per class) covered the
+17 files that had no row. Row 77 of it narrows a cast to ``IN_W - 1`` bits,
+which the tic_skewcorr unit build rejects as a width warning, so it left the
+table.
+
+Running
+~~~~~~~
+
+``make mutants`` runs ``scripts/mutants.py run`` on ``MUTANT_UNITS``. The rows
+of one unit script, and all top-level rows, are built into one copy in which
+each mutated line is switched at run time by ``+tic_mutant=N``. A line that
+cannot be switched alone is switched with the rest of its statement. A
+generate condition, a constant and a line of a copy that does not build are
+run on a copy of their own. The copy must pass the tests of its rows with
+no mutant selected. ``dv/run_tests.sh`` takes ``TEST_STEPS``,
+``TEST_PLUSARGS`` and ``TEST_TAG`` for this, as the unit scripts take
+``UNIT_STEPS``, ``UNIT_PLUSARGS`` and ``UNIT_TAG``.
+
+A row is killed when its test fails, which includes a failed design
+assertion and the testbench's cycle watchdog. A build error, a wall-clock
+time-out and the CPU limit of a top-level run are no kill. A survivor of the
+shared copy is run again on a copy of its own. It passes only with an
+equivalence proof, which every run repeats, or as one of at most two waived
+rows:
+
+* ``eqy FILE`` fits a fault that any state washes out within a few clocks.
+  The eqy partitions do not see reset values, and row 62, a reset value that
+  the regs unit test kills, passes eqy.
+* ``sby FILE`` is a SymbiYosys miter of the unmodified and the mutated
+  module. Both start from one state, the reset may come in any clock, and
+  ``abc pdr`` proves the outputs equal. The miter of row 61 fails on row 62
+  and passes on two copies of the unmodified module.
+
+Rows 2 and 26 change reset values and rest on eqy proofs, so they are not
+yet proved by a method that sees the change.
+
+Results
+~~~~~~~
+
+Of the 23 rows of the last draw, 18 are killed by their tests, rows 61
+(``sby``) and 74 (``eqy``) are proved equivalent, and rows 57, 65 and 68
+survive, so ``make mutants`` fails on them. Rows 64, 66 and 69 are killed
+by design assertions (tic_core_ctrl ``idle_commit_bound`` and
+``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
+the testbench's own checks see them.
+
+* Row 57 sets the rejects of tic_batch_align to all ones at a batch's last
+  beat until tic_qual answers. tic_lms reads them only when its candidate
+  stream starts, after the answer, which the assertion
+  ``reject_before_candidates`` checks.
+* Row 68 resets ``open_q`` of tic_batch_align to 1, which sends one abort to
+  tic_skew_est in the first clock after a core reset, when it holds nothing
+  to drop.
+* Row 65 resets the QUAL_* pipeline of tic_core_cfg to all ones. Only a core
+  that leaves its reset while the register file is still in reset can take
+  it into a batch. ``reset_in_apb_reset`` was written for that case and
+  fails on the unmodified RTL, so it is listed as a known issue.
+
+Rows 57 and 68 are equivalent at the pins by the reasoning above, but not at
+the ports of tic_batch_align, so a proof needs tic_skew_est or tic_lms in
+the miter, which we have not run.
