@@ -1088,8 +1088,10 @@ rows:
   ``abc pdr`` proves the outputs equal. The miter of row 61 fails on row 62
   and passes on two copies of the unmodified module.
 
-Rows 2 and 26 change reset values and rest on eqy proofs, so they are not
-yet proved by a method that sees the change.
+Row 26 changes a reset value in tic_ingest and is proved by a miter, which
+fails on row 28 as it should. Row 2 changes a reset value in tic_reg_file and
+is still waived on the strength of an eqy proof, which cannot see the
+change.
 
 Results
 ~~~~~~~
@@ -1116,3 +1118,14 @@ the testbench's own checks see them.
 Rows 57 and 68 are equivalent at the pins by the reasoning above, but not at
 the ports of tic_batch_align, so a proof needs tic_skew_est or tic_lms in
 the miter, which we have not run.
+
+The rows of the last draw, run on their own with
+``time python3 scripts/mutants.py run --jobs 2 batch_align core_cfg regs qual
+skewcorr off_est gocorr --rows 57 ... 80`` on a loaded machine, took 1,055 s
+of CPU time (11.4 minutes on two jobs). That includes the builds of six
+shared copies, one of them the top-level testbench (308 s of wall-clock time),
+the three survivors built again on copies of their own (about 95 s each with
+a warm ccache) and the proofs of rows 61 (50 s) and 74 (113 s). In
+``make mutants`` the unit copies are built for the older rows anyway, so the
+rows add about the top-level builds, their runs and the two proofs. The miter
+of row 26 takes 274 s of CPU time in every run.
