@@ -107,6 +107,7 @@ package tic_tests_pkg;
   `include "test_cal_commit_held.svh"
   `include "test_cal_collide.svh"
   `include "test_converge.svh"
+  `include "test_converge_8way_reset.svh"
   `include "test_skew_error.svh"
   `include "test_skew_limit.svh"
   `include "test_interf_common.svh"
@@ -114,6 +115,7 @@ package tic_tests_pkg;
   `include "test_interf_duty.svh"
   `include "test_cal_clip.svh"
   `include "test_mode_switch.svh"
+  `include "test_reset_track.svh"
   `include "test_cal_phase_wrap_8way.svh"
   `include "test_cal_mu_midbatch_8way.svh"
   `include "test_irq.svh"
@@ -128,6 +130,8 @@ package tic_tests_pkg;
   `include "test_clip_count_in_hold.svh"
   `include "test_clip_after_hold.svh"
   `include "test_held_mode_change_gated.svh"
+  `include "test_cal_ref_power_converge.svh"
+  `include "test_cal_depth_stuck.svh"
   `include "test_reset_in_apb_reset.svh"
 
   task automatic run_test(string name, tic_env env);
@@ -204,6 +208,11 @@ package tic_tests_pkg;
       "clip_count_in_hold": clip_count_in_hold(env);
       "clip_after_hold": clip_after_hold(env);
       "held_mode_change_gated": held_mode_change_gated(env);
+      "reset_track": test_reset_track(env, name, MODE_16WAY);
+      "reset_track_8way": test_reset_track(env, name, MODE_8WAY);
+      "cal_ref_power_converge": test_cal_ref_power_converge(env);
+      "cal_depth_stuck": test_cal_depth_stuck(env);
+      "converge_8way_reset": test_converge_8way_reset(env);
       "reset_in_apb_reset": reset_in_apb_reset(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
