@@ -1210,7 +1210,10 @@ the testbench's own checks see them.
 * Row 65 resets the QUAL_* pipeline of tic_core_cfg to all ones. Only a core
   that leaves its reset while the register file is still in reset can take
   it into a batch. ``reset_in_apb_reset`` was written for that case and
-  fails on the unmodified RTL, so it is listed as a known issue.
+  fails on the unmodified RTL, so it is listed as a known issue. Its check
+  that no batch aborts in that window passes, but the RTL holds the commit
+  of the core release until the register file returns, and the model takes
+  it at the first guard.
 
 Rows 57 and 68 are equivalent at the pins by the reasoning above, but not at
 the ports of tic_batch_align, so a proof needs tic_skew_est or tic_lms in
