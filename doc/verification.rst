@@ -1228,4 +1228,6 @@ the three survivors built again on copies of their own (about 95 s each with
 a warm ccache) and the proofs of rows 61 (50 s) and 74 (113 s). In
 ``make mutants`` the unit copies are built for the older rows anyway, so the
 rows add about the top-level builds, their runs and the two proofs. The miter
-of row 26 takes 274 s of CPU time in every run.
+of row 26 takes 274 s of CPU time in every run. The whole ``make mutants``
+with ``JOBS=2`` on the same loaded machine took 1,262 s and 2,010 s of CPU
+time, and ended with 74 rows passed and rows 57, 65 and 68 failed.
