@@ -286,8 +286,9 @@ def run_one(row, timeout, jobs=1):
 # SHARED BUILDS
 # The mutants of one unit script, or all top-level rows, are built into one copy of the RTL,
 # each mutated line switched at run time by +tic_mutant=N, so the copy is built once and run
-# once per mutant. With no mutant selected the copy must pass the tests of its rows. A row whose line cannot be switched in place, a copy
-# that does not build, and an unexpected survivor are all run again on a copy of their own.
+# once per mutant. With no mutant selected the copy must pass the tests of its rows. A row
+# whose line cannot be switched in place, a copy that does not build, and an unexpected
+# survivor are all run again on a copy of their own.
 SELECTOR = """
 // Mutant switch of the shared mutant build, 0 for none.
 package tic_mutant_pkg;
