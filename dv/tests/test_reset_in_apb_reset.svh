@@ -6,8 +6,8 @@ task automatic reset_in_apb_reset(tic_env env);
   localparam int PERIOD = GUARD_CLOCKS + (1 << DEPTH);
   localparam int APB_LOW = PERIOD + 3000;
   tic_cal_steps cal = new(env);
-  int unsigned apb_release;
-  int unsigned aborts;
+  int unsigned  apb_release;
+  int unsigned  aborts;
 
   tb_watchdog_cycles = 5 * PERIOD;
   cal.setup(DEPTH, 0.6, 0.0005, 0.0, 0.0002);
