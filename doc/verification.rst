@@ -1111,7 +1111,7 @@ survivor its equivalence proof.
      - 0
    * - core_cfg
      - tic_core_cfg
-     - top-level ``reset_core``
+     - top-level ``reset_in_apb_reset``
      - 1
      - 0
    * - batch_align
@@ -1183,30 +1183,49 @@ rows:
 * ``sby FILE`` is a SymbiYosys miter of the unmodified and the mutated
   module. Both start from one state, the reset may come in any clock, and
   ``abc pdr`` proves the outputs equal. The miter of row 61 fails on row 62
-  and passes on two copies of the unmodified module.
+  and passes on two copies of the unmodified module. A fault that shows at
+  the ports of its module but not at the pins is proved with the units that
+  read the changed signal in the miter, wired as in tic_top, and every other
+  input free. There ``abc scorr`` first merges the registers that the two
+  copies share.
 
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 2 changes a reset value in tic_reg_file and
-is still waived on the strength of an eqy proof, which cannot see the
-change.
+is waived on the reasoning given in its row. Its eqy proof does not see reset
+values, and a miter of tic_reg_file with reset values was stopped undecided
+after about 30 minutes of ``abc pdr``.
 
 Results
 ~~~~~~~
 
-Of the 23 rows of the last draw, 18 are killed by their tests, rows 61
-(``sby``) and 74 (``eqy``) are proved equivalent, and rows 57, 65 and 68
+Of the 23 rows of the last draw, 18 are killed by their tests, rows 57 and
+61 (``sby``) and 74 (``eqy``) are proved equivalent, and rows 65 and 68
 survive, so ``make mutants`` fails on them. Rows 64, 66 and 69 are killed
 by design assertions (tic_core_ctrl ``idle_commit_bound`` and
 ``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
 the testbench's own checks see them.
 
-* Row 57 sets the rejects of tic_batch_align to all ones at a batch's last
-  beat until tic_qual answers. tic_lms reads them only when its candidate
-  stream starts, after the answer, which the assertion
-  ``reject_before_candidates`` checks.
+* Row 57 resets the rejects of tic_batch_align to all ones. They reach
+  ``update_reject_o`` at once, but tic_lms reads them only as the candidate
+  stream of an update starts. An update opens only on statistics gated by
+  ``update_live`` of tic_core_ctrl, which is set by a batch's last beat, and
+  that beat also clears the rejects. ``dv/mutants/sby/57.sby`` proves this
+  with tic_batch_align, tic_lms and tic_core_ctrl in the miter in about 3 s
+  of CPU time. The results of tic_lms that tic_core_ctrl reads are free
+  inputs there, because they depend on the rejects only through the
+  candidate enables, which the miter compares. The same miter fails on the
+  rejects set to all ones at the last beat (line 108), and on row 57 itself
+  when tic_lms takes its statistics without ``update_live``.
 * Row 68 resets ``open_q`` of tic_batch_align to 1, which sends one abort to
-  tic_skew_est in the first clock after a core reset, when it holds nothing
-  to drop.
+  tic_skew_est in the second clock after a core reset, when it holds nothing
+  to drop. That needs the beat and phase vector from tic_ingest to be zero in
+  the first clock, which they are, because both come from flops that reset
+  to zero. A miter of tic_batch_align and tic_skew_est fed by such flops has
+  5,879 registers. On a loaded machine ``abc pdr`` was stopped undecided
+  after 14 minutes, ``abc &scorr`` with 6 frames merged only 137 registers
+  in 105 s, and with 12 frames it did not finish in 400 s. The accumulators
+  of the two copies are equal only because the abort finds them empty, and
+  no induction of a few frames sees that. The row still survives.
 * Row 65 resets the QUAL_* pipeline of tic_core_cfg to all ones. Only a core
   that leaves its reset while the register file is still in reset can take
   it into a batch. ``reset_in_apb_reset`` was written for that case and
@@ -1214,10 +1233,8 @@ the testbench's own checks see them.
   that no batch aborts in that window passes, but the RTL holds the commit
   of the core release until the register file returns, and the model takes
   it at the first guard.
-
-Rows 57 and 68 are equivalent at the pins by the reasoning above, but not at
-the ports of tic_batch_align, so a proof needs tic_skew_est or tic_lms in
-the miter, which we have not run.
+  The row names ``reset_in_apb_reset``, which must kill it once the RTL
+  takes that commit at the first guard.
 
 The rows of the last draw, run on their own with
 ``time python3 scripts/mutants.py run --jobs 2 batch_align core_cfg regs qual
@@ -1231,3 +1248,7 @@ rows add about the top-level builds, their runs and the two proofs. The miter
 of row 26 takes 274 s of CPU time in every run. The whole ``make mutants``
 with ``JOBS=2`` on the same loaded machine took 1,262 s and 2,010 s of CPU
 time, and ended with 74 rows passed and rows 57, 65 and 68 failed.
+That run came before the proof of row 57. With it,
+``time python3 scripts/mutants.py run --jobs 2 batch_align`` took 4.2 minutes
+and 388 s of CPU time, including the top-level copy and row 68 on a copy of
+its own, and passed row 57 on its proof and failed row 68.
