@@ -7,7 +7,7 @@
 # cand_en_o is send_q, so it is the one output of tic_lms compared. The results of tic_lms that
 # tic_core_ctrl reads are free inputs shared by both copies. They depend on the rejects only
 # through send_q, so a difference there shows first at cand_en_o. That keeps the datapath of
-# tic_lms out of the miter, which takes abc pdr 8 minutes with it.
+# tic_lms out of the miter. With it, the same proof took 8.5 minutes of CPU time.
 # tic_lms runs on the gated estimator clock in tic_top. The gate only drops edges, and tic_lms
 # leaves LMS_IDLE only on statistics, so it is clocked on every edge here.
 # scorr merges the registers that the two copies share before pdr.
