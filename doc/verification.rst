@@ -1190,17 +1190,22 @@ rows:
   copies share.
 
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
-fails on row 28 as it should. Row 2 changes a reset value in tic_reg_file and
-is waived on the reasoning given in its row. Its eqy proof does not see reset
-values, and a miter of tic_reg_file with reset values was stopped undecided
-after about 30 minutes of ``abc pdr``.
+fails on row 28 as it should. Row 3 changes the reset value of
+``accum_last_q`` in tic_framer and is proved by a miter of tic_framer
+(``dv/mutants/sby/3.sby``, about 150 s of CPU time), which fails when the
+reset value of ``beat_q`` is changed instead. Row 2 changes a reset value in
+tic_reg_file and is waived on the reasoning given in its row. Its eqy proof
+does not see reset values, and a miter of tic_reg_file with reset values was
+stopped undecided after about 30 minutes of ``abc pdr``. Row 68 is the other
+waived row (see below). Row 3 was waived before its miter, so the table still
+has two waived rows.
 
 Results
 ~~~~~~~
 
-Of the 23 rows of the last draw, 18 are killed by their tests, rows 57 and
-61 (``sby``) and 74 (``eqy``) are proved equivalent, and rows 65 and 68
-survive, so ``make mutants`` fails on them. Rows 64, 66 and 69 are killed
+Of the 23 rows of the last draw, 19 are killed by their tests (row 65 by
+``reset_in_apb_reset``), rows 57 and 61 (``sby``) and 74 (``eqy``) are
+proved equivalent, and row 68 is waived. Rows 64, 66 and 69 are killed
 by design assertions (tic_core_ctrl ``idle_commit_bound`` and
 ``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
 the testbench's own checks see them.
@@ -1225,16 +1230,14 @@ the testbench's own checks see them.
   after 14 minutes, ``abc &scorr`` with 6 frames merged only 137 registers
   in 105 s, and with 12 frames it did not finish in 400 s. The accumulators
   of the two copies are equal only because the abort finds them empty, and
-  no induction of a few frames sees that. The row still survives.
+  no induction of a few frames sees that. The row is waived on this reasoning,
+  which is the one departure from a proof or a kill in the last draw.
 * Row 65 resets the QUAL_* pipeline of tic_core_cfg to all ones. Only a core
   that leaves its reset while the register file is still in reset can take
-  it into a batch. ``reset_in_apb_reset`` was written for that case and
-  fails on the unmodified RTL, so it is listed as a known issue. Its check
-  that no batch aborts in that window passes, but the RTL holds the commit
-  of the core release until the register file returns, and the model takes
-  it at the first guard.
-  The row names ``reset_in_apb_reset``, which must kill it once the RTL
-  takes that commit at the first guard.
+  it into a batch. ``reset_in_apb_reset`` was written for that case. It found
+  that the RTL ran such a core on batch settings of zero and held its pending
+  commit until the register file returned. With both fixed, the test passes
+  and kills the row.
 
 The rows of the last draw, run on their own with
 ``time python3 scripts/mutants.py run --jobs 2 batch_align core_cfg regs qual
