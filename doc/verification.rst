@@ -186,6 +186,11 @@ Top-level tests
        to its commit point, drains to 16-way mode with ``MODE_DONE`` and
        restarts acquire. The latency is measured on marker beats before and
        after each reset and drain.
+   * - ``reset_in_apb_reset``
+     - a core reset released while ``presetn_i`` is still low, with the
+       registers at their defaults. The core must run a whole batch on the
+       register reset values with no abort, and the loop goes on after the
+       register file returns.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -1045,6 +1050,242 @@ a rename there must be followed in the bind.
        that waits for a record, a trigger and a history swap while a read
        waits, a read of no buffer
      - tic_capture
+
+Mutants
+-------
+
+A mutant is a deliberate one-line fault, a test bug that shows whether a
+test notices a change to the line. Every mutant is applied to a copy of the
+RTL under ``build/mutants``, never to ``rtl/``. All of them are kept in one
+table, ``dv/mutants/mutants.tsv``, with the unit, the class, the file and
+line, the old and the new text, the test that must catch it, and for a
+survivor its equivalence proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Test
+     - Control rows
+     - Datapath rows
+   * - framer
+     - tic_framer
+     - ``dv/unit/ingest/run.sh``
+     - 15
+     - 0
+   * - ingest
+     - tic_ingest, tic_sync2
+     - ``dv/unit/ingest/run.sh``
+     - 0
+     - 7
+   * - regs
+     - tic_reg_file, tic_core_ctrl
+     - ``dv/unit/regs/run.sh``
+     - 16
+     - 0
+   * - coef
+     - tic_coef, tic_coef_builder
+     - ``dv/unit/coef/run.sh``
+     - 2
+     - 8
+   * - qual
+     - tic_qual, tic_qual_flags, tic_qual_reject, tic_qual_power,
+       tic_qual_spread
+     - ``dv/unit/qual/run.sh``
+     - 2
+     - 4
+   * - skewcorr
+     - tic_skewcorr and its filter, stage, tree, window and line
+     - ``dv/unit/skewcorr/run.sh``
+     - 0
+     - 8
+   * - skew_est
+     - tic_skew_est_seq, tic_skew_est
+     - ``dv/unit/skew_est/run.sh``
+     - 2
+     - 1
+   * - gocorr
+     - tic_gocorr
+     - ``dv/unit/gocorr/run.sh``
+     - 0
+     - 3
+   * - capture
+     - tic_capture
+     - ``dv/unit/capture/run.sh``
+     - 2
+     - 0
+   * - lms
+     - tic_lms, tic_lms_step
+     - ``dv/unit/lms/run.sh``
+     - 1
+     - 1
+   * - gain_est
+     - tic_batch_window, tic_gain_est
+     - ``dv/unit/gain_est/run.sh``
+     - 0
+     - 1
+   * - off_est
+     - tic_off_est, tic_lane_fold
+     - ``dv/unit/off_est/run.sh``
+     - 0
+     - 1
+   * - div
+     - tic_div
+     - ``dv/unit/div/run.sh``
+     - 0
+     - 0
+   * - lib
+     - tic_rst_sync, tic_clock_gate, tic_ram_sp
+     - ``dv/unit/lib/run.sh``
+     - 0
+     - 0
+   * - core_cfg
+     - tic_core_cfg
+     - top-level ``reset_in_apb_reset``
+     - 1
+     - 0
+   * - batch_align
+     - tic_batch_align
+     - top-level ``abort_rollback_done``, ``reset_core``
+     - 2
+     - 0
+   * - top
+     - tic_top
+     - top-level, chosen by the line
+     - 0
+     - 0
+
+That is 77 rows, 43 in control logic and 34 in the datapath. tic_top,
+tic_core_cfg and tic_batch_align have no testbench of their own, so each of
+their rows names the short test of ``dv/run_tests.sh`` that exercises what
+the line does. The class follows the file, as listed in
+``scripts/mutants.py``.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``scripts/mutants.py draw`` takes the units and, with ``--files``, a subset
+of their files. It lists every line of design logic that holds an operator
+of the fixed list below, leaving out declarations, assertions and blocks
+compiled only in simulation, and picks ``--count`` lines per class with
+``shuf`` on a random source made from ``--seed``. The fault of a line with
+several operators is picked the same way. The operators are:
+
+* ``==`` and ``!=``, ``&&`` and ``||``, ``&`` and ``|``, ``+`` and ``-``,
+  ``1'b0`` and ``1'b1``, each turned into the other,
+* ``>>>`` into ``>>``, ``<`` into ``<=``, ``>`` into ``>=`` and ``>=`` into
+  ``>``,
+* ``'0`` into ``'1``, and a ``!`` or ``~`` dropped.
+
+The binary operators other than the logical ones count only between spaces.
+
+The table is committed before any of its new rows is run, with the draw
+command and seed in the commit message. Rows are only added. A row leaves
+the table only when it does not build or its line is gone, and a later draw
+only adds rows. The last draw (seed 20261221, 12 rows per class) covered the
+17 files that had no row. Row 77 of it narrows a cast to ``IN_W - 1`` bits,
+which the tic_skewcorr unit build rejects as a width warning, so it left the
+table.
+
+Running
+~~~~~~~
+
+``make mutants`` runs ``scripts/mutants.py run`` on ``MUTANT_UNITS``. The rows
+of one unit script, and all top-level rows, are built into one copy in which
+each mutated line is switched at run time by ``+tic_mutant=N``. A line that
+cannot be switched alone is switched with the rest of its statement. A
+generate condition, a constant and a line of a copy that does not build are
+run on a copy of their own. The copy must pass the tests of its rows with
+no mutant selected. ``dv/run_tests.sh`` takes ``TEST_STEPS``,
+``TEST_PLUSARGS`` and ``TEST_TAG`` for this, as the unit scripts take
+``UNIT_STEPS``, ``UNIT_PLUSARGS`` and ``UNIT_TAG``.
+
+A row is killed when its test fails, which includes a failed design
+assertion and the testbench's cycle watchdog. A build error, a wall-clock
+time-out and the CPU limit of a top-level run are no kill. A survivor of the
+shared copy is run again on a copy of its own. It passes only with an
+equivalence proof, which every run repeats, or as one of at most two waived
+rows:
+
+* ``eqy FILE`` fits a fault that any state washes out within a few clocks.
+  The eqy partitions do not see reset values, and row 62, a reset value that
+  the regs unit test kills, passes eqy.
+* ``sby FILE`` is a SymbiYosys miter of the unmodified and the mutated
+  module. Both start from one state, the reset may come in any clock, and
+  ``abc pdr`` proves the outputs equal. The miter of row 61 fails on row 62
+  and passes on two copies of the unmodified module. A fault that shows at
+  the ports of its module but not at the pins is proved with the units that
+  read the changed signal in the miter, wired as in tic_top, and every other
+  input free. There ``abc scorr`` first merges the registers that the two
+  copies share.
+
+Row 26 changes a reset value in tic_ingest and is proved by a miter, which
+fails on row 28 as it should. Row 3 changes the reset value of
+``accum_last_q`` in tic_framer and is proved by a miter of tic_framer
+(``dv/mutants/sby/3.sby``, about 150 s of CPU time), which fails when the
+reset value of ``beat_q`` is changed instead. Row 2 changes a reset value in
+tic_reg_file and is waived on the reasoning given in its row. Its eqy proof
+does not see reset values, and a miter of tic_reg_file with reset values was
+stopped undecided after about 30 minutes of ``abc pdr``. Row 68 is the other
+waived row (see below). Row 3 was waived before its miter, so the table still
+has two waived rows.
+
+Results
+~~~~~~~
+
+Of the 23 rows of the last draw, 19 are killed by their tests (row 65 by
+``reset_in_apb_reset``), rows 57 and 61 (``sby``) and 74 (``eqy``) are
+proved equivalent, and row 68 is waived. Rows 64, 66 and 69 are killed
+by design assertions (tic_core_ctrl ``idle_commit_bound`` and
+``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
+the testbench's own checks see them.
+
+* Row 57 resets the rejects of tic_batch_align to all ones. They reach
+  ``update_reject_o`` at once, but tic_lms reads them only as the candidate
+  stream of an update starts. An update opens only on statistics gated by
+  ``update_live`` of tic_core_ctrl, which is set by a batch's last beat, and
+  that beat also clears the rejects. ``dv/mutants/sby/57.sby`` proves this
+  with tic_batch_align, tic_lms and tic_core_ctrl in the miter in about 3 s
+  of CPU time. The results of tic_lms that tic_core_ctrl reads are free
+  inputs there, because they depend on the rejects only through the
+  candidate enables, which the miter compares. The same miter fails on the
+  rejects set to all ones at the last beat (line 108), and on row 57 itself
+  when tic_lms takes its statistics without ``update_live``.
+* Row 68 resets ``open_q`` of tic_batch_align to 1, which sends one abort to
+  tic_skew_est in the second clock after a core reset, when it holds nothing
+  to drop. That needs the beat and phase vector from tic_ingest to be zero in
+  the first clock, which they are, because both come from flops that reset
+  to zero. A miter of tic_batch_align and tic_skew_est fed by such flops has
+  5,879 registers. On a loaded machine ``abc pdr`` was stopped undecided
+  after 14 minutes, ``abc &scorr`` with 6 frames merged only 137 registers
+  in 105 s, and with 12 frames it did not finish in 400 s. The accumulators
+  of the two copies are equal only because the abort finds them empty, and
+  no induction of a few frames sees that. The row is waived on this reasoning,
+  which is the one departure from a proof or a kill in the last draw.
+* Row 65 resets the QUAL_* pipeline of tic_core_cfg to all ones. Only a core
+  that leaves its reset while the register file is still in reset can take
+  it into a batch. ``reset_in_apb_reset`` was written for that case. It found
+  that the RTL ran such a core on batch settings of zero and held its pending
+  commit until the register file returned. With both fixed, the test passes
+  and kills the row.
+
+The rows of the last draw, run on their own with
+``time python3 scripts/mutants.py run --jobs 2 batch_align core_cfg regs qual
+skewcorr off_est gocorr --rows 57 ... 80`` on a loaded machine, took 1,055 s
+of CPU time (11.4 minutes on two jobs). That includes the builds of six
+shared copies, one of them the top-level testbench (308 s of wall-clock time),
+the three survivors built again on copies of their own (about 95 s each with
+a warm ccache) and the proofs of rows 61 (50 s) and 74 (113 s). In
+``make mutants`` the unit copies are built for the older rows anyway, so the
+rows add about the top-level builds, their runs and the two proofs. The miter
+of row 26 takes 274 s of CPU time in every run. The whole ``make mutants``
+with ``JOBS=2`` on the same loaded machine took 1,262 s and 2,010 s of CPU
+time, and ended with 74 rows passed and rows 57, 65 and 68 failed.
+That run came before the proof of row 57. With it,
+``time python3 scripts/mutants.py run --jobs 2 batch_align`` took 4.2 minutes
+and 388 s of CPU time, including the top-level copy and row 68 on a copy of
+its own, and passed row 57 on its proof and failed row 68.
 
 Continuous integration
 ----------------------
