@@ -285,6 +285,11 @@ class tic_scoreboard;
   bit corrupt_next_update;  // perturbs the model's store in the next automatic update
   int unsigned store_mismatches;
 
+  // DESIGN PROBES
+  // A gate-level run sees the design through its ports only and clears this. Swaps are then
+  // checked on the output stream alone, without the store and banks of u_coef.
+  bit design_probes = 1'b1;
+
   // STATS
   longint beats_checked;
   longint beats_qualified;
@@ -789,6 +794,7 @@ class tic_scoreboard;
   // u_coef after the swap against the model
   protected function void check_design_swap(commit_t c, int epoch);
     design_swap_t d;
+    if (!design_probes) return;
     if (design_swaps.size() == 0) begin
       tb_fail($sformatf("sb: epoch %0d on the output without a swap of u_coef", epoch));
       return;

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Usage: gatesim.sh <build> <test> <seed> <design files...>
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=$1
+test=$2
+seed=$3
+shift 3
+jobs=${JOBS:-2}
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+
+mkdir -p "$build"
+cd "$root"
+
+# BUILD
+# The packages of rtl/ give the testbench its types and constants, the design comes from the
+# files on the command line. As in dv/run_tests.sh, the initial block that holds every test
+# task is moved to the classes built at -O0, because gcc needs many minutes for it at -O1.
+start=$(date +%s)
+{
+  verilator --cc --exe --main --timing --assert -j "$jobs" --output-groups "$jobs" \
+    --top-module tic_gate_tb --Mdir "$build/obj" -o tic_gate_tb \
+    --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+    --x-assign unique --x-initial unique --output-split-cfuncs 300 \
+    +incdir+rtl +incdir+dv/tb +incdir+dv/tests \
+    rtl/tic_pkg.sv rtl/tic_filter_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_skew_pkg.sv \
+    rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv \
+    dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
+    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/gate/tic_gate_tb.sv \
+    "$@" -v dv/gate/fakeram7_256x256.v \
+    -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
+    -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
+    -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"
+  classes="$build/obj/Vtic_gate_tb_classes.mk"
+  for file in $(grep -l '^VlCoroutine Vtic_gate_tb___024root___eval_initial__' \
+      "$build"/obj/Vtic_gate_tb___024root__[0-9]*.cpp); do
+    name=$(basename "$file" .cpp)
+    grep -q "^  $name \\\\$" "$classes" || continue
+    sed -i -e "/^  $name \\\\$/d" -e "s/^VM_CLASSES_SLOW += \\\\$/&\\n  $name \\\\/" "$classes"
+  done
+  make -C "$build/obj" -f Vtic_gate_tb.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+} > "$build/build.log" 2>&1
+echo "build: $(( $(date +%s) - start )) s"
+
+# RUN
+"$build/obj/tic_gate_tb" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
+  +verilator+rand+reset+2 +verilator+error+limit+100000 +OUT="$build/out" \
+  | tee "$build/$test.log"
+grep -q "^PASS $test" "$build/$test.log"
