@@ -98,25 +98,50 @@ formal:
 # SYNTHESIS
 # make synth runs the synthesis step of the OpenROAD flow on $(SYNTH_TOP) up to the netlist,
 # results in $(BUILD)/orfs, then times the netlist block by block with OpenSTA, summaries in
-# $(BUILD)/timing. make synth-flat loads the whole netlist into OpenROAD instead and times it
-# flat with syn/report.tcl, which needs more memory than a shared machine has. Every synthesis
-# run is held to 9 GB of address space.
-SYNTH_TOP    ?= tic_top
-SYNTH_MEMORY := 9000000000
-SYNTH_LIMIT  := prlimit --as=$(SYNTH_MEMORY)
-SYNTH_FLOW   := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+# $(BUILD)/timing, and checks every connection between blocks against one period less the
+# wire allowance (budget.txt there). make synth-flat loads the whole netlist into OpenROAD
+# instead and times it flat with syn/report.tcl, which needs more memory than a shared machine
+# has. Every synthesis run is held to 9 GB of address space.
+SYNTH_TOP      ?= tic_top
+SYNTH_MEMORY   := 9000000000
+SYNTH_LIMIT    := prlimit --as=$(SYNTH_MEMORY)
+SYNTH_FLOW     := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   SYNTH_TOP=$(SYNTH_TOP) WORK_HOME=$(CURDIR)/$(BUILD)/orfs
-SYNTH_NETLIST := $(CURDIR)/$(BUILD)/orfs/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v
+SYNTH_NETLIST  := $(CURDIR)/$(BUILD)/orfs/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v
+WIRE_ALLOWANCE := 300
 
-.PHONY: synth-flat
+.PHONY: synth-flat synth-timing gatesim gatesim-x
 synth:
 	mkdir -p $(BUILD)/orfs
 	$(SYNTH_LIMIT) $(SYNTH_FLOW) $(SYNTH_NETLIST)
+	$(MAKE) synth-timing
+
+# timing and budget check of the netlist of the last make synth
+synth-timing:
 	syn/time_blocks.sh $(SYNTH_NETLIST) $(BUILD)/timing
+	status=0; \
+	syn/budget_check.py $(BUILD)/timing $(WIRE_ALLOWANCE) > $(BUILD)/timing/budget.txt || status=1; \
+	grep -v "^pass" $(BUILD)/timing/budget.txt; \
+	exit $$status
 
 synth-flat:
 	mkdir -p $(BUILD)/orfs
 	$(SYNTH_LIMIT) $(SYNTH_FLOW) synth
+
+# GATE-LEVEL SIMULATION
+# Both run on the netlist of the last make synth, each held to 10 GB of address space.
+# make gatesim runs one top-level test with Verilator through the ports of tic_top, and
+# make gatesim-x starts the netlist from X in Icarus and checks that it leaves every reset
+# with known control outputs.
+GATE_LIMIT := prlimit --as=10000000000
+GATE_TEST  ?= bypass
+GATE_SEED  ?= 41
+
+gatesim:
+	$(GATE_LIMIT) dv/gate/gatesim.sh build/gate/sim $(GATE_TEST) $(GATE_SEED) $(SYNTH_NETLIST)
+
+gatesim-x:
+	$(GATE_LIMIT) dv/gate/gatesim_x.sh build/gate/x $(SYNTH_NETLIST)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,6 @@
 # Slow-corner timing of one block of the synthesized tic_top netlist, run by OpenSTA.
 source [file join [file dirname [info script]] common.tcl]
+source [file join [file dirname [info script]] port_figures.tcl]
 
 set netlist $::env(NETLIST)
 set top $::env(TIMING_TOP)
@@ -131,3 +132,7 @@ foreach line $worst {
   puts $out "  $line"
 }
 close $out
+
+# PORT FIGURES
+# Written last, because the black box outputs get input delays for them.
+write_port_figures [file rootname $summary_file].ports $top $black_boxes $clock_pins $reset_flops

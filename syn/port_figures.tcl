@@ -1,0 +1,236 @@
+# Per-port figures of one timed block for the budget check, sourced by block_timing.tcl once its
+# own reports are written. Figures are in ps:
+#   out  the worst arrival at the driver of a port, from the clock edge that launches it,
+#   in   the period minus the worst required time at the loads of a port, which is the path
+#        to the capturing flop with its setup time and the clock uncertainty.
+# A block that is its own top gives "port" lines for its ports. A block with units or black
+# boxes under it gives "link" lines for every bit that crosses into one of them, and for the
+# bits that leave a unit into logic of the block itself.
+
+proc figure_ps {seconds} {
+  return [format %.0f [expr {$seconds * 1e12}]]
+}
+
+proc pin_vertex {pin} {
+  return [lindex [$pin vertices] 0]
+}
+
+# Arrival figure and the unit of the startpoint, or "untimed"
+proc arrival_figure {pin} {
+  set path [sta::vertex_worst_arrival_path [pin_vertex $pin] max]
+  if {$path eq "NULL" || $path eq ""} {
+    return untimed
+  }
+  set arrival [$path arrival]
+  if {abs($arrival) > 1e-6} {
+    return untimed
+  }
+  set start [[$path start_path] pin]
+  return [list [figure_ps $arrival] [pin_unit $start {}]]
+}
+
+# Input figure over a list of load pins, or "untimed" when no load has a required time
+proc required_figure {pins period} {
+  set worst ""
+  foreach pin $pins {
+    set path [sta::vertex_worst_slack_path [pin_vertex $pin] max]
+    if {$path eq "NULL" || $path eq ""} {
+      continue
+    }
+    set required [$path required]
+    if {abs($required) > 1e-6} {
+      continue
+    }
+    set figure [expr {$period - [figure_ps $required]}]
+    if {$worst eq "" || $figure > $worst} {
+      set worst $figure
+    }
+  }
+  return [expr {$worst eq "" ? "untimed" : $worst}]
+}
+
+proc block_name {inst} {
+  return [string map {\\ ""} [get_full_name $inst]]
+}
+
+proc pin_name {pin} {
+  return [string map {\\ "" " " ""} [get_full_name $pin]]
+}
+
+# Leaf pins and hierarchical pins on the flat net of a pin
+proc net_pins {pin} {
+  set pins {}
+  set iterator [$pin connected_pin_iterator]
+  while {[$iterator has_next]} {
+    lappend pins [$iterator next]
+  }
+  $iterator finish
+  return $pins
+}
+
+proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
+  set period [figure_ps [expr {[get_property [get_clocks core_clock] period] * 1e-12}]]
+  set out [open $file_name w]
+  puts $out "block [string map {\\ {}} $block]"
+  puts $out "period $period"
+
+  # BLACK BOXES AND UNITS
+  # A black box has no directions, so a pin of one counts as an output when nothing else
+  # drives its net. Its outputs are given an input delay of 0, so that the loads behind them
+  # get required times.
+  set boxes {}
+  set units {}
+  set box_names [string map {\\ ""} $black_boxes]
+  foreach inst [get_cells *] {
+    if {[get_property $inst is_hierarchical]} {
+      lappend units $inst
+    } elseif {[lsearch -exact $box_names [string map {\\ ""} [get_property $inst ref_name]]] >= 0} {
+      lappend boxes $inst
+    }
+  }
+  set box_outputs {}
+  foreach inst $boxes {
+    foreach pin [get_pins -of_objects $inst] {
+      set driven 0
+      foreach other [net_pins $pin] {
+        if {$other ne $pin && [$other is_leaf] && [$other is_driver]} {
+          set driven 1
+        }
+      }
+      if {!$driven} {
+        lappend box_outputs $pin
+      }
+    }
+  }
+  if {[llength $box_outputs] > 0} {
+    set_input_delay 0 -clock core_clock $box_outputs
+  }
+  sta::find_requireds
+
+  # PORTS OF THE BLOCK
+  foreach port [get_ports *] {
+    set name [pin_name $port]
+    if {[get_full_name $port] eq "clk_i"} {
+      continue
+    }
+    set vertex_pin [sta::get_port_pin $port]
+    if {[get_property $port direction] eq "input"} {
+      puts $out "port in $name [required_figure [list $vertex_pin] $period]"
+    } else {
+      puts $out "port out $name [lindex [arrival_figure $vertex_pin] 0]"
+    }
+  }
+
+  # CONNECTIONS
+  set clock_set [dict create]
+  foreach pin $clock_pins {
+    dict set clock_set [get_full_name $pin] 1
+  }
+  set box_set [dict create]
+  foreach inst $boxes {
+    dict set box_set [get_full_name $inst] 1
+  }
+  set reset_set [dict create]
+  foreach inst $reset_flops {
+    dict set reset_set [get_full_name $inst] 1
+  }
+
+  foreach inst [concat $units $boxes] {
+    set unit [block_name $inst]
+    set is_box [expr {[lsearch -exact $boxes $inst] >= 0}]
+    foreach pin [get_pins -of_objects $inst] {
+      set name [pin_name $pin]
+      set drivers {}
+      set inner_loads {}
+      set top_loads {}
+      set hier {}
+      set clock 0
+      foreach other [net_pins $pin] {
+        set other_name [get_full_name $other]
+        if {![$other is_leaf]} {
+          if {[$other is_hierarchical]} {
+            lappend hier $other
+          }
+          continue
+        }
+        if {[dict exists $clock_set $other_name]} {
+          set clock 1
+        }
+        if {$other eq $pin} {
+          continue
+        }
+        if {[$other is_driver]} {
+          lappend drivers $other
+        } elseif {[string first "[get_full_name $inst]/" $other_name] == 0} {
+          lappend inner_loads $other
+        } elseif {[pin_unit $other {}] eq "(top)" && ![$other is_top_level_port] && \
+          ![dict exists $box_set [get_full_name [get_cells -of_objects $other]]]} {
+          lappend top_loads $other
+        }
+      }
+      if {$clock} {
+        continue
+      }
+      set output [expr {$is_box ? [lsearch -exact $box_outputs $pin] >= 0 : \
+        [get_property $pin direction] eq "output"}]
+
+      if {!$output} {
+        # receiver side
+        if {$is_box} {
+          set receive "box:[get_property $inst ref_name]:[string range $name [string length $unit/] end]"
+        } elseif {[llength $inner_loads] == 0} {
+          set receive unused
+        } else {
+          set receive [required_figure $inner_loads $period]
+        }
+        # driver side
+        set ports [get_ports -quiet -of_objects [get_nets -quiet -of_objects $pin]]
+        if {[llength $drivers] == 0 && [llength $ports] > 0} {
+          set driver_unit "(port)"
+          set driver_port [pin_name [lindex $ports 0]]
+          set drive port
+        } elseif {[llength $drivers] == 0} {
+          set driver_unit "(none)"
+          set driver_port const
+          set drive const
+        } else {
+          set driver [lindex $drivers 0]
+          set driver_unit [pin_unit $driver {}]
+          set driver_port [expr {$driver_unit eq "(top)" ? "(top)" : [pin_name $driver]}]
+          foreach other $hier {
+            if {[get_property $other direction] eq "output" && \
+              [pin_unit $other {}] eq "(top)" && [string match "$driver_unit/*" [pin_name $other]]} {
+              set driver_port [pin_name $other]
+            }
+          }
+          set driver_inst [get_cells -of_objects $driver]
+          if {[dict exists $reset_set [get_full_name $driver_inst]]} {
+            set drive reset
+          } elseif {[lsearch -exact $box_outputs $driver] >= 0} {
+            set box [get_cells -of_objects $driver]
+            set drive "box:[get_property $box ref_name]:[string range [pin_name $driver] \
+              [string length [block_name $box]/] end]"
+          } else {
+            set drive [join [arrival_figure $driver] ":"]
+          }
+        }
+        puts $out "link $driver_unit $driver_port $drive $unit $name $receive"
+      } elseif {[llength $top_loads] > 0} {
+        # a unit output into logic of the block itself
+        if {$is_box} {
+          set drive "box:[get_property $inst ref_name]:[string range $name [string length $unit/] end]"
+        } else {
+          set inner {}
+          foreach other $drivers {
+            if {[string first "[get_full_name $inst]/" [get_full_name $other]] == 0} {
+              lappend inner $other
+            }
+          }
+          set drive [expr {[llength $inner] ? [join [arrival_figure [lindex $inner 0]] ":"] : "const"}]
+        }
+        puts $out "link $unit $name $drive (top) (top) [required_figure $top_loads $period]"
+      }
+    }
+  }
+  close $out
+}
