@@ -49,10 +49,10 @@ set data_pins [all_registers -data_pins]
 set clock_pins [all_registers -clock_pins]
 set endpoints [concat $data_pins [all_outputs]]
 
-# The outputs of the reset synchronizers drive every reset pin of their domain as one
-# unbuffered net, so a data path from them carries the delay of that net. Their flops are
-# taken out of the timing graph for every figure but their own group, which must be timed
-# again once the reset tree is built.
+# RESET SYNCHRONIZERS
+# The paths that start in tic_rst_sync are also reported as a group of their own. Its rst_q
+# flop drives only reset pins, which are not timed here, and its other flops feed logic like
+# any other flop.
 set reset_flops {}
 foreach pin $clock_pins {
   if {[string match *rst_sync* [pin_unit $pin {}]]} {
@@ -60,19 +60,18 @@ foreach pin $clock_pins {
   }
 }
 
-proc failing_count {pins} {
-  return [llength [find_timing_paths -path_delay max -to $pins -slack_max 0 \
+proc failing_count {pins args} {
+  return [llength [find_timing_paths -path_delay max {*}$args -to $pins -slack_max 0 \
     -group_path_count 1000000 -endpoint_path_count 1]]
 }
 
 set reset_group {}
 if {[llength $reset_flops] > 0} {
   set reset_group [list [worst_path -from $reset_flops -to $endpoints] \
-    [failing_count $endpoints]]
+    [failing_count $endpoints -from $reset_flops]]
   report_checks -path_delay max -from $reset_flops -to $endpoints -group_path_count 2 \
     -endpoint_path_count 1 -format full_clock_expanded -fields {slew cap input fanout} \
     -digits 1 > [file rootname $report_file]_reset.rpt
-  set_disable_timing $reset_flops
 }
 
 set groups [list \
@@ -119,7 +118,7 @@ puts $out [format "failing_endpoints %d" [failing_count $endpoints]]
 if {[llength $reset_group] > 0} {
   lassign $reset_group line count
   puts $out [format "reset_sync %s" $line]
-  puts $out [format "failing_endpoints_with_reset_sync %d" $count]
+  puts $out [format "failing_endpoints_from_reset_sync %d" $count]
 }
 puts $out [format "hold %s" $hold]
 puts $out "units: failing worst"

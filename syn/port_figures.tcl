@@ -49,6 +49,16 @@ proc required_figure {pins period} {
   return [expr {$worst eq "" ? "untimed" : $worst}]
 }
 
+# Loads that are all asynchronous reset or set pins
+proc reset_loads {pins} {
+  foreach pin $pins {
+    if {[lsearch -exact {RESETN SETN} [get_property $pin lib_pin_name]] < 0} {
+      return 0
+    }
+  }
+  return [expr {[llength $pins] > 0}]
+}
+
 proc block_name {inst} {
   return [string map {\\ ""} [get_full_name $inst]]
 }
@@ -204,7 +214,8 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
             }
           }
           set driver_inst [get_cells -of_objects $driver]
-          if {[dict exists $reset_set [get_full_name $driver_inst]]} {
+          if {[dict exists $reset_set [get_full_name $driver_inst]] && \
+            ($is_box || [reset_loads $inner_loads])} {
             set drive reset
           } elseif {[lsearch -exact $box_outputs $driver] >= 0} {
             set box [get_cells -of_objects $driver]

@@ -56,6 +56,6 @@ for module in "${lane_modules[@]}"; do
 done
 
 for name in top skewcorr "${lane_modules[@]##*.}"; do
-  grep -E "^(flops|all|failing_endpoints|reset_sync|failing_endpoints_with_reset_sync|hold) " \
+  grep -E "^(flops|all|failing_endpoints|reset_sync|failing_endpoints_from_reset_sync|hold) " \
     "$out/$name.txt" | sed "s/^/$name: /"
 done
