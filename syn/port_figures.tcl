@@ -29,6 +29,35 @@ proc arrival_figure {pin} {
   return [list [figure_ps $arrival] [pin_unit $start {}]]
 }
 
+# A tie cell, or buffers and inverters after one, has no arrival
+proc constant_driver {pin} {
+  for {set depth 0} {$depth < 8} {incr depth} {
+    set cell [get_lib_cells -quiet -of_objects [get_cells -of_objects $pin]]
+    if {$cell eq ""} {
+      return 0
+    }
+    set name [get_name $cell]
+    if {[string match TIE* $name]} {
+      return 1
+    }
+    if {![string match BUF* $name] && ![string match INV* $name]} {
+      return 0
+    }
+    set input [get_pins -of_objects [get_cells -of_objects $pin] -filter "direction == input"]
+    set driver ""
+    foreach other [net_pins $input] {
+      if {[$other is_leaf] && [$other is_driver]} {
+        set driver $other
+      }
+    }
+    if {$driver eq ""} {
+      return 0
+    }
+    set pin $driver
+  }
+  return 0
+}
+
 # Input figure over a list of load pins, or "untimed" when no load has a required time
 proc required_figure {pins period} {
   set worst ""
@@ -221,6 +250,8 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
             set box [get_cells -of_objects $driver]
             set drive "box:[get_property $box ref_name]:[string range [pin_name $driver] \
               [string length [block_name $box]/] end]"
+          } elseif {[constant_driver $driver]} {
+            set drive const
           } else {
             set drive [join [arrival_figure $driver] ":"]
           }
@@ -237,7 +268,11 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
               lappend inner $other
             }
           }
-          set drive [expr {[llength $inner] ? [join [arrival_figure [lindex $inner 0]] ":"] : "const"}]
+          if {[llength $inner] == 0 || [constant_driver [lindex $inner 0]]} {
+            set drive const
+          } else {
+            set drive [join [arrival_figure [lindex $inner 0]] ":"]
+          }
         }
         puts $out "link $unit $name $drive (top) (top) [required_figure $top_loads $period]"
       }

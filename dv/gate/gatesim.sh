@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: gatesim.sh <build> <test> <seed> <design files...>
+# Usage: gatesim.sh <build> <test> <seed> <netlist>
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -14,9 +14,11 @@ mkdir -p "$build"
 cd "$root"
 
 # BUILD
-# The packages of rtl/ give the testbench its types and constants, the design comes from the
-# files on the command line. As in dv/run_tests.sh, the initial block that holds every test
-# task is moved to the classes built at -O0, because gcc needs many minutes for it at -O1.
+dv/gate/netlist.sh "$1" "$build"
+
+# The packages of rtl/ give the testbench its types and constants. As in dv/run_tests.sh, the
+# initial block that holds every test task is moved to the classes built at -O0, because gcc
+# needs many minutes for it at -O1.
 start=$(date +%s)
 {
   verilator --cc --exe --main --timing --assert -j "$jobs" --output-groups "$jobs" \
@@ -28,7 +30,7 @@ start=$(date +%s)
     rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
     dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/gate/tic_gate_tb.sv \
-    "$@" -v dv/gate/fakeram7_256x256.v \
+    "$build/netlist.v" "$build/filters.v" -v dv/gate/fakeram7_256x256.v \
     -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
     -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
     -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: gatesim_x.sh <build> <design files...>
+# Usage: gatesim_x.sh <build> <netlist>
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -10,10 +10,12 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 mkdir -p "$build"
 cd "$root"
 
+dv/gate/netlist.sh "$1" "$build"
+
 # Icarus leaves every net and flop at X until it is driven, which is the point of this run.
 start=$(date +%s)
-iverilog -g2012 -o "$build/tic_gate_x.vvp" -s tic_gate_x_tb dv/gate/tic_gate_x_tb.v "$@" \
-  dv/gate/fakeram7_256x256.v \
+iverilog -g2012 -o "$build/tic_gate_x.vvp" -s tic_gate_x_tb dv/gate/tic_gate_x_tb.v \
+  "$build/netlist.v" "$build/filters.v" dv/gate/fakeram7_256x256.v \
   -l "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -l "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
   -l "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -l "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
   -l "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -l "$cells/empty.v" > "$build/build.log" 2>&1
