@@ -9,8 +9,35 @@ set summary_file $::env(SUMMARY)
 set report_file $::env(REPORT)
 
 # NETLIST
-# A block that is too large to load whole is timed with the modules in BLACK_BOXES removed, so
-# that they link as black boxes. Paths that enter or leave a black box are not timed here.
+# A block that is too large to load whole is timed with the modules in BLACK_BOXES replaced by
+# shells, which keep the ports and drive every output bit from a flop of their own. Paths into
+# a shell are not timed here, and paths out of it start at a clock edge, as from a registered
+# output. The port figures of the module's own run stand in for both in the budget check.
+proc shell_module {header body} {
+  set lines [list $header]
+  set bit 0
+  lappend lines "  wire shell_low;" "  TIELOx1_ASAP7_75t_R shell_tie (.L(shell_low));"
+  foreach {match direction range high low name} [regexp -all -inline \
+    {\n  (input|output) (\[(\d+):(\d+)\] )?([^ ;]+);} $body] {
+    lappend lines "  $direction $range$name;"
+    if {$direction ne "output"} {
+      continue
+    }
+    set indices [expr {$range eq "" ? [list ""] : {}}]
+    if {$range ne ""} {
+      for {set index $low} {$index <= $high} {incr index} {
+        lappend indices "\[$index\]"
+      }
+    }
+    foreach index $indices {
+      lappend lines "  DFFHQNx1_ASAP7_75t_R shell_q_$bit (.CLK(clk_i), .D(shell_low), .QN($name$index));"
+      incr bit
+    }
+  }
+  lappend lines "endmodule"
+  return [join $lines "\n"]
+}
+
 if {[llength $black_boxes] > 0} {
   set in [open $netlist r]
   set text [read $in]
@@ -20,8 +47,11 @@ if {[llength $black_boxes] > 0} {
     if {$start < 0} {
       error "module $module is not in $netlist"
     }
-    set end [string first "endmodule" $text $start]
-    set text [string replace $text $start [expr {$end + [string length "endmodule"] - 1}] ""]
+    set header_end [string first "\n" $text $start]
+    set end [expr {[string first "endmodule" $text $start] + [string length "endmodule"] - 1}]
+    set shell [shell_module [string range $text $start [expr {$header_end - 1}]] \
+      [string range $text $header_end $end]]
+    set text [string replace $text $start $end $shell]
   }
   set netlist [file rootname $summary_file].v
   set out [open $netlist w]
@@ -45,8 +75,18 @@ read_sdc $::env(SDC_FILE)
 # Flop data pins and outputs only, because the resets are single unbuffered nets before
 # placement and their recovery checks mean nothing yet.
 set sta_recovery_removal_checks_enabled 0
-set data_pins [all_registers -data_pins]
-set clock_pins [all_registers -clock_pins]
+proc without_shells {pins} {
+  set kept {}
+  foreach pin $pins {
+    if {![string match *shell_q_* [get_full_name $pin]]} {
+      lappend kept $pin
+    }
+  }
+  return $kept
+}
+
+set data_pins [without_shells [all_registers -data_pins]]
+set clock_pins [without_shells [all_registers -clock_pins]]
 set endpoints [concat $data_pins [all_outputs]]
 
 # RESET SYNCHRONIZERS
@@ -133,5 +173,4 @@ foreach line $worst {
 close $out
 
 # PORT FIGURES
-# Written last, because the black box outputs get input delays for them.
 write_port_figures [file rootname $summary_file].ports $top $black_boxes $clock_pins $reset_flops

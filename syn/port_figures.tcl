@@ -3,9 +3,9 @@
 #   out  the worst arrival at the driver of a port, from the clock edge that launches it,
 #   in   the period minus the worst required time at the loads of a port, which is the path
 #        to the capturing flop with its setup time and the clock uncertainty.
-# A block that is its own top gives "port" lines for its ports. A block with units or black
-# boxes under it gives "link" lines for every bit that crosses into one of them, and for the
-# bits that leave a unit into logic of the block itself.
+# Every block gives "port" lines for its own ports. A block with units or shells under it gives
+# "link" lines for every bit that crosses into one of them, and for the bits that leave one
+# into logic of the block itself.
 
 proc figure_ps {seconds} {
   return [format %.0f [expr {$seconds * 1e12}]]
@@ -25,8 +25,27 @@ proc arrival_figure {pin} {
   if {abs($arrival) > 1e-6} {
     return untimed
   }
-  set start [[$path start_path] pin]
-  return [list [figure_ps $arrival] [pin_unit $start {}]]
+  return [list [figure_ps $arrival] [start_name [[$path start_path] pin]]]
+}
+
+# Unit and pin of a startpoint. A shell flop stands for the output of a module timed on its
+# own, so its start names that module, the port and the arrival at the shell output.
+proc start_name {pin} {
+  set name [pin_name $pin]
+  if {![string match */shell_q_*/QN $name]} {
+    return "[pin_unit $pin {}]:$name"
+  }
+  set inst [get_cells -of_objects $pin]
+  set box [file dirname [string map {\\/ |} [get_full_name $inst]]]
+  foreach other [net_pins $pin] {
+    if {![$other is_leaf] && [get_property $other direction] eq "output"} {
+      set port [file tail [string map {\\/ |} [get_full_name $other]]]
+      set module [string map {\\ ""} [get_property [get_cells [string map {| \\/} $box]] ref_name]]
+      set arrival [figure_ps [[sta::vertex_worst_arrival_path [pin_vertex $pin] max] arrival]]
+      return "box:$module:[string map {\\ ""} $port]:$arrival"
+    }
+  }
+  return "(shell):$name"
 }
 
 # A tie cell, or buffers and inverters after one, has no arrival
@@ -67,7 +86,7 @@ proc required_figure {pins period} {
       continue
     }
     set required [$path required]
-    if {abs($required) > 1e-6} {
+    if {abs([$path slack]) > 1e-6} {
       continue
     }
     set figure [expr {$period - [figure_ps $required]}]
@@ -107,43 +126,18 @@ proc net_pins {pin} {
   return $pins
 }
 
+# Figure of a pin of a shell, taken from the run of its own module
+proc box_figure {inst port_pin} {
+  set module [string map {\\ ""} [get_property $inst ref_name]]
+  set port [string range [pin_name $port_pin] [string length [block_name $inst]/] end]
+  return "box:$module:$port"
+}
+
 proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
   set period [figure_ps [expr {[get_property [get_clocks core_clock] period] * 1e-12}]]
   set out [open $file_name w]
   puts $out "block [string map {\\ {}} $block]"
   puts $out "period $period"
-
-  # BLACK BOXES AND UNITS
-  # A black box has no directions, so a pin of one counts as an output when nothing else
-  # drives its net. Its outputs are given an input delay of 0, so that the loads behind them
-  # get required times.
-  set boxes {}
-  set units {}
-  set box_names [string map {\\ ""} $black_boxes]
-  foreach inst [get_cells *] {
-    if {[get_property $inst is_hierarchical]} {
-      lappend units $inst
-    } elseif {[lsearch -exact $box_names [string map {\\ ""} [get_property $inst ref_name]]] >= 0} {
-      lappend boxes $inst
-    }
-  }
-  set box_outputs {}
-  foreach inst $boxes {
-    foreach pin [get_pins -of_objects $inst] {
-      set driven 0
-      foreach other [net_pins $pin] {
-        if {$other ne $pin && [$other is_leaf] && [$other is_driver]} {
-          set driven 1
-        }
-      }
-      if {!$driven} {
-        lappend box_outputs $pin
-      }
-    }
-  }
-  if {[llength $box_outputs] > 0} {
-    set_input_delay 0 -clock core_clock $box_outputs
-  }
   sta::find_requireds
 
   # PORTS OF THE BLOCK
@@ -154,29 +148,40 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
     }
     set vertex_pin [sta::get_port_pin $port]
     if {[get_property $port direction] eq "input"} {
-      puts $out "port in $name [required_figure [list $vertex_pin] $period]"
+      set arrival [lindex [arrival_figure $vertex_pin] 0]
+      puts $out "port in $name [required_figure [list $vertex_pin] $period] $arrival"
     } else {
-      puts $out "port out $name [lindex [arrival_figure $vertex_pin] 0]"
+      set arrival [arrival_figure $vertex_pin]
+      puts $out "port out $name [lindex $arrival 0] [lindex [concat $arrival -] 1]"
     }
   }
 
-  # CONNECTIONS
+  # UNITS AND SHELLS
+  set box_names [string map {\\ ""} $black_boxes]
+  set units {}
+  set box_set [dict create]
+  foreach inst [get_cells *] {
+    if {![get_property $inst is_hierarchical]} {
+      continue
+    }
+    lappend units $inst
+    if {[lsearch -exact $box_names [string map {\\ ""} [get_property $inst ref_name]]] >= 0} {
+      dict set box_set [block_name $inst] $inst
+    }
+  }
   set clock_set [dict create]
   foreach pin $clock_pins {
     dict set clock_set [get_full_name $pin] 1
-  }
-  set box_set [dict create]
-  foreach inst $boxes {
-    dict set box_set [get_full_name $inst] 1
   }
   set reset_set [dict create]
   foreach inst $reset_flops {
     dict set reset_set [get_full_name $inst] 1
   }
 
-  foreach inst [concat $units $boxes] {
+  # CONNECTIONS
+  foreach inst $units {
     set unit [block_name $inst]
-    set is_box [expr {[lsearch -exact $boxes $inst] >= 0}]
+    set is_box [dict exists $box_set $unit]
     foreach pin [get_pins -of_objects $inst] {
       set name [pin_name $pin]
       set drivers {}
@@ -187,36 +192,28 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
       foreach other [net_pins $pin] {
         set other_name [get_full_name $other]
         if {![$other is_leaf]} {
-          if {[$other is_hierarchical]} {
-            lappend hier $other
-          }
+          lappend hier $other
           continue
         }
         if {[dict exists $clock_set $other_name]} {
           set clock 1
         }
-        if {$other eq $pin} {
-          continue
-        }
         if {[$other is_driver]} {
           lappend drivers $other
         } elseif {[string first "[get_full_name $inst]/" $other_name] == 0} {
           lappend inner_loads $other
-        } elseif {[pin_unit $other {}] eq "(top)" && ![$other is_top_level_port] && \
-          ![dict exists $box_set [get_full_name [get_cells -of_objects $other]]]} {
+        } elseif {[pin_unit $other {}] eq "(top)" && ![$other is_top_level_port]} {
           lappend top_loads $other
         }
       }
       if {$clock} {
         continue
       }
-      set output [expr {$is_box ? [lsearch -exact $box_outputs $pin] >= 0 : \
-        [get_property $pin direction] eq "output"}]
 
-      if {!$output} {
+      if {[get_property $pin direction] ne "output"} {
         # receiver side
         if {$is_box} {
-          set receive "box:[get_property $inst ref_name]:[string range $name [string length $unit/] end]"
+          set receive [box_figure $inst $pin]
         } elseif {[llength $inner_loads] == 0} {
           set receive unused
         } else {
@@ -236,20 +233,20 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
           set driver [lindex $drivers 0]
           set driver_unit [pin_unit $driver {}]
           set driver_port [expr {$driver_unit eq "(top)" ? "(top)" : [pin_name $driver]}]
+          set driver_pin ""
           foreach other $hier {
             if {[get_property $other direction] eq "output" && \
               [pin_unit $other {}] eq "(top)" && [string match "$driver_unit/*" [pin_name $other]]} {
               set driver_port [pin_name $other]
+              set driver_pin $other
             }
           }
           set driver_inst [get_cells -of_objects $driver]
           if {[dict exists $reset_set [get_full_name $driver_inst]] && \
             ($is_box || [reset_loads $inner_loads])} {
             set drive reset
-          } elseif {[lsearch -exact $box_outputs $driver] >= 0} {
-            set box [get_cells -of_objects $driver]
-            set drive "box:[get_property $box ref_name]:[string range [pin_name $driver] \
-              [string length [block_name $box]/] end]"
+          } elseif {[dict exists $box_set $driver_unit] && $driver_pin ne ""} {
+            set drive [box_figure [dict get $box_set $driver_unit] $driver_pin]
           } elseif {[constant_driver $driver]} {
             set drive const
           } else {
@@ -259,20 +256,18 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
         puts $out "link $driver_unit $driver_port $drive $unit $name $receive"
       } elseif {[llength $top_loads] > 0} {
         # a unit output into logic of the block itself
+        set inner {}
+        foreach other $drivers {
+          if {[string first "[get_full_name $inst]/" [get_full_name $other]] == 0} {
+            lappend inner $other
+          }
+        }
         if {$is_box} {
-          set drive "box:[get_property $inst ref_name]:[string range $name [string length $unit/] end]"
+          set drive [box_figure $inst $pin]
+        } elseif {[llength $inner] == 0 || [constant_driver [lindex $inner 0]]} {
+          set drive const
         } else {
-          set inner {}
-          foreach other $drivers {
-            if {[string first "[get_full_name $inst]/" [get_full_name $other]] == 0} {
-              lappend inner $other
-            }
-          }
-          if {[llength $inner] == 0 || [constant_driver [lindex $inner 0]]} {
-            set drive const
-          } else {
-            set drive [join [arrival_figure [lindex $inner 0]] ":"]
-          }
+          set drive [join [arrival_figure [lindex $inner 0]] ":"]
         }
         puts $out "link $unit $name $drive (top) (top) [required_figure $top_loads $period]"
       }

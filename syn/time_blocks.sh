@@ -37,13 +37,16 @@ run_block() {
 }
 
 # BLOCKS
-# The top is timed with the skew corrector as a black box, which holds every other unit and
-# the paths between them. The corrector is timed with its filters and stages as black boxes,
-# and every filter and stage on its own.
+# The top is timed with the skew corrector as a shell, which holds every other unit and the
+# paths between them. The corrector is timed with its filters and stages as shells, and every
+# filter and stage on its own. The two large blocks run beside the small ones.
+pids=()
 if [[ -z ${LANES_ONLY:-} ]]; then
-  run_block top tic_top "$root/syn/constraint.sdc" env PER_UNIT=1 BLACK_BOXES="$corrector"
+  run_block top tic_top "$root/syn/constraint.sdc" env PER_UNIT=1 BLACK_BOXES="$corrector" &
+  pids+=($!)
   run_block skewcorr "$corrector" "$root/syn/units/constraint.sdc" \
-    env BLACK_BOXES="${lane_modules[*]}"
+    env BLACK_BOXES="${lane_modules[*]}" &
+  pids+=($!)
 fi
 for module in "${lane_modules[@]}"; do
   name=${module##*.}
@@ -53,6 +56,9 @@ for module in "${lane_modules[@]}"; do
     flops="filt_i sample_i valid_i"
   fi
   run_block "$name" "$module" "$root/syn/units/constraint.sdc" env UNIT_FLOP_INPUTS="$flops"
+done
+for pid in "${pids[@]}"; do
+  wait "$pid"
 done
 
 for name in top skewcorr "${lane_modules[@]##*.}"; do
