@@ -28,6 +28,7 @@ def main():
     inputs = collections.defaultdict(dict)  # block -> bit -> (figure, arrival at the port)
     outputs = collections.defaultdict(dict)  # block -> bit -> (figure, start)
     links = collections.defaultdict(list)
+    vias = collections.defaultdict(list)  # block -> (input, shell pin, delay bound)
     period = None
     for path in files:
         block = None
@@ -38,9 +39,12 @@ def main():
             elif field[0] == "period":
                 period = int(field[1])
             elif field[0] == "port" and field[1] == "in" and len(field) == 5:
-                inputs[block][field[2]] = (number(field[3]), number(field[4]))
+                figure = "unused" if field[3] == "unused" else number(field[3])
+                inputs[block][field[2]] = (figure, number(field[4]))
             elif field[0] == "port" and field[1] == "out" and len(field) == 5:
                 outputs[block][field[2]] = (number(field[3]), field[4])
+            elif field[0] == "via" and len(field) == 4:
+                vias[block].append((field[1], field[2], int(field[3])))
             elif field[0] == "link" and len(field) == 7:
                 links[block].append(field[1:])
             else:
@@ -77,20 +81,28 @@ def main():
             return None, "no required time"
         return int(receive), ""
 
+    # An input that reaches only unused inputs of shells counts as unused itself.
     @functools.lru_cache(maxsize=None)
     def composed_inputs(module):
         composed = {}
+        paths = [(pin, receive, delay) for pin, receive, delay in vias[module]]
         for _, _, drive, _, _, receive in links[module]:
             if drive.count(":") != 2:
                 continue
             value, _, pin = drive.split(":")
             if pin not in inputs[module] or inputs[module][pin][1] is None:
                 continue
+            paths.append((pin, receive, int(value) - inputs[module][pin][1]))
+        for pin, receive, delay in paths:
             inner, problem = resolve_receive(receive)
             if problem:
                 continue
-            figure = int(value) - inputs[module][pin][1] + inner
-            composed[pin] = max(figure, composed.get(pin, figure))
+            if inner == "unused":
+                composed.setdefault(pin, "unused")
+                continue
+            figure = delay + inner
+            old = composed.get(pin)
+            composed[pin] = figure if old in (None, "unused") else max(figure, old)
         return composed
 
     @functools.lru_cache(maxsize=None)
@@ -99,8 +111,10 @@ def main():
             return None
         direct = inputs[module].get(port, (None, None))[0]
         composed = composed_inputs(module).get(port)
-        found = [value for value in (direct, composed) if value is not None]
-        return max(found) if found else None
+        found = [value for value in (direct, composed) if value not in (None, "unused")]
+        if found:
+            return max(found)
+        return "unused" if "unused" in (direct, composed) else None
 
     @functools.lru_cache(maxsize=None)
     def box_out(module, port):
@@ -134,12 +148,18 @@ def main():
             if block in shells and drive.count(":") == 2 and drive.split(":")[2] in inputs[block]:
                 skipped["from an input of a shell"] += 1
                 continue
-            key = (block, driver_unit, LANE.sub("g_lane[*]", BIT.sub("", driver_port)),
+            # a shell flop as driver stands for the output port of its module
+            if "/shell_q_" in driver_port and drive.count(":") == 4:
+                driver_port = f"{driver_unit}/{drive.split(':')[3]}"
+            key = (block, LANE.sub("g_lane[*]", driver_unit), LANE.sub("g_lane[*]", BIT.sub("", driver_port)),
                    LANE.sub("g_lane[*]", BIT.sub("", port)))
             group = groups[key]
             group["bits"] += 1
-            out_figure, start, problem = resolve_drive(drive)
             in_figure, problem_in = resolve_receive(receive)
+            if in_figure == "unused":
+                skipped["unused"] += 1
+                continue
+            out_figure, start, problem = resolve_drive(drive)
             problems = [text for text in (problem, problem_in) if text]
             group["problems"] += [f"{text} at {port}" for text in problems]
             if start:

@@ -37,8 +37,10 @@ proc start_name {pin} {
   }
   set inst [get_cells -of_objects $pin]
   set box [file dirname [string map {\\/ |} [get_full_name $inst]]]
+  set prefix "[string map {| \\/} $box]/"
   foreach other [net_pins $pin] {
-    if {![$other is_leaf] && [get_property $other direction] eq "output"} {
+    if {![$other is_leaf] && [get_property $other direction] eq "output" && \
+      [string first $prefix [get_full_name $other]] == 0} {
       set port [file tail [string map {\\/ |} [get_full_name $other]]]
       set module [string map {\\ ""} [get_property [get_cells [string map {| \\/} $box]] ref_name]]
       set arrival [figure_ps [[sta::vertex_worst_arrival_path [pin_vertex $pin] max] arrival]]
@@ -85,8 +87,9 @@ proc required_figure {pins period} {
     if {$path eq "NULL" || $path eq ""} {
       continue
     }
+    # an infinite slack, or a required time of 0, marks a load that reaches no endpoint
     set required [$path required]
-    if {abs([$path slack]) > 1e-6} {
+    if {abs([$path slack]) > 1e-6 || $required == 0.0} {
       continue
     }
     set figure [expr {$period - [figure_ps $required]}]
@@ -126,6 +129,35 @@ proc net_pins {pin} {
   return $pins
 }
 
+# Driver pins reached from a pin through logic without a flop, up to 16 cells deep
+proc combinational_fanout {pin} {
+  set found {}
+  set front [list $pin]
+  set seen [dict create]
+  for {set depth 0} {$depth < 16 && [llength $front] > 0} {incr depth} {
+    set next {}
+    foreach driver $front {
+      foreach load [net_pins $driver] {
+        if {![$load is_leaf] || ![$load is_load]} {
+          continue
+        }
+        set cell [$load instance]
+        if {[dict exists $seen [get_full_name $cell]] || \
+          [llength [get_pins -quiet -of_objects $cell -filter "name == CLK"]] > 0} {
+          continue
+        }
+        dict set seen [get_full_name $cell] 1
+        foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+          lappend found $output
+          lappend next $output
+        }
+      }
+    }
+    set front $next
+  }
+  return $found
+}
+
 # Figure of a pin of a shell, taken from the run of its own module
 proc box_figure {inst port_pin} {
   set module [string map {\\ ""} [get_property $inst ref_name]]
@@ -139,6 +171,7 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
   puts $out "block [string map {\\ {}} $block]"
   puts $out "period $period"
   sta::find_requireds
+  set box_names [string map {\\ ""} $black_boxes]
 
   # PORTS OF THE BLOCK
   foreach port [get_ports *] {
@@ -147,17 +180,49 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
       continue
     }
     set vertex_pin [sta::get_port_pin $port]
-    if {[get_property $port direction] eq "input"} {
-      set arrival [lindex [arrival_figure $vertex_pin] 0]
-      puts $out "port in $name [required_figure [list $vertex_pin] $period] $arrival"
-    } else {
+    if {[get_property $port direction] ne "input"} {
       set arrival [arrival_figure $vertex_pin]
       puts $out "port out $name [lindex $arrival 0] [lindex [concat $arrival -] 1]"
+      continue
+    }
+    set arrival [lindex [arrival_figure $vertex_pin] 0]
+    set figure [required_figure [list $vertex_pin] $period]
+    if {$figure eq "untimed"} {
+      set loads 0
+      foreach other [net_pins $vertex_pin] {
+        if {$other ne $vertex_pin && [$other is_leaf]} {
+          incr loads
+        }
+      }
+      if {$loads == 0} {
+        set figure unused
+      }
+    }
+    puts $out "port in $name $figure $arrival"
+
+    # An input that reaches a shell without a flop gets, for every shell pin in its fanout,
+    # the worst arrival there less its own arrival, which bounds the delay between the two.
+    if {$figure ne "untimed" || $arrival eq "untimed"} {
+      continue
+    }
+    foreach fanout [combinational_fanout $vertex_pin] {
+      set reach [arrival_figure $fanout]
+      if {$reach eq "untimed"} {
+        continue
+      }
+      foreach other [net_pins $fanout] {
+        if {[$other is_leaf] || [get_property $other direction] ne "input"} {
+          continue
+        }
+        set box [$other instance]
+        if {[lsearch -exact $box_names [string map {\\ ""} [get_property $box ref_name]]] >= 0} {
+          puts $out "via $name [box_figure $box $other] [expr {[lindex $reach 0] - $arrival}]"
+        }
+      }
     }
   }
 
   # UNITS AND SHELLS
-  set box_names [string map {\\ ""} $black_boxes]
   set units {}
   set box_set [dict create]
   foreach inst [get_cells *] {
