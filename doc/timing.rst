@@ -3,10 +3,11 @@ Timing at 480 MHz
 
 The core runs on one 480 MHz clock (2083 ps) on ASAP7. We synthesize the
 whole of tic_top with the stock OpenROAD flow and time the netlist at the
-slow (WC) corner. The netlist has 2.14 million cells, 82 % of them in the
-skew corrector. No data path fails, apart from the paths that start at the
-reset synchronizers, which wait for the reset tree. The tightest margin is
-230 ps, in tic_qual.
+slow (WC) corner, block by block. The netlist has 2.08 million cells, 84 %
+of them in the skew corrector. No path fails, the paths from the reset
+synchronizers included, and the tightest margin is 195 ps, in tic_qual.
+Every connection between two blocks is also checked against one period
+with an allowance for the wire between them.
 
 These are post-synthesis, pre-placement figures. The clock is ideal, there
 is no wire load from placement and the resets are not yet buffered, so the
@@ -41,20 +42,49 @@ is flattened. Each filter is then mapped once. Keeping the unit hierarchy
 gives up optimization across unit ports, which a layout by units gives up
 as well.
 
-After the netlist is written, ``syn/time_blocks.sh`` times it with OpenSTA
-and writes one summary and one path report per block to ``build/top/timing``.
+Block timing
+~~~~~~~~~~~~
+
+A flat timing run of the whole netlist does not fit the machine. We loaded
+it once into OpenROAD, as ``make synth-flat`` does. The link of the 2.14
+million cells of an earlier netlist took 113 s, and the kernel's
+out-of-memory handler stopped the process at 5.8 GB while the timing graph
+was built, because the other jobs held the rest of the 24 GB.
+``syn/time_blocks.sh`` therefore times the netlist in blocks with OpenSTA,
+the two large ones side by side, and writes a summary, a path report and
+the port figures of each block to ``build/top/timing``:
+
+- tic_top with tic_skewcorr as a shell. This holds every other unit and
+  every path between them, including the divider requests of tic_skew_est
+  and tic_lms, the bank and bound paths of tic_coef and the isolation paths
+  of the reset synchronizers.
+- tic_skewcorr with its filters and stages as shells, which holds the delay
+  lines, the windows and the output, with the constraints of a unit.
+- Every shared filter and stage on its own, with the constraints of a unit.
+  ``filt_i``, ``sample_i`` and ``valid_i`` of a stage come straight from
+  flops in the corrector, so they get 104 ps as their maximum input delay
+  instead of 625 ps.
+
+A shell keeps the ports of its module and drives every output bit from a
+flop of its own, so the paths that leave it are timed from a clock edge, as
+from a registered output. The paths into a shell end unconstrained in that
+block. Both halves of such a path come back together in the budget check
+below, which adds the figures of the module's own run.
+
 A summary holds the worst setup path per group, the failing endpoints, the
 worst hold slack, the ten worst endpoints and, for tic_top, the worst path
 of each unit (a path counts for the unit of its end flop). Only flop data
-pins and outputs are timed, because the reset nets have no buffers before
-placement. ``make synth-flat`` instead continues to the flow's own load of
-the netlist, where ``syn/report.tcl`` times the whole design flat and adds
-the cells and area of each unit. The cell and path procedures are shared
-with the unit runs in ``syn/common.tcl``.
+pins and outputs are timed. The recovery and removal checks of the
+asynchronous resets are left to layout, because the reset nets have no
+buffers before placement. The paths that start in tic_rst_sync are also
+reported as a group of their own (``reset_sync`` in the summary, and
+``top_reset.rpt``). ``make synth-flat`` instead continues to the flow's own
+load of the netlist, where ``syn/report.tcl`` times the whole design flat
+and adds the cells and area of each unit. The cell and path procedures are
+shared with the unit runs in ``syn/common.tcl``.
 
-We ran ``make synth`` once, with ``JOBS=3`` on a machine shared with
-simulation runs (load average 20 to 30 on 8 cores). The netlist is of
-tic_top before tic_capture was instantiated in it.
+We ran ``make synth`` on the present design with ``JOBS=2`` on a machine
+shared with simulation and layout runs (load average 13 to 22 on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -62,47 +92,22 @@ tic_top before tic_capture was instantiated in it.
    * - Step
      - Time
      - Peak memory
-   * - Front end and module sharing (748 of 824 modules merged)
-     - 39 s
+   * - Front end and module sharing (750 modules merged)
+     - 68 s
      - 0.63 GB
    * - Synthesis and ABC mapping, one module at a time
-     - 63 min
-     - 1.97 GB
-   * - Block timing with OpenSTA, the largest block (tic_top without the
-       skew corrector)
-     - 157 s
-     - 1.45 GB
-
-We also loaded the whole netlist into OpenROAD, as ``make synth-flat``
-does. The link of the 2.14 million cells took 113 s, and the process was
-stopped by the kernel's out-of-memory handler at 5.8 GB while the timing
-graph was built, because the other jobs held the rest of the memory. There
-is therefore no flat timing run. ``syn/time_blocks.sh`` times the same
-netlist in blocks instead:
-
-- tic_top with tic_skewcorr as a black box. This holds every other unit
-  and every path between them, including the divider requests of
-  tic_skew_est and tic_lms, and the bank and bound paths of tic_coef.
-- tic_skewcorr with its filters and stages as black boxes, which holds the
-  delay lines, the windows and the output, with the constraints of a unit.
-- Every shared filter and stage on its own, with the constraints of a unit.
-  ``filt_i``, ``sample_i`` and ``valid_i`` of a stage come straight from
-  flops in the corrector, so they get 104 ps as their maximum input delay
-  instead of 625 ps.
-
-The paths that cross the boundary of tic_skewcorr or of a filter are timed
-against the 625 ps budget of the side that is not loaded. The paths that
-start at a reset synchronizer are reported as their own group. Their
-output drives every reset pin of its domain as one unbuffered net, so such
-a path carries the delay of a net with tens of thousands of loads, and it
-must be timed again once the reset tree is built.
+     - 74 min
+     - 1.69 GB
+   * - Block timing with OpenSTA, all blocks and the budget check
+     - 9 min
+     - not measured
 
 Results
 -------
 
-The netlist holds 2,139,055 cells with 291,494 um\ :sup:`2` of cell area.
-tic_skewcorr takes 1,749,246 cells (240,188 um\ :sup:`2`), and the other
-units 389,809. The counts are from the flow's ``synth_stat.txt``, whose
+The netlist holds 2,077,906 cells with 292,236 um\ :sup:`2` of cell area.
+tic_skewcorr takes 1,743,819 cells (239,684 um\ :sup:`2`), and the other
+units 334,087. The counts are from the flow's ``synth_stat.txt``, whose
 hierarchy total counts a shared module once for every instance.
 
 .. list-table:: Cells per unit, ``make synth``
@@ -112,47 +117,59 @@ hierarchy total counts a shared module once for every instance.
      - Cells
      - Area (um\ :sup:`2`)
    * - tic_qual
-     - 128,626
-     - 16,412
-   * - tic_gain_est
-     - 83,072
-     - 10,545
+     - 128,202
+     - 16,404
    * - tic_coef (with tic_coef_builder)
-     - 51,783
-     - 7,011
+     - 54,003
+     - 7,254
    * - tic_gocorr
-     - 36,467
-     - 4,838
+     - 36,508
+     - 4,855
    * - tic_div
-     - 20,357
-     - 2,823
+     - 20,288
+     - 2,816
    * - tic_skew_est (with tic_skew_est_seq)
-     - 18,894
-     - 2,736
-   * - tic_lms (with tic_lms_step)
-     - 15,800
-     - 2,152
+     - 18,104
+     - 2,656
    * - tic_reg_file
-     - 15,059
-     - 1,922
+     - 18,103
+     - 2,215
+   * - tic_lms (with tic_lms_step)
+     - 15,443
+     - 2,118
+   * - tic_gain_est
+     - 14,988
+     - 2,012
    * - tic_off_est
-     - 13,493
-     - 1,728
+     - 13,365
+     - 1,716
+   * - tic_capture (three fakeram7_256x256 macros, 8,261 um\ :sup:`2`)
+     - 7,530
+     - 9,167
    * - tic_ingest (with tic_framer, tic_sync2)
-     - 4,024
-     - 784
+     - 4,135
+     - 798
+   * - tic_core_cfg
+     - 1,280
+     - 197
    * - tic_core_ctrl
-     - 1,206
-     - 170
+     - 1,216
+     - 174
+   * - tic_batch_align
+     - 767
+     - 147
    * - two tic_rst_sync
-     - 8
-     - 2
+     - 12
+     - 4
+   * - tic_clock_gate
+     - 1
+     - 0.3
    * - tic_top itself
-     - 1,020
-     - 182
+     - 142
+     - 19
    * - tic_skewcorr, all 16 lanes
-     - 1,749,246
-     - 240,188
+     - 1,743,819
+     - 239,684
 
 .. list-table:: Cells of tic_skewcorr per instance, ``make synth``
    :header-rows: 1
@@ -167,47 +184,47 @@ hierarchy total counts a shared module once for every instance.
      - 907
    * - D2 on s1
      - 16
-     - 10,054
-     - 1,406
+     - 10,472
+     - 1,449
    * - E2 on s1
      - 16
      - 7,030
      - 973
    * - D3 on s2
      - 16
-     - 14,022
-     - 1,934
+     - 14,001
+     - 1,936
    * - E2 on s2 and s3
      - 32
      - 6,948
      - 964
    * - D on s3
      - 16
-     - 23,788
-     - 3,293
+     - 22,917
+     - 3,196
    * - E3 on s3
      - 16
      - 10,650
      - 1,475
    * - step 1 stage
      - 16
-     - 2,547
-     - 326
+     - 2,529
+     - 325
    * - step 2 and 3 stages
      - 32
      - 5,153
      - 646
    * - step 4 stage
      - 16
-     - 7,474
-     - 927
+     - 7,611
+     - 945
    * - delay lines, windows and output
      - 1
-     - 47,246
-     - 8,772
+     - 47,499
+     - 8,817
 
-A lane takes 106,375 cells, of which 86,048 are in its eight filters. The
-D filter on s3 alone is 22 % of the corrector.
+A lane takes 106,020 cells, of which 85,574 are in its eight filters. The
+D filter on s3 alone is 21 % of the corrector.
 
 .. list-table:: tic_top without the skew corrector, worst setup slack in ps by end unit, ``make synth``
    :header-rows: 1
@@ -216,68 +233,64 @@ D filter on s3 alone is 22 % of the corrector.
      - Slack
      - Worst path
    * - tic_qual
-     - 230
-     - ``u_qual/side_3_q[49]`` to ``u_qual/hp_acc_q[403]``
-   * - tic_gocorr
-     - 306
-     - ``u_gocorr/mul_sample_q[70]`` to ``u_gocorr/prod_q[169]``
+     - 195
+     - ``u_qual/square_side_o[50]`` to ``u_qual/bb_snap_q[271]``
    * - tic_gain_est
-     - 357
-     - ``u_gain_est/power_low_q[68]`` to ``u_gain_est/power_low_q[99]``
+     - 401
+     - ``u_qual/square_side_o[64]`` to ``u_gain_est/u_window.open_q``
    * - tic_coef
-     - 389
-     - ``u_core_ctrl/boot_q`` to ``u_coef/store_o[427]``
+     - 510
+     - ``u_regs_rst_sync/iso_o`` to ``u_coef/store_o[341]``
+   * - tic_gocorr
+     - 515
+     - ``u_gocorr/mul_gain_q[44]`` to ``u_gocorr/prod_q[99]``
    * - tic_div
-     - 508
-     - ``u_skew_est/u_seq.div_req_valid_o`` to ``u_div/num_mag_q[46]``
+     - 521
+     - ``u_skew_est/u_seq.div_req_valid_o`` to ``u_div/num_mag_q[47]``
    * - tic_reg_file
-     - 780
-     - ``paddr_i[3]`` to ``u_reg_file/prdata_o[3]``
+     - 763
+     - ``paddr_i[2]`` to ``u_reg_file/prdata_o[16]``
    * - tic_skew_est
-     - 893
-     - ``u_skew_est/acc_q[432]`` to ``u_skew_est/acc_q[479]``
+     - 837
+     - ``u_skew_est/acc_q[288]`` to ``u_skew_est/acc_q[335]``
    * - tic_lms
-     - 1,068
-     - ``u_lms/index_q[1]`` to ``u_lms/num_q[46]``
-   * - tic_off_est
-     - 1,265
-     - ``u_off_est/acc_q[205]`` to ``u_off_est/acc_q[235]``
+     - 886
+     - ``u_lms/index_q[1]`` to ``u_lms/num_q[47]``
    * - tic_ingest
-     - 1,376
-     - ``u_core_ctrl/boot_q`` to ``u_ingest/u_framer.count_q[16]``
+     - 928
+     - ``u_core_ctrl/cal_state_o[1]`` to ``u_ingest/u_framer.linger_q[5]``
    * - tic_core_ctrl
-     - 1,610
-     - ``u_core_ctrl/boot_q`` to ``u_core_ctrl/applied_q[165]``
-   * - tic_top itself
-     - 1,763
-     - ``u_core_ctrl/boot_q`` to ``frame_stop_q``
+     - 1,033
+     - ``u_core_ctrl/cal_state_o[1]`` to ``u_core_ctrl/applied_q[70]``
+   * - tic_capture
+     - 1,106
+     - ``u_core_ctrl/cal_state_o[1]`` to ``u_capture/raw_count_q[1]``
+   * - tic_core_cfg
+     - 1,141
+     - ``u_core_ctrl/cal_state_o[1]`` to ``u_core_cfg/qual_cfg_o[100]``
+   * - tic_off_est
+     - 1,220
+     - ``u_gocorr/beat_o[306]`` to ``u_off_est/u_window.open_q``
+   * - tic_batch_align
+     - 1,259
+     - ``u_core_ctrl/cal_state_o[1]`` to ``u_batch_align/stop_q``
+   * - tic_rst_sync, both
+     - 1,929
+     - ``stage_q[1]`` to ``iso_o``
 
 No path ends with negative slack. The worst output path has 1,233 ps and the
-worst input path 780 ps. Hold slack is at least 42 ps.
+worst input path 763 ps. Hold slack is at least 22.7 ps.
 
-The paths that cross units have room. The divider request from the
-sequencer of tic_skew_est through the request merge and the negation in
-tic_div has 508 ps, and the path from core control into the store of
-tic_coef has 389 ps.
-
-The paths from the two reset synchronizers failed by up to 17,875 ps, at
-2,267 endpoints. The worst started at ``u_core_rst_sync/stage_q[2]``, whose
-output net has 15,761 loads in this block, and ended at the event counters
-of tic_reg_file (``count_q[482]``). Of its 19,894 ps, 17,981 ps were the
-unbuffered net, and the logic after the synchronizer took 1,913 ps. The
-same held for ``u_regs_rst_sync`` into ``store_o`` of tic_coef. In that
-netlist the last synchronizer flop drove both the reset net and the
-isolation gate that the logic reads.
-
-Since that run, the last stage of tic_rst_sync is three flops loaded from
-the same stage. ``rst_q`` drives only the reset pins of its domain,
-``rst_data_q`` gives the reset to the logic that reads it (the enable of
-the estimator clock gate), and ``iso_q`` is the isolation flag. The three
-carry the ``keep`` attribute, because Yosys merges flops that have the same
-input. No data path starts at the root of a reset tree any more. The block
-timing still reports every path that starts in tic_rst_sync as the reset
-group, which now holds the paths from ``rst_data_q`` and ``iso_q``. These
-figures have not been taken again with ``make synth``.
+The last stage of tic_rst_sync is three flops loaded from the same stage.
+``rst_q`` drives only the reset pins of its domain, ``rst_data_q`` gives
+the reset to the logic that reads it (the enable of the estimator clock
+gate), and ``iso_q`` is the isolation flag. No data path starts at the root
+of a reset tree. The reset group holds the paths from ``rst_data_q`` and
+``iso_q``, and none of them fails. The worst, 510 ps, runs from
+``u_regs_rst_sync/iso_o`` through the isolation of core control into the
+store of tic_coef. The earlier netlist, in which the last synchronizer flop
+drove the reset net as well, failed by up to 17,875 ps at 2,267 endpoints
+on these paths.
 
 .. list-table:: Skew corrector blocks, worst setup slack in ps, ``make synth``
    :header-rows: 1
@@ -288,36 +301,36 @@ figures have not been taken again with ``make synth``.
      - Worst path
    * - tic_skewcorr without filters and stages
      - 1,265
-     - 1,708
-     - ``beat_i[319]`` to ``u_x_line`` tap 1
+     - 1,757
+     - ``beat_i[320]`` to ``u_x_line.taps_o[261]``
    * - D1 on x
      - 664
      - 1,106
-     - ``taps_i`` to ``g_tap[8].g_used.pair_q``
+     - ``taps_i`` to ``g_tap[2].g_used.pair_q``
    * - D2 on s1
      - 505
-     - 660
-     - ``taps_i`` to ``g_tap[12].g_used.pair_q``
+     - 859
+     - ``taps_i`` to ``g_tap[3].g_used.pair_q``
    * - E2 on s1
      - 533
      - 990
      - ``taps_i`` to ``g_tap[5].g_used.pair_q``
    * - D3 on s2
-     - 502
-     - 752
-     - ``taps_i`` to ``g_tap[4].g_used.pair_q``
+     - 505
+     - 803
+     - ``taps_i`` to ``g_tap[13].g_used.pair_q``
    * - E2 on s2 and s3
      - 527
      - 989
      - ``taps_i`` to ``g_tap[5].g_used.pair_q``
    * - D on s3
-     - 505
-     - 666
-     - ``taps_i`` to ``g_tap[25].g_used.pair_q``
+     - 458
+     - 458
+     - ``u_tree`` level 1 to level 2
    * - E3 on s3
      - 505
      - 750
-     - ``taps_i`` to ``g_tap[6].g_used.pair_q``
+     - ``taps_i`` to ``g_tap[12].g_used.pair_q``
    * - step 1 stage
      - 762
      - 764
@@ -327,18 +340,238 @@ figures have not been taken again with ``make synth``.
      - 749
      - ``filt_i`` to ``prod_q``
    * - step 4 stage
-     - 596
-     - 616
-     - ``filt_i`` to ``prod_q``
+     - 621
+     - 621
+     - ``coef_q`` to ``prod_q``
 
-No path of the skew corrector fails. Hold slack is at least 42 ps in every
-block. The worst path of every filter is the pair sum from ``taps_i`` into
-``pair_q``, which starts after the 625 ps input budget. In the corrector
-the taps come from delay line flops through the window's mode select, whose
-select flop drives every sample of the window, so the real margin of these
-paths is known only after placement. Inside the filters the adder tree
-levels leave at least 660 ps.
+No path of the skew corrector fails. Hold slack is at least 25.7 ps in every
+block. The worst input path of every filter is the pair sum from ``taps_i``
+into ``pair_q``, which starts after the 625 ps input budget. The budget
+check below replaces that budget by the real path from the window. Inside
+the filters the adder tree levels leave at least 458 ps.
 
+Budgets between blocks
+----------------------
+
+Every unit, and every filter and stage of the skew corrector, is laid out
+with 625 ps on the far side of each port. A connection between two blocks
+therefore allows 1,458 ps on each side, and two layouts that pass can still
+miss 480 MHz together. ``make synth`` checks every connection between
+blocks with figures taken from the block timing:
+
+- The output figure of a port is the worst arrival at its driver, from the
+  clock edge that launches it.
+- The input figure of a port is the period less the worst required time at
+  its loads inside the receiving block. This is the path to the capturing
+  flop with its setup time and the 25 ps clock uncertainty.
+- A connection fits when the two figures and a wire allowance of 300 ps add
+  up to no more than the period (2083 ps). The allowance stands for the
+  route and its repeaters between two blocks, which synthesis does not see.
+
+``syn/port_figures.tcl`` writes the figures of every bit at the end of each
+block run, into a ``.ports`` file beside the summary. The connections are
+read from the netlist as OpenSTA links it: every pin of a unit or shell in
+the top block and every pin of a filter or stage in the corrector block.
+A shell takes the figures of its module's own run. An input of the
+corrector that reaches a filter or stage without a flop gets the path to
+it added to the input figure of that filter or stage, and an output that a
+stage drives gets the stage's output figure in place of the shell flop.
+``syn/budget_check.py`` adds the figures up and writes
+``build/top/timing/budget.txt``, one line per connection, with the 16 lanes
+merged. ``make synth`` fails when a connection does not fit or one of its
+sides has no figure.
+
+Some bits are counted but not checked: bits from a reset synchronizer into
+reset pins (the release is timed in layout), constants, ports of tic_top
+(they have the budget of the top), inputs that drive nothing, and the paths
+inside the corrector that start at its own inputs, which are checked as
+part of the connection in tic_top. When the output figure of a connection
+starts in a block other than its driver, the path runs through the driver
+without a flop, and the report names the block where it starts.
+
+Results
+~~~~~~~
+
+``make synth`` checked 192 connections, and none fails. The tightest are
+below, in ps, with the limit at 1,783 ps (2083 ps less the 300 ps wire
+allowance).
+
+.. list-table:: Tightest connections between blocks, ``make synth``
+   :header-rows: 1
+
+   * - Driver
+     - Receiver
+     - Output
+     - Input
+     - Sum
+   * - ``u_qual/square_side_o``
+     - ``u_gain_est/side_i``
+     - 843
+     - 869
+     - 1,682
+   * - ``u_core_ctrl/applied_o``
+     - ``u_coef/applied_i``
+     - 350
+     - 1,258
+     - 1,577
+   * - ``u_regs_rst_sync/iso_o``
+     - ``u_core_ctrl/regs_iso_i``
+     - 112
+     - 1,461
+     - 1,573
+   * - tic_skew_est through the request merge of tic_top
+     - ``u_div/req_num_i``
+     - 394
+     - 1,194
+     - 1,562
+   * - ``u_reg_file/ovr_o``
+     - ``u_coef/ovr_i``
+     - 418
+     - 1,137
+     - 1,491
+   * - E3 filter on s3 (``filt_o``)
+     - step 4 stage (``filt_i``)
+     - 103
+     - 1,357
+     - 1,460
+   * - window of s3 in tic_skewcorr
+     - E3 filter on s3 (``taps_i``)
+     - 276
+     - 953
+     - 1,229
+   * - ``u_core_ctrl/cal_state_o``
+     - ``u_qual/cal_state_i``
+     - 165
+     - 1,156
+     - 1,321
+
+``square_side_o`` starts at a flop of tic_qual and reaches the port after
+843 ps, which leaves 101 ps to the limit. The next state of core control
+now leaves tic_core_ctrl from a flop (165 ps), and the window mode select
+reaches the filters through the mux after its select flop (310 ps at most),
+so both fit. Seventeen connections still run through a unit without a
+flop:
+
+- the divider request of tic_skew_est through tic_lms, five ports, 1,562 ps
+  at most,
+- the hold, abort and cause outputs of tic_qual, which start in core
+  control, nine connections, 1,320 ps at most,
+- the batch settings of tic_core_cfg and ``coef_ok_o`` of core control,
+  which start at the isolation flag of the register file's reset
+  synchronizer, and the status of core control, which starts in tic_coef.
+
+A unit layout with 625 ps on the far side of each port does not bound
+these, so their ports need budgets of their own before the layouts are
+joined. Of the 89,934 bits seen, 587 come from ports of tic_top, 167 are
+constants, 15 go to reset pins, 5,786 drive nothing and 2,304 start at
+inputs of the corrector, and none of these is checked.
+
+Gate-level simulation
+---------------------
+
+Both gate-level runs take the netlist of the last ``make synth`` with the
+ASAP7 RVT cell models of the platform (the five ``*_RVT_TT_*.v`` files and
+``empty.v`` in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and a model of
+fakeram7_256x256 in ``dv/gate/fakeram7_256x256.v``. The RAM model writes
+whole words and returns the old word during a write, as tic_ram_sp does,
+and gives X while ``ce_in`` is low or when the address or write enable is
+unknown. The cell models have no delays in these runs, so they check the
+function of the netlist, not its timing. Neither target runs in CI, and each
+is held to 10 GB of address space.
+
+Neither simulator holds the whole netlist in 10 GB. On the netlist before
+the last RTL changes (2.14 million cells), Icarus reached 9.45 GB in
+elaboration after one minute and was still growing when we stopped it, and
+Verilator stopped with an allocation failure at the 10 GB limit after 79 s. ``dv/gate/netlist.sh`` therefore replaces the seven shared filter
+modules, which hold 66 % of the cells in their 128 instances and have no
+reset and no control, by word-level netlists of the same RTL that Yosys
+writes from lane 0 of tic_skewcorr (``dv/gate/filters.tcl``). Everything
+else, the stages, delay lines and windows of the corrector included, stays
+at cell level, about 0.71 million cells.
+
+``make gatesim`` builds ``dv/gate/tic_gate_tb.sv`` with Verilator and runs
+one top-level test (``GATE_TEST``, ``bypass`` with seed 41 by default)
+against the reference model of the RTL run. The RTL testbench reads the
+swap, bank select, epoch, store and banks of u_coef and the guard, hold,
+abort and last-beat events of u_ingest by hierarchical names, and binds
+cover modules into tic_reg_file, tic_core_ctrl and tic_capture. The gate
+testbench is the same top with the ports of tic_top only and no binds, and
+it clears the scoreboard's ``design_probes``. Each swap is then checked on
+the output stream alone (the epoch in TUSER and every beat against the
+model), without the comparison with the store of u_coef. The calibration
+model follows the guard starts of the framer, so only tests under host
+control run at gate level. Built against the RTL of tic_top, the same
+testbench passes ``bypass`` with 2,304 beats and 6 swaps checked.
+
+``make gatesim-x`` builds ``dv/gate/tic_gate_x_tb.v`` with Icarus, which
+starts every net and flop at X. The converter sends a known ramp from the
+start and APB is idle between reads. The testbench applies four resets,
+each four clocks long, the shortest pulse that "Resets" in
+``doc/interface.rst`` allows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Pins low
+     - Reads, the first with its setup phase in the first clock after the release
+   * - Power-up
+     - ``rst_ni`` and ``presetn_i``
+     - ``CTRL``, then ``STATUS``
+   * - Core reset
+     - ``rst_ni``
+     - ``LIVE_GAIN[0]``, then ``STATUS``
+   * - Register file reset
+     - ``presetn_i``
+     - ``CTRL``, then ``STATUS``
+   * - Both again
+     - ``rst_ni`` and ``presetn_i``
+     - ``LIVE_GAIN[0]``, then ``STATUS``
+
+From the release of the pins until the next reset starts, 120 clocks after
+the reads and so past the 53 clocks of latency, ``m_axis_tvalid_o``,
+``m_axis_tuser_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are sampled
+50 ps before every rising edge, and ``prdata_o`` in the clock in which a
+read completes. The target fails on any unknown bit, on a read that is not
+answered within 16 clocks, or when fewer than eight reads complete.
+
+Results
+~~~~~~~
+
+.. list-table:: Gate-level runs on the netlist of ``make synth``
+   :header-rows: 1
+
+   * - Target
+     - Outcome
+     - Build
+     - Run
+     - Peak memory
+   * - ``make gatesim-x``
+     - PASS, 524 clocks, 8 reads, no unknown bit on a control output
+     - 310 s
+     - 554 s
+     - 8.5 GB
+   * - ``make gatesim``
+     - not finished, the Verilator build was still elaborating after 40
+       minutes
+     - \-
+     - \-
+     - 5.3 GB
+
+In ``make gatesim-x`` every read was answered, and ``CTRL`` read its reset
+value of 1 after each register file reset. The read of ``LIVE_GAIN[0]`` in
+the first clock after the release of ``rst_ni`` alone got PSLVERR, and
+``STATUS`` two clocks later still showed ``CORE_RESET``, as the core leaves
+reset three clocks after the pin. After the release of both pins the same
+read waited for the register file and returned the neutral gain without
+PSLVERR. The target checks only that these values are known, not the
+values themselves.
+
+``make gatesim`` has no result on the present netlist. The first build with
+the filters at word level, on the earlier netlist, was stopped by the
+kernel's out-of-memory handler at 5.9 GB while other jobs held the machine.
+The second, on the present netlist, was still in Verilator's elaboration
+after 40 minutes at 5.3 GB when these notes were written.
 
 Layout
 ------

@@ -111,8 +111,8 @@ module tic_gate_x_tb;
   end
 
   // APB READ
-  // Called at a falling edge, so the setup phase is the next clock. The read ends when pready
-  // is seen high in the access phase, or fails after READY_LIMIT clocks.
+  // Called at a falling edge, so the setup phase is the next clock. pready is sampled where
+  // the checks sample, and the transfer ends at the edge after the one at which it is high.
   task apb_read(input [11:0] address);
     integer waited;
     begin
@@ -123,10 +123,10 @@ module tic_gate_x_tb;
       @(negedge clk);
       penable <= 1'b1;
       waited = 0;
-      @(negedge clk);
+      #(HALF_PERIOD - 50);
       while (pready !== 1'b1 && waited < READY_LIMIT) begin
         waited = waited + 1;
-        @(negedge clk);
+        #(2 * HALF_PERIOD);
       end
       if (pready !== 1'b1) begin
         errors = errors + 1;
@@ -136,6 +136,7 @@ module tic_gate_x_tb;
         $display("%0s, clock %0d: read 0x%03h = %h, pslverr %b", phase, cycle, address, prdata,
                  pslverr);
       end
+      @(negedge clk);
       psel <= 1'b0;
       penable <= 1'b0;
     end

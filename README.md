@@ -94,7 +94,9 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make converge` | the convergence sweep from reset, every tone and skew pattern in both modes (not run in CI, about 40 s a run) |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, bounded ones with their depth |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
-| `make synth` | the OpenROAD flow's synthesis step on tic_top, then slow-corner timing of the netlist block by block with OpenSTA (not run in CI, about an hour) |
+| `make synth` | the OpenROAD flow's synthesis step on tic_top, then slow-corner timing of the netlist block by block with OpenSTA and the budget check of every connection between blocks (not run in CI, about 85 minutes) |
+| `make gatesim` | one top-level test (`bypass` by default) on the netlist of `make synth` with Verilator and the ASAP7 cell models, through the ports of tic_top only (not run in CI) |
+| `make gatesim-x` | the netlist of `make synth` from X in Icarus through power-up, core and register file resets, checking every control output (not run in CI, about 15 minutes) |
 | `make pnr` | the OpenROAD flow from synthesis to routing on every unit of `PNR_UNITS`, one at a time, with timing at WC and BC (not run in CI, `make pnr-unit-<unit>` for one unit) |
 
 ## Measured results
@@ -116,8 +118,11 @@ uninitialized variables start from random values drawn from the test's seed.
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
 | Update path, last accumulated beat to the swap, worst case stated and asserted | 177 clocks (158 seen in 16-way, 126 in 8-way) | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
-| Cells of tic_top after synthesis, before tic_capture was instantiated | 2,139,055 (1,749,246 in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
-| Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
+| Cells and cell area of tic_top after synthesis | 2,077,906 cells, 292,236 um2 (1,743,819 cells in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
+| Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included | +195 ps (tic_qual), +458 ps in the skew corrector (D filter on s3), +510 ps from a reset synchronizer | not negative | `make synth` |
+| Connections between blocks, output and input figure of each side plus 300 ps of wire, worst | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 192 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
+| Gate-level `bypass` test, netlist with the skew filters at word level | not finished: Verilator was still elaborating the netlist after 40 minutes | passes | `make gatesim` |
+| Control outputs from X through four resets, netlist with the skew filters at word level | PASS, no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,506 of 2,506 lines, 802 of 802 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +316 and +71.5 ps at WC, +599 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
@@ -133,14 +138,21 @@ uninitialized variables start from random values drawn from the test's seed.
   not change (-53.3 dBc in the float model with either window), so the limit
   is the cascade's.
 - tic_top is synthesized whole but timed in blocks (`make synth`, see
-  `doc/timing.rst`), because a flat timing run of its 2.14 million cells ran
-  out of memory on a shared machine. Paths that cross into tic_skewcorr or
-  its filters are timed against the unit input budget. Data paths from the
-  reset synchronizers fail before the reset tree is built. The cell count
-  was taken before tic_capture was instantiated. At this size the layout is
+  `doc/timing.rst`), because a flat timing run of its 2.08 million cells ran
+  out of memory on a shared machine. The skew corrector and its filters and
+  stages are shells in the blocks above them, and the budget check joins
+  the figures of both sides of every connection. At this size the layout is
   unit by unit from one config and SDC. Of the units listed for layout only
   tic_core_ctrl and tic_ingest have been laid out, and `make pnr` has not
   been run as a whole.
+- Neither Icarus nor Verilator loads the whole netlist within 10 GB, so
+  `make gatesim` and `make gatesim-x` run it with the 128 skew filters
+  (66 % of the cells, no reset or control) replaced by word-level netlists
+  of their RTL. The filters themselves are not simulated at cell level.
+- `make gatesim` has no result on the present netlist. Its Verilator build
+  was still elaborating after 40 minutes at 5.3 GB, and an earlier build was
+  stopped by the kernel's out-of-memory handler at 5.9 GB while other jobs
+  held the machine. The gate-level testbench passes `bypass` on the RTL.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` pinned to 2 cores took 3534 s, within 66 s of the 60-minute
