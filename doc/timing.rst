@@ -67,9 +67,13 @@ the port figures of each block to ``build/top/timing``:
 
 A shell keeps the ports of its module and drives every output bit from a
 flop of its own, so the paths that leave it are timed from a clock edge, as
-from a registered output. The paths into a shell end unconstrained in that
-block. Both halves of such a path come back together in the budget check
-below, which adds the figures of the module's own run.
+from a registered output. The filters, the stages and the corrector drive
+their outputs from flops (output figures of 81 to 125 ps in their own
+runs), so the shell flop stands close to the real driver. The paths into a
+shell end unconstrained in that block and are left to the budget check
+below, which adds the input figures of the module's own run: the units of
+tic_top into the corrector, and the windows and coefficient select of the
+corrector into its filters and stages.
 
 A summary holds the worst setup path per group, the failing endpoints, the
 worst hold slack, the ten worst endpoints and, for tic_top, the worst path

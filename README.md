@@ -138,13 +138,19 @@ uninitialized variables start from random values drawn from the test's seed.
   not change (-53.3 dBc in the float model with either window), so the limit
   is the cascade's.
 - tic_top is synthesized whole but timed in blocks (`make synth`, see
-  `doc/timing.rst`), because a flat timing run of its 2.08 million cells ran
+  `doc/timing.rst`), because a flat timing run of its 2.1 million cells ran
   out of memory on a shared machine. The skew corrector and its filters and
   stages are shells in the blocks above them, and the budget check joins
   the figures of both sides of every connection. At this size the layout is
   unit by unit from one config and SDC. Of the units listed for layout only
   tic_core_ctrl and tic_ingest have been laid out, and `make pnr` has not
   been run as a whole.
+- Seventeen connections between units run through a unit without a flop
+  (the divider request through tic_lms, and the hold, abort and cause of
+  tic_qual, see "Budgets between blocks" in `doc/timing.rst`). They fit one
+  period after synthesis, but the 625 ps that the unit SDC gives the far
+  side of every port does not bound them in a layout by units, and no
+  budgets of their own are set yet.
 - Neither Icarus nor Verilator loads the whole netlist within 10 GB, so
   `make gatesim` and `make gatesim-x` run it with the 128 skew filters
   (66 % of the cells, no reset or control) replaced by word-level netlists
