@@ -1,5 +1,6 @@
 # Slow-corner timing of one block of the synthesized tic_top netlist, run by OpenSTA.
 source [file join [file dirname [info script]] common.tcl]
+source [file join [file dirname [info script]] port_figures.tcl]
 
 set netlist $::env(NETLIST)
 set top $::env(TIMING_TOP)
@@ -8,8 +9,35 @@ set summary_file $::env(SUMMARY)
 set report_file $::env(REPORT)
 
 # NETLIST
-# A block that is too large to load whole is timed with the modules in BLACK_BOXES removed, so
-# that they link as black boxes. Paths that enter or leave a black box are not timed here.
+# A block that is too large to load whole is timed with the modules in BLACK_BOXES replaced by
+# shells, which keep the ports and drive every output bit from a flop of their own. Paths into
+# a shell are not timed here, and paths out of it start at a clock edge, as from a registered
+# output. The port figures of the module's own run stand in for both in the budget check.
+proc shell_module {header body} {
+  set lines [list $header]
+  set bit 0
+  lappend lines "  wire shell_low;" "  TIELOx1_ASAP7_75t_R shell_tie (.L(shell_low));"
+  foreach {match direction range high low name} [regexp -all -inline \
+    {\n  (input|output) (\[(\d+):(\d+)\] )?([^ ;]+);} $body] {
+    lappend lines "  $direction $range$name;"
+    if {$direction ne "output"} {
+      continue
+    }
+    set indices [expr {$range eq "" ? [list ""] : {}}]
+    if {$range ne ""} {
+      for {set index $low} {$index <= $high} {incr index} {
+        lappend indices "\[$index\]"
+      }
+    }
+    foreach index $indices {
+      lappend lines "  DFFHQNx1_ASAP7_75t_R shell_q_$bit (.CLK(clk_i), .D(shell_low), .QN($name$index));"
+      incr bit
+    }
+  }
+  lappend lines "endmodule"
+  return [join $lines "\n"]
+}
+
 if {[llength $black_boxes] > 0} {
   set in [open $netlist r]
   set text [read $in]
@@ -19,8 +47,11 @@ if {[llength $black_boxes] > 0} {
     if {$start < 0} {
       error "module $module is not in $netlist"
     }
-    set end [string first "endmodule" $text $start]
-    set text [string replace $text $start [expr {$end + [string length "endmodule"] - 1}] ""]
+    set header_end [string first "\n" $text $start]
+    set end [expr {[string first "endmodule" $text $start] + [string length "endmodule"] - 1}]
+    set shell [shell_module [string range $text $start [expr {$header_end - 1}]] \
+      [string range $text $header_end $end]]
+    set text [string replace $text $start $end $shell]
   }
   set netlist [file rootname $summary_file].v
   set out [open $netlist w]
@@ -44,14 +75,24 @@ read_sdc $::env(SDC_FILE)
 # Flop data pins and outputs only, because the resets are single unbuffered nets before
 # placement and their recovery checks mean nothing yet.
 set sta_recovery_removal_checks_enabled 0
-set data_pins [all_registers -data_pins]
-set clock_pins [all_registers -clock_pins]
+proc without_shells {pins} {
+  set kept {}
+  foreach pin $pins {
+    if {![string match *shell_q_* [get_full_name $pin]]} {
+      lappend kept $pin
+    }
+  }
+  return $kept
+}
+
+set data_pins [without_shells [all_registers -data_pins]]
+set clock_pins [without_shells [all_registers -clock_pins]]
 set endpoints [concat $data_pins [all_outputs]]
 
-# The outputs of the reset synchronizers drive every reset pin of their domain as one
-# unbuffered net, so a data path from them carries the delay of that net. Their flops are
-# taken out of the timing graph for every figure but their own group, which must be timed
-# again once the reset tree is built.
+# RESET SYNCHRONIZERS
+# The paths that start in tic_rst_sync are also reported as a group of their own. Its rst_q
+# flop drives only reset pins, which are not timed here, and its other flops feed logic like
+# any other flop.
 set reset_flops {}
 foreach pin $clock_pins {
   if {[string match *rst_sync* [pin_unit $pin {}]]} {
@@ -59,19 +100,18 @@ foreach pin $clock_pins {
   }
 }
 
-proc failing_count {pins} {
-  return [llength [find_timing_paths -path_delay max -to $pins -slack_max 0 \
+proc failing_count {pins args} {
+  return [llength [find_timing_paths -path_delay max {*}$args -to $pins -slack_max 0 \
     -group_path_count 1000000 -endpoint_path_count 1]]
 }
 
 set reset_group {}
 if {[llength $reset_flops] > 0} {
   set reset_group [list [worst_path -from $reset_flops -to $endpoints] \
-    [failing_count $endpoints]]
+    [failing_count $endpoints -from $reset_flops]]
   report_checks -path_delay max -from $reset_flops -to $endpoints -group_path_count 2 \
     -endpoint_path_count 1 -format full_clock_expanded -fields {slew cap input fanout} \
     -digits 1 > [file rootname $report_file]_reset.rpt
-  set_disable_timing $reset_flops
 }
 
 set groups [list \
@@ -118,7 +158,7 @@ puts $out [format "failing_endpoints %d" [failing_count $endpoints]]
 if {[llength $reset_group] > 0} {
   lassign $reset_group line count
   puts $out [format "reset_sync %s" $line]
-  puts $out [format "failing_endpoints_with_reset_sync %d" $count]
+  puts $out [format "failing_endpoints_from_reset_sync %d" $count]
 }
 puts $out [format "hold %s" $hold]
 puts $out "units: failing worst"
@@ -131,3 +171,6 @@ foreach line $worst {
   puts $out "  $line"
 }
 close $out
+
+# PORT FIGURES
+write_port_figures [file rootname $summary_file].ports $top $black_boxes $clock_pins $reset_flops
