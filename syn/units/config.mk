@@ -6,23 +6,47 @@ TIC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
 
 # UNITS
 # A unit is a module synthesized as its own top, read from the file list of tic_top so that
-# every unit sees the same sources. tic_capture is not in tic_top yet, so its files are added.
-# The skew corrector is too large for one run of its own, so its 61-tap D filter on s3 and its
-# step 4 multiply-and-sum are taken as tops with the parameters tic_skewcorr gives them.
-top_files   := $(filter-out +incdir+%,$(shell cat $(TIC_ROOT)/rtl/tic_top.f))
-extra_files := $(filter-out $(top_files),rtl/tic_capture_pkg.sv rtl/tic_capture.sv)
+# every unit sees the same sources. tic_top delays the corrected beat into tic_capture by the
+# gocorr and skewcorr latencies only (5 + 45 clocks), not the default of the whole core.
+top_files := $(filter-out +incdir+%,$(shell cat $(TIC_ROOT)/rtl/tic_top.f))
 
-top_skew_filter_d    := tic_skew_filter
-params_skew_filter_d := KIND tic_skew_pkg::FILTER_D IN_W 19 IN_FRAC 2 LEVELS 4
+params_tic_capture       := CORR_DELAY 50
+params_tic_qual_flags    := DELAY 3
 
-# filt_i, sample_i and valid_i come straight from flops in tic_skewcorr
-top_skew_stage_4     := tic_skew_stage
-params_skew_stage_4  := PRODUCTS 3 OUT_W 16 OUT_SHIFT 19
-flops_skew_stage_4   := filt_i sample_i valid_i
+# SKEW CORRECTOR
+# The corrector is too large for one run of its own. Each of its shared filters and stages is a
+# unit with the parameters tic_skewcorr gives it (SIG_W 19, SIG_FRAC 2, PROD_FRAC 19, tree levels
+# 3, 3, 4 and 4 in steps 1 to 4). The E2 filters of steps 3 and 4 and the stages of steps 2 and
+# 3 have equal parameters and are one unit each.
+top_skew_filter_d1       := tic_skew_filter
+params_skew_filter_d1    := KIND tic_skew_pkg::FILTER_D1 IN_W 16 IN_FRAC 0 LEVELS 3
+top_skew_filter_d2       := tic_skew_filter
+params_skew_filter_d2    := KIND tic_skew_pkg::FILTER_D2 IN_W 19 IN_FRAC 2 LEVELS 3
+top_skew_filter_e2_s1    := tic_skew_filter
+params_skew_filter_e2_s1 := KIND tic_skew_pkg::FILTER_E2 IN_W 19 IN_FRAC 2 LEVELS 3
+top_skew_filter_d3       := tic_skew_filter
+params_skew_filter_d3    := KIND tic_skew_pkg::FILTER_D3 IN_W 19 IN_FRAC 2 LEVELS 4
+top_skew_filter_e2       := tic_skew_filter
+params_skew_filter_e2    := KIND tic_skew_pkg::FILTER_E2 IN_W 19 IN_FRAC 2 LEVELS 4
+top_skew_filter_d        := tic_skew_filter
+params_skew_filter_d     := KIND tic_skew_pkg::FILTER_D IN_W 19 IN_FRAC 2 LEVELS 4
+top_skew_filter_e3       := tic_skew_filter
+params_skew_filter_e3    := KIND tic_skew_pkg::FILTER_E3 IN_W 19 IN_FRAC 2 LEVELS 4
+
+# filt_i, sample_i and valid_i of a stage come straight from flops in tic_skewcorr
+top_skew_stage_1         := tic_skew_stage
+params_skew_stage_1      := PRODUCTS 1 OUT_W 19 OUT_SHIFT 17
+flops_skew_stage_1       := filt_i sample_i valid_i
+top_skew_stage_2         := tic_skew_stage
+params_skew_stage_2      := PRODUCTS 2 OUT_W 19 OUT_SHIFT 17
+flops_skew_stage_2       := filt_i sample_i valid_i
+top_skew_stage_4         := tic_skew_stage
+params_skew_stage_4      := PRODUCTS 3 OUT_W 16 OUT_SHIFT 19
+flops_skew_stage_4       := filt_i sample_i valid_i
 
 export DESIGN_NAME        = $(or $(top_$(UNIT)),$(UNIT))
 export DESIGN_NICKNAME    = $(UNIT)
-export VERILOG_FILES      = $(addprefix $(TIC_ROOT)/,$(top_files) $(extra_files))
+export VERILOG_FILES      = $(addprefix $(TIC_ROOT)/,$(top_files))
 export VERILOG_INCLUDE_DIRS = $(TIC_ROOT)/rtl
 export VERILOG_TOP_PARAMS = $(params_$(UNIT))
 export SDC_FILE           = $(TIC_ROOT)/syn/units/constraint.sdc
