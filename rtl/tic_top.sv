@@ -38,8 +38,12 @@ module tic_top
 
   // RESETS
   logic core_rst_n;
+  logic core_rst_data_n;  // core_rst_n for logic
   logic core_iso;
   logic regs_rst_n;
+  /* verilator lint_off UNUSEDSIGNAL */  // no logic reads the register file reset
+  logic regs_rst_data_n;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic regs_iso;
 
   // CORRECTION PATH
@@ -84,6 +88,7 @@ module tic_top
   logic enter_hold;
   logic reject;
   logic rollback_done;
+  cal_state_e cal_state;
 
   // CALIBRATION LOOP
   localparam int POWER_W = 49;
@@ -93,8 +98,6 @@ module tic_top
   localparam int KIND_W = 2;
   localparam int DIV_TAG_W = LANE_IDX_W + KIND_W;
   localparam int SKEW_SUM_W = 48;
-  localparam int SKEW_COUNT_W = DEPTH_LOG2_MAX + LANE_IDX_W + 1;
-  localparam int SLIP_COUNT_W = DEPTH_LOG2_MAX + 1;
   localparam logic [KIND_W-1:0] SKEW_KIND = 2'd1;
   localparam logic [KIND_W-1:0] GAIN_KIND = 2'd2;
 
@@ -110,6 +113,8 @@ module tic_top
   logic est_en;
   logic est_clk;
 
+  beat_side_t square_side;
+  logic [NUM_LANES-1:0][2*SAMPLE_W-1:0] diff_sq;
   logic gain_sums_valid;
   logic [NUM_CHANNELS-1:0][POWER_W-1:0] highpass_sum;
   logic offset_sums_valid;
@@ -123,6 +128,7 @@ module tic_top
   logic skew_slip;
   logic skew_result_valid;
   logic skew_result_ok;
+  logic [NUM_CHANNELS-1:0][SKEW_SUM_W-1:0] skew_result_sum;
   logic skew_req_valid;
   logic signed [DIV_W-1:0] skew_req_num;
   logic [DIV_W-1:0] skew_req_den;
@@ -153,20 +159,6 @@ module tic_top
   logic update_converged;
   logic [2:0] update_rejected;
 
-  // statistics and results that only qualification or capture will read
-  /* verilator lint_off UNUSEDSIGNAL */
-  lane_mask_t impulse;
-  logic [NUM_CHANNELS-1:0][POWER_W-1:0] broadband_sum;
-  logic [NUM_CHANNELS-1:0][SKEW_SUM_W-1:0] skew_result_sum;
-  logic [SKEW_SUM_W-1:0] skew_result_total;
-  logic [SKEW_COUNT_W-1:0] skew_result_accepted;
-  logic [SKEW_COUNT_W-1:0] skew_result_skipped;
-  logic [SLIP_COUNT_W-1:0] skew_result_slips;
-  phase_t skew_ref_interval;
-  logic lms_busy;
-  cal_state_e cal_state;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // QUALIFICATION
   tic_qual_pkg::qual_cfg_t qual_cfg_req;
   tic_qual_pkg::qual_cfg_t qual_cfg;
@@ -179,17 +171,19 @@ module tic_top
 
   // RESET SYNCHRONIZERS
   tic_rst_sync u_core_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(core_rst_n),
-      .iso_o (core_iso)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_no     (core_rst_n),
+      .rst_data_no(core_rst_data_n),
+      .iso_o      (core_iso)
   );
 
   tic_rst_sync u_regs_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(presetn_i),
-      .rst_no(regs_rst_n),
-      .iso_o (regs_iso)
+      .clk_i      (clk_i),
+      .rst_ni     (presetn_i),
+      .rst_no     (regs_rst_n),
+      .rst_data_no(regs_rst_data_n),
+      .iso_o      (regs_iso)
   );
 
   // INGEST
@@ -222,7 +216,7 @@ module tic_top
   // a clock edge when the reset pin has no edge of its own (power-up in simulation).
   tic_clock_gate u_est_gate (
       .clk_i      (clk_i),
-      .en_i       (est_en || ref_clear || update_clear || !core_rst_n),
+      .en_i       (est_en || ref_clear || update_clear || !core_rst_data_n),
       .test_mode_i(test_mode_i),
       .clk_o      (est_clk)
   );
@@ -291,6 +285,8 @@ module tic_top
       .hold_o         (qual_hold),
       .cause_o        (qual_cause),
       .impulse_count_o(qual_impulse_count),
+      .square_side_o  (square_side),
+      .diff_sq_o      (diff_sq),
       .reject_valid_o (qual_reject_valid),
       .reject_o       (qual_reject)
   );
@@ -319,14 +315,12 @@ module tic_top
 
   // ESTIMATORS
   tic_gain_est u_gain_est (
-      .clk_i           (est_clk),
-      .rst_ni          (core_rst_n),
-      .beat_i          (gocorr_beat),
-      .impulse_thresh_i(qual_cfg.impulse_thresh),
-      .impulse_o       (impulse),
-      .sums_valid_o    (gain_sums_valid),
-      .highpass_sum_o  (highpass_sum),
-      .broadband_sum_o (broadband_sum)
+      .clk_i         (est_clk),
+      .rst_ni        (core_rst_n),
+      .side_i        (square_side),
+      .diff_sq_i     (diff_sq),
+      .sums_valid_o  (gain_sums_valid),
+      .highpass_sum_o(highpass_sum)
   );
 
   tic_off_est u_off_est (
@@ -340,28 +334,23 @@ module tic_top
   tic_skew_est #(
       .DIV_KIND(SKEW_KIND)
   ) u_skew_est (
-      .clk_i            (est_clk),
-      .rst_ni           (core_rst_n),
-      .phase_i          (skew_phase),
-      .accum_i          (skew_accum),
-      .batch_last_i     (skew_batch_last),
-      .abort_i          (skew_abort),
-      .nominal_min_i    (skew_nominal.min),
-      .nominal_max_i    (skew_nominal.max),
-      .ref_clear_i      (ref_clear),
-      .slip_o           (skew_slip),
-      .result_valid_o   (skew_result_valid),
-      .result_ok_o      (skew_result_ok),
-      .result_sum_o     (skew_result_sum),
-      .result_total_o   (skew_result_total),
-      .result_accepted_o(skew_result_accepted),
-      .result_skipped_o (skew_result_skipped),
-      .result_slips_o   (skew_result_slips),
-      .ref_interval_o   (skew_ref_interval),
-      .div_req_valid_o  (skew_req_valid),
-      .div_num_o        (skew_req_num),
-      .div_den_o        (skew_req_den),
-      .div_tag_o        (skew_req_tag)
+      .clk_i          (est_clk),
+      .rst_ni         (core_rst_n),
+      .phase_i        (skew_phase),
+      .accum_i        (skew_accum),
+      .batch_last_i   (skew_batch_last),
+      .abort_i        (skew_abort),
+      .nominal_min_i  (skew_nominal.min),
+      .nominal_max_i  (skew_nominal.max),
+      .ref_clear_i    (ref_clear),
+      .slip_o         (skew_slip),
+      .result_valid_o (skew_result_valid),
+      .result_ok_o    (skew_result_ok),
+      .result_sum_o   (skew_result_sum),
+      .div_req_valid_o(skew_req_valid),
+      .div_num_o      (skew_req_num),
+      .div_den_o      (skew_req_den),
+      .div_tag_o      (skew_req_tag)
   );
 
   // SHARED DIVIDER
@@ -423,7 +412,6 @@ module tic_top
       .div_chan_i     (div_res_chan),
       .div_kind_i     (div_res_kind),
       .store_i        (store),
-      .busy_o         (lms_busy),
       .cand_valid_o   (cand_valid),
       .cand_chan_o    (cand_chan),
       .cand_o         (cand),
