@@ -147,9 +147,10 @@ synth-unit-%:
 # config and SDC of the unit runs, then times it at both corners and writes
 # build/pnr/<unit>/summary.txt. One layout at a time, two threads, 8 GB of address space.
 # Units past 40,000 cells are taken by their parts, and the parts of tic_skewcorr are its
-# shared filters and stages (syn/units/config.mk).
+# shared filters, stages and windows (syn/units/config.mk).
 PNR_SKEWCORR := skew_filter_d1 skew_filter_d2 skew_filter_e2_s1 skew_filter_d3 skew_filter_e2 \
-  skew_filter_d skew_filter_e3 skew_stage_1 skew_stage_2 skew_stage_4
+  skew_filter_d skew_filter_e3 skew_stage_1 skew_stage_2 skew_stage_4 skew_window_x skew_window_s \
+  skew_window_s3
 PNR_QUAL     := tic_qual_flags tic_qual_power tic_qual_reject
 PNR_COEF     := tic_coef_builder
 PNR_UNITS    := tic_core_ctrl tic_ingest tic_gocorr $(PNR_SKEWCORR) tic_core_cfg $(PNR_QUAL) \

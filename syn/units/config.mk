@@ -13,6 +13,9 @@ top_files := $(filter-out +incdir+%,$(shell cat $(TIC_ROOT)/rtl/tic_top.f))
 params_tic_capture       := CORR_DELAY 50
 params_tic_qual_flags    := DELAY 3
 
+# the lane squares and their beat come straight from flops in tic_qual
+flops_tic_gain_est       := side_i diff_sq_i
+
 # SKEW CORRECTOR
 # The corrector is too large for one run of its own. Each of its shared filters and stages is a
 # unit with the parameters tic_skewcorr gives it (SIG_W 19, SIG_FRAC 2, PROD_FRAC 19, tree levels
@@ -43,6 +46,18 @@ flops_skew_stage_2       := filt_i sample_i valid_i
 top_skew_stage_4         := tic_skew_stage
 params_skew_stage_4      := PRODUCTS 3 OUT_W 16 OUT_SHIFT 19
 flops_skew_stage_4       := filt_i sample_i valid_i
+
+# The windows of s1 and s2 have equal parameters. Their mode and their delay line taps come
+# straight from flops in tic_skewcorr.
+top_skew_window_x        := tic_skew_window
+params_skew_window_x     := WIDTH 16 REACH 1
+flops_skew_window_x      := mode_i line_i
+top_skew_window_s        := tic_skew_window
+params_skew_window_s     := WIDTH 19 REACH 1
+flops_skew_window_s      := mode_i line_i
+top_skew_window_s3       := tic_skew_window
+params_skew_window_s3    := WIDTH 19 REACH 2
+flops_skew_window_s3     := mode_i line_i
 
 export DESIGN_NAME        = $(or $(top_$(UNIT)),$(UNIT))
 export DESIGN_NICKNAME    = $(UNIT)
