@@ -156,9 +156,9 @@ PNR_COEF     := tic_coef_builder
 PNR_UNITS    := tic_core_ctrl tic_ingest tic_gocorr $(PNR_SKEWCORR) tic_core_cfg $(PNR_QUAL) \
   tic_batch_align tic_gain_est tic_off_est tic_skew_est tic_div tic_lms $(PNR_COEF) tic_capture \
   tic_reg_file
-PNR_CORES  ?= 2
-PNR_LIMIT  := prlimit --as=8000000000
-PNR_FLOW    = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
+PNR_CORES    ?= 2
+PNR_LIMIT    := prlimit --as=8000000000
+PNR_FLOW      = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
   WORK_HOME=$(CURDIR)/build/pnr/$* NUM_CORES=$(PNR_CORES) UNIT_LAYOUT=1
 
 .PHONY: pnr
