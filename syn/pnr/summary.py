@@ -58,12 +58,16 @@ def summarize(work, unit):
     final_log = read(logs / "6_report.log")
     route_log = read(logs / "5_2_route.log")
 
+    synth_cells = last_match(
+        r"^\s+(\d+)\s+\S+\s+cells$", read(reports / "synth_stat.txt"), "synthesis cell count"
+    )
     logic = int(field(corners, "cells", "logic"))
     physical = int(field(corners, "cells", "physical"))
     area, utilization = last_match(
         r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization", final_log, "design area"
     )
     lines += [
+        f"synth_cells {synth_cells}",
         f"cells {logic}",
         f"physical_cells {physical}",
         f"area_um2 {area}",
