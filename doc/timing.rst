@@ -348,16 +348,103 @@ block is laid out whole, so the release layout is unit by unit. Every unit
 is laid out with the config and SDC of the unit runs below
 (``syn/units/config.mk`` and ``syn/units/constraint.sdc``), so a layout
 reads the same sources and gets the same port budgets and corners as a unit
-synthesis.
+synthesis. A unit that tic_top instantiates with parameters gets the same
+values, which matters only for tic_capture (``CORR_DELAY`` is 50, the
+gocorr and skewcorr latencies).
 
-- Every shared filter and stage of the skew corrector is laid out once as a
-  block of its own and placed 16 or 32 times. The largest, the D filter on
-  s3, has 23,788 cells.
-- tic_qual (128,626 cells), tic_gain_est (83,072), tic_coef (51,783) and
-  the delay lines and windows of tic_skewcorr (47,246) are above 40,000
-  cells themselves. They must be split into their submodules or laid out at
-  reduced sizes.
-- The other units are laid out whole, and the top joins the blocks.
+The three units past 40,000 cells and the skew corrector are taken by their
+parts. None of them has a parameter that would give a reduced size with
+the same kinds of path, because their lane and channel counts come from
+tic_pkg. A part is a module of the unit laid out with the parameters the
+unit gives it, and the logic of the unit outside its parts is not laid out.
+
+.. list-table:: Units and the blocks that lay them out, ``PNR_UNITS``
+   :header-rows: 1
+
+   * - Unit
+     - Laid out
+     - Blocks
+     - Not laid out
+   * - tic_ingest
+     - whole
+     - tic_ingest (with tic_framer and tic_sync2)
+     -
+   * - tic_gocorr
+     - whole
+     - tic_gocorr
+     -
+   * - tic_skewcorr
+     - by parts
+     - ``skew_filter_d1``, ``skew_filter_d2``, ``skew_filter_e2_s1``,
+       ``skew_filter_d3``, ``skew_filter_e2`` (s2 and s3),
+       ``skew_filter_d``, ``skew_filter_e3``, ``skew_stage_1``,
+       ``skew_stage_2`` (steps 2 and 3), ``skew_stage_4``,
+       ``skew_window_x``, ``skew_window_s`` (s1 and s2), ``skew_window_s3``
+     - the five delay lines and the saturation count of the output
+   * - tic_core_cfg
+     - whole
+     - tic_core_cfg
+     -
+   * - tic_qual
+     - by parts
+     - tic_qual_flags, tic_qual_power (with its two tic_lane_fold),
+       tic_qual_reject (with its three tic_qual_spread)
+     - the input stage, highpass, lane squares, sub-block control, counts,
+       events and batch verdict of tic_qual itself, and its
+       tic_batch_window
+   * - tic_batch_align
+     - whole
+     - tic_batch_align
+     -
+   * - tic_gain_est
+     - whole
+     - tic_gain_est (with tic_batch_window and tic_lane_fold)
+     -
+   * - tic_off_est
+     - whole
+     - tic_off_est
+     -
+   * - tic_skew_est
+     - whole
+     - tic_skew_est (with tic_skew_est_seq)
+     -
+   * - tic_div
+     - whole
+     - tic_div
+     -
+   * - tic_lms
+     - whole
+     - tic_lms (with tic_lms_step)
+     -
+   * - tic_coef
+     - by parts
+     - tic_coef_builder
+     - the limits, store, last-good copy, build control and banks of
+       tic_coef itself
+   * - tic_capture
+     - whole
+     - tic_capture with its fakeram7_256x256 macros
+     -
+   * - tic_reg_file
+     - whole
+     - tic_reg_file
+     -
+   * - tic_core_ctrl
+     - whole
+     - tic_core_ctrl
+     -
+
+The two reset synchronizers, the estimator clock gate and the flops of
+tic_top itself are not laid out. The skew corrector's filters, stages and
+windows get the parameters of their place in tic_skewcorr (see
+``syn/units/config.mk``). The delay lines cannot be taken alone, because
+their sample type is a type parameter, which the flow cannot set on a top.
+They are flop chains whose only logic is the bubble gate on x. The window
+blocks are the windows after the change that gave every lane its own copy
+of the mode select.
+
+Since its highpass squares moved into tic_qual, tic_gain_est has 15,591
+cells (``make synth-unit-tic_gain_est``), so it is laid out whole.
 
 Flow
 ~~~~
@@ -404,7 +491,11 @@ The target sets ``UNIT_LAYOUT``, which changes two things in the SDC:
   tree. Synthesis runs still leave the reset untimed.
 
 Every other input has 625 ps maximum and 104 ps minimum delay, every output
-625 ps and 0 ps, and ``ext_interf_i`` stays a false path.
+625 ps and 0 ps, and ``ext_interf_i`` stays a false path. An input that a
+flop of the parent drives directly gets 104 ps as its maximum delay too
+(``flops_<unit>`` in the config), which holds for the registered inputs of
+the skew stages and windows and for the squares that tic_gain_est takes
+from tic_qual.
 
 Results
 ~~~~~~~
