@@ -453,7 +453,10 @@ Flow
 synthesis to the final step, in ``build/pnr/<unit>``:
 
 - The floorplan is sized for 40 % utilization, placement density is 0.55
-  and the flow places the pins. The only macro is the RAM, with a 2 um halo.
+  and the flow places the pins. A skew window has two to four thousand pins
+  on a few hundred um\ :sup:`2` of muxes, so its die is sized for its pins
+  instead (2 % for the s3 window, 3 % for the others). The only macro is the
+  RAM, with a 2 um halo.
 - Clock tree synthesis and global routing each repair setup and hold, and
   the hold repair keeps 20 ps of margin (``HOLD_SLACK_MARGIN``). Without
   it, tic_ingest failed hold by 1.6 ps at BC after routing, from

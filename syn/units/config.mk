@@ -59,6 +59,12 @@ top_skew_window_s3       := tic_skew_window
 params_skew_window_s3    := WIDTH 19 REACH 2
 flops_skew_window_s3     := mode_i line_i
 
+# A window has two to four thousand pins on about two hundred um2 of muxes, and at 40 % the
+# die edge holds only a quarter of its pins, so its die is sized for the pins instead.
+utilization_skew_window_x  := 3
+utilization_skew_window_s  := 3
+utilization_skew_window_s3 := 2
+
 export DESIGN_NAME        = $(or $(top_$(UNIT)),$(UNIT))
 export DESIGN_NICKNAME    = $(UNIT)
 export VERILOG_FILES      = $(addprefix $(TIC_ROOT)/,$(top_files))
@@ -86,7 +92,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(utilization_$(UNIT)),40)
 export PLACE_DENSITY    = 0.55
 
 # LAYOUT
