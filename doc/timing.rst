@@ -103,8 +103,9 @@ shared with simulation and layout runs (load average 13 to 22 on 8 cores).
      - 74 min
      - 1.69 GB
    * - Block timing with OpenSTA, all blocks and the budget check
-     - 9 min
-     - not measured
+       (``make synth-timing``)
+     - 7 min
+     - 1.33 GB
 
 Results
 -------
@@ -556,8 +557,7 @@ Results
      - 554 s
      - 8.5 GB
    * - ``make gatesim``
-     - not finished, the Verilator build was still elaborating after 40
-       minutes
+     - not finished, stopped after about an hour in Verilator's elaboration
      - \-
      - \-
      - 5.3 GB
@@ -575,7 +575,8 @@ values themselves.
 the filters at word level, on the earlier netlist, was stopped by the
 kernel's out-of-memory handler at 5.9 GB while other jobs held the machine.
 The second, on the present netlist, was still in Verilator's elaboration
-after 40 minutes at 5.3 GB when these notes were written.
+at 5.3 GB after about an hour, on a machine loaded with other jobs, and was
+stopped.
 
 Layout
 ------

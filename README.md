@@ -121,7 +121,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Cells and cell area of tic_top after synthesis | 2,077,906 cells, 292,236 um2 (1,743,819 cells in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included | +195 ps (tic_qual), +458 ps in the skew corrector (D filter on s3), +510 ps from a reset synchronizer | not negative | `make synth` |
 | Connections between blocks, output and input figure of each side plus 300 ps of wire, worst | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 192 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
-| Gate-level `bypass` test, netlist with the skew filters at word level | not finished: Verilator was still elaborating the netlist after 40 minutes | passes | `make gatesim` |
+| Gate-level `bypass` test, netlist with the skew filters at word level | not finished: stopped after about an hour in Verilator's elaboration | passes | `make gatesim` |
 | Control outputs from X through four resets, netlist with the skew filters at word level | PASS, no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,506 of 2,506 lines, 802 of 802 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
@@ -156,9 +156,10 @@ uninitialized variables start from random values drawn from the test's seed.
   (66 % of the cells, no reset or control) replaced by word-level netlists
   of their RTL. The filters themselves are not simulated at cell level.
 - `make gatesim` has no result on the present netlist. Its Verilator build
-  was still elaborating after 40 minutes at 5.3 GB, and an earlier build was
-  stopped by the kernel's out-of-memory handler at 5.9 GB while other jobs
-  held the machine. The gate-level testbench passes `bypass` on the RTL.
+  was stopped after about an hour in elaboration at 5.3 GB, and an earlier
+  build was stopped by the kernel's out-of-memory handler at 5.9 GB while
+  other jobs held the machine. The gate-level testbench passes `bypass` on
+  the RTL.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` pinned to 2 cores took 3534 s, within 66 s of the 60-minute
