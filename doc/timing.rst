@@ -503,17 +503,21 @@ from tic_qual.
 Results
 ~~~~~~~
 
-Every figure below is from ``build/pnr/<unit>/summary.txt`` of one run
-of ``make pnr-unit-<unit>``, on a machine shared with simulation runs (load
-average near 20 on 8 cores). Slack is in ps after routing, with extracted
-parasitics. Cells after layout count the clock, hold, reset and I/O buffers
-and the tie cells, but not fillers and taps. Utilization is of the core
-area. Wall time is the sum of the flow steps.
+Every figure below is from ``build/pnr/<block>/summary.txt`` of one run
+of ``make pnr-unit-<block>``, on a machine shared with simulation runs
+(load average 10 to 23 on 8 cores, three layouts at a time). Slack is in ps
+after routing, with extracted parasitics. Cells after layout count the
+clock, hold, reset and I/O buffers and the tie cells, but not fillers and
+taps. Utilization is of the core area. Wall time is the sum of the flow
+steps, and peak memory is the largest of the steps. tic_ingest is from an
+earlier run, and its sources and SDC have not changed since. Every other
+row is of the RTL that gives every reset domain its own reset flop and
+every skew window its own mode select per lane.
 
-.. list-table:: Unit layouts, ``make pnr-unit-<unit>``
+.. list-table:: Block layouts, ``make pnr-unit-<block>``
    :header-rows: 1
 
-   * - Unit
+   * - Block
      - Cells, synthesis
      - Cells, layout
      - Utilization
@@ -524,18 +528,20 @@ area. Wall time is the sum of the flow steps.
      - Open nets
      - DRC
      - Wall time
+     - Peak memory
      - Result
    * - tic_core_ctrl
-     - 1,206
-     - 1,804
+     - 1,225
+     - 1,801
      - 50 %
-     - 315.7
-     - 71.5
-     - 598.7
-     - 18.3
+     - 413.0
+     - 71.2
+     - 629.9
+     - 18.1
      - 0
      - 0
-     - 12 min
+     - 26 min
+     - 1.3 GB
      - PASS
    * - tic_ingest
      - 4,024
@@ -548,24 +554,90 @@ area. Wall time is the sum of the flow steps.
      - 0
      - 0
      - 36 min
+     - 2.6 GB
+     - PASS
+   * - tic_core_cfg
+     - 1,280
+     - 1,993
+     - 51 %
+     - 373.9
+     - 68.2
+     - 598.8
+     - 17.2
+     - 0
+     - 0
+     - 21 min
+     - 1.5 GB
+     - PASS
+   * - skew_filter_e2
+     - 6,948
+     - 7,022
+     - 42 %
+     - 446.1
+     - 62.8
+     - 973.6
+     - 18.3
+     - 0
+     - 0
+     - 49 min
+     - 2.7 GB
      - PASS
 
-In tic_core_ctrl the worst setup path runs from ``regs_iso_i`` to
-``applied_o``, an input-to-output path that spends 1,250 ps of the period in
-the two port budgets. The worst hold at both corners is flop to flop
-(``apply_active_q`` to the flop of ``commit_done_o``). The run peaked at
-1.3 GB. Detailed routing takes most of the wall time.
+No slew or capacitance violation is left in these blocks.
+
+In tic_core_ctrl and tic_core_cfg the worst setup path at both corners
+runs from ``regs_iso_i`` to an output (``coef_ok_o`` and ``batch_cfg_o``),
+an input-to-output path that spends 1,250 ps of the period in the two port
+budgets. The worst hold is flop to flop at both corners, from
+``apply_active_q`` to the flop of ``commit_done_o`` and from
+``qual_prev_q`` to ``qual_cfg_o``.
 
 In tic_ingest the worst setup path at both corners is the recovery check of
 an input flop from ``rst_ni``. The worst hold is from ``osc_phase_i`` into
 its input flop at WC and the flop-to-flop step from ``mid_q`` into the
 framer's output beat at BC. In an earlier run the 20 ps hold margin cost
 1,338 hold buffers, most of them in clock tree synthesis, and the unit grew
-from 6,818 cells without margin to 8,135. The run peaked at 2.6 GB.
+from 6,818 cells without margin to 8,135.
 
-The other units of ``PNR_UNITS`` (tic_off_est, tic_reg_file, tic_lms,
-tic_skew_est and tic_div) have not been laid out, and ``make pnr`` has not
-been run as a whole.
+``skew_filter_e2`` is the E2 filter of steps 3 and 4, placed 32 times. Its
+worst setup path at both corners is the pair sum from ``taps_i`` into
+``pair_q``, after the 625 ps input budget. The worst hold is from a pair
+register into the first level of the adder tree. The filter has no reset.
+
+Runs that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Detailed routing took most of the time of every run. A block of 13,000 to
+23,000 cells spent 35 to 55 minutes in global routing and more than an
+hour in detailed routing on the loaded machine. These runs have no
+summary, and their slack after global routing below is the flow's own
+estimate in ``5_global_route.rpt``, not a figure after extraction.
+
+- ``skew_filter_d`` (23,380 cells) was stopped in the first iteration of
+  detailed routing, 2 h 7 min after its start, because it could not end in
+  the time left. After global routing its worst setup slack was 359 ps,
+  from ``taps_i`` into ``pair_q``, and no path failed.
+- tic_div (20,246 cells) was stopped in the pin access of detailed routing
+  for the same reason. After global routing its worst setup slack was
+  27.7 ps, from ``req_num_i`` through the negation into ``num_mag_q[47]``.
+  This path may fail after extraction. It spends the 625 ps input budget
+  before a 48-bit negation, and a registered request in tic_div would give
+  it the whole period.
+- tic_off_est (13,178 cells), ``skew_window_s`` and tic_batch_align were
+  stopped in the final report, in detailed routing and in pin placement,
+  when their processes were ended with the shell that started them. After
+  global routing the worst setup slack was 672 ps in tic_off_est and
+  905 ps in ``skew_window_s``.
+- ``skew_window_s3`` ran twice with the 40 % floorplan, and both runs
+  stopped at pin placement, because 4,259 pins need a die edge of 409 um and
+  the die had 113 um. The die of every window is now sized for its pins,
+  and ``skew_window_s3`` has used its two attempts.
+
+Every other block of ``PNR_UNITS`` has not been run: the filters D1, D2, E2
+on s1, D3 and E3, the three stages, ``skew_window_x``, tic_gocorr, the
+three parts of tic_qual, tic_gain_est, tic_skew_est, tic_lms,
+tic_coef_builder, tic_capture and tic_reg_file. ``make pnr`` has not been
+run as a whole, and it fails while any block has no passing summary.
 
 Unit runs
 ---------

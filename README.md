@@ -120,7 +120,9 @@ uninitialized variables start from random values drawn from the test's seed.
 | Worst setup slack after synthesis, slow corner, 2083 ps, paths from the reset synchronizers left out | +230 ps (tic_qual) | not negative | `make synth` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,506 of 2,506 lines, 802 of 802 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
-| Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +316 and +71.5 ps at WC, +599 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
+| Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +413 and +71.2 ps at WC, +630 and +18.1 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
+| Layout of tic_core_cfg at 2083 ps, same figures | 0, 0, +374 and +68.2 ps at WC, +599 and +17.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
+| Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
 | Layout of tic_ingest at 2083 ps, same figures | 0, 0, +823 and +62.4 ps at WC, +1101 and +16.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
 | `make lint`, `make elab` and `make test` on a clean clone, 6 of the 8 cores (the other two ran the pinned `.ci/run` below) | lint 23 s, elab 53 s, test 475 s | about ten minutes | `make lint elab test` |
 | `.ci/run` on a clean clone, pinned to 2 cores while the other six ran a layout and a test run, 166 checks | 3534 s (lint 27 s, elab 44 s, test 1641 s, mutants 908 s, formal 910 s, coverage 1 s), 6667 s CPU | under 60 minutes | `taskset -c 0,1 .ci/run` |
@@ -138,9 +140,16 @@ uninitialized variables start from random values drawn from the test's seed.
   its filters are timed against the unit input budget. Data paths from the
   reset synchronizers fail before the reset tree is built. The cell count
   was taken before tic_capture was instantiated. At this size the layout is
-  unit by unit from one config and SDC. Of the units listed for layout only
-  tic_core_ctrl and tic_ingest have been laid out, and `make pnr` has not
-  been run as a whole.
+  unit by unit from one config and SDC, and tic_qual, tic_coef and
+  tic_skewcorr are taken by parts whose own glue logic is not laid out
+  (`doc/timing.rst`, Layout). Of the blocks of `PNR_UNITS` only
+  tic_core_ctrl, tic_core_cfg, tic_ingest and the E2 filter of skew steps 3
+  and 4 have passed. `skew_filter_d`, tic_div, tic_off_est,
+  `skew_window_s` and tic_batch_align were stopped before their summary,
+  `skew_window_s3` failed pin placement twice on a die too small for its
+  pins, and the other blocks have not been run, so `make pnr` fails. After
+  global routing tic_div had only 27.7 ps of setup slack from `req_num_i`
+  into `num_mag_q[47]`, which may need a registered request.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` pinned to 2 cores took 3534 s, within 66 s of the 60-minute
