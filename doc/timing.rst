@@ -646,7 +646,8 @@ Unit runs
 same file list, with ``syn/units/config.mk`` and ``syn/units/constraint.sdc``
 (the constraints of the top), three at a time, and writes
 ``build/synth/<unit>/summary.txt``. It is a quick check while a unit is
-being changed. Two slices of tic_skewcorr are units of their own:
+being changed. The filters, stages and windows of tic_skewcorr are units of
+their own, for example:
 
 - ``skew_filter_d`` is tic_skew_filter with ``KIND = FILTER_D``,
   ``IN_W = 19``, ``IN_FRAC = 2`` and ``LEVELS = 4``, the 61-tap D filter on
