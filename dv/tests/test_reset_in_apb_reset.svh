@@ -10,7 +10,9 @@ task automatic reset_in_apb_reset(tic_env env);
   int unsigned  aborts;
 
   tb_watchdog_cycles = 5 * PERIOD;
-  cal.setup(DEPTH, 0.6, 0.0005, 0.0, 0.0002);
+  // The tone is quiet enough (mean x^2 near 5.4e6 LSB^2) that any power floor of QUAL_FLOOR's
+  // upper range would abort its batches, so a core that left QUAL_* at 0 is seen.
+  cal.setup(DEPTH, 0.1, 0.0005, 0.0, 0.0002);
   env.release_core("core release with calibration");
   env.vif.wait_cycles(1500);
 
