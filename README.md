@@ -134,6 +134,33 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make lint`, `make elab` and `make test` on a clean clone, 6 of the 8 cores (the other two ran the pinned `.ci/run` below) | lint 23 s, elab 53 s, test 475 s | about ten minutes | `make lint elab test` |
 | `.ci/run` on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
 
+## Release 1.0
+
+Release 1.0 holds every feature listed above: the correction path in
+16-way and 8-way mode, blind calibration of gain, offset and skew, batch
+qualification with aborts, holds and rejects, the last-good store with host
+and automatic rollback, oscillator slip handling, the estimator duty cycle,
+capture, the interrupts and counters, and freeze, override and bypass per
+stage. What it has passed, and where:
+
+| Check | Outcome | Run by |
+|---|---|---|
+| Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | CI_SIX | `.ci/run` |
+| Same, pinned to 2 cores | CI_PIN | `taskset -c 0,1 .ci/run` |
+| Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
+| Coverage of `rtl/` | COV_FIG | `make coverage` |
+| Mutants | MUT_FIG | `make mutants` |
+| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg and tic_reg_file | `make synth` |
+| Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
+| One top-level test on the netlist | no result | `make gatesim` |
+| Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
+| Convergence sweep over every tone and skew pattern in both modes | not repeated on this RTL, the figures above are from an earlier one | `make converge` |
+
+The release is therefore not signed off. Layout covers a few blocks only,
+the gate-level test has no result, and one mutant is waived where a proof
+was asked for. These and the other known issues are listed below. No known
+issue is a data corruption or a hang that a test shows.
+
 ## Known issues
 
 - The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
@@ -171,6 +198,16 @@ uninitialized variables start from random values drawn from the test's seed.
   build was stopped by the kernel's out-of-memory handler at 5.9 GB while
   other jobs held the machine. The gate-level testbench passes `bypass` on
   the RTL.
+- Mutant 68 of `dv/mutants/mutants.tsv` (the reset value of `open_q` in
+  tic_batch_align) is waived on its reasoning, not proved. Its miter with
+  tic_skew_est (5,879 registers) was undecided after 14 minutes. Mutant 3
+  is proved by a miter of tic_framer instead of its earlier waiver, so the
+  table keeps two waived rows.
+- The netlist of `make synth` and its figures predate the last changes to
+  tic_core_ctrl, tic_core_cfg and tic_reg_file (a core released inside a
+  register-file reset). `make converge` was not repeated on this RTL.
+- The data copy of the register-file reset synchronizer has no reader, so
+  tic_top keeps one `UNUSEDSIGNAL` waiver for it.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - The last `.ci/run` pinned to 2 cores took 4119 s, over the 60-minute aim,
