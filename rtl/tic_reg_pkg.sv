@@ -122,13 +122,13 @@ package tic_reg_pkg;
   localparam data_t CONV_RESET = 32'h0000_0040;
 
   // BATCH SETTINGS
-  localparam int BATCH_DUTY_LSB = 8;
-  localparam int MU_GAIN_LSB = 0;
-  localparam int MU_OFFSET_LSB = 4;
-  localparam int MU_SKEW_LSB = 8;
-  localparam int LEAK_GAIN_LSB = 16;
-  localparam int LEAK_OFFSET_LSB = 20;
-  localparam int LEAK_SKEW_LSB = 24;
+  localparam int BATCH_DUTY_SHIFT = 8;
+  localparam int MU_GAIN_SHIFT = 0;
+  localparam int MU_OFFSET_SHIFT = 4;
+  localparam int MU_SKEW_SHIFT = 8;
+  localparam int MU_LEAK_GAIN_SHIFT = 16;
+  localparam int MU_LEAK_OFFSET_SHIFT = 20;
+  localparam int MU_LEAK_SKEW_SHIFT = 24;
 
   // BATCH, MU and CONV words to the settings that a batch latches
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bits are ignored
@@ -136,13 +136,13 @@ package tic_reg_pkg;
                                                       data_t conv_word);
     batch_cfg_t cfg;
     cfg.depth_log2 = batch_word[DEPTH_LOG2_W-1:0];
-    cfg.duty = batch_word[BATCH_DUTY_LSB+:4];
-    cfg.mu_gain = mu_word[MU_GAIN_LSB+:4];
-    cfg.mu_offset = mu_word[MU_OFFSET_LSB+:4];
-    cfg.mu_skew = mu_word[MU_SKEW_LSB+:4];
-    cfg.leak_gain = mu_word[LEAK_GAIN_LSB+:4];
-    cfg.leak_offset = mu_word[LEAK_OFFSET_LSB+:4];
-    cfg.leak_skew = mu_word[LEAK_SKEW_LSB+:4];
+    cfg.duty = batch_word[BATCH_DUTY_SHIFT+:4];
+    cfg.mu_gain = mu_word[MU_GAIN_SHIFT+:4];
+    cfg.mu_offset = mu_word[MU_OFFSET_SHIFT+:4];
+    cfg.mu_skew = mu_word[MU_SKEW_SHIFT+:4];
+    cfg.leak_gain = mu_word[MU_LEAK_GAIN_SHIFT+:4];
+    cfg.leak_offset = mu_word[MU_LEAK_OFFSET_SHIFT+:4];
+    cfg.leak_skew = mu_word[MU_LEAK_SKEW_SHIFT+:4];
     cfg.conv_thresh = conv_word[15:0];
     return cfg;
   endfunction
