@@ -146,7 +146,7 @@ stage. What it has passed, and where:
 | Check | Outcome | Run by |
 |---|---|---|
 | Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | CI_SIX | `.ci/run` |
-| Same, pinned to 2 cores | CI_PIN | `taskset -c 0,1 .ci/run` |
+| Same, pinned to 2 cores | not met, see the known issues | `taskset -c 0,1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | COV_FIG | `make coverage` |
 | Mutants | MUT_FIG | `make mutants` |
@@ -210,10 +210,10 @@ issue is a data corruption or a hang that a test shows.
   tic_top keeps one `UNUSEDSIGNAL` waiver for it.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
-- The last `.ci/run` pinned to 2 cores took 4119 s, over the 60-minute aim,
-  while other jobs took about a quarter of those two cores. Its CPU time was
-  6012 s, against 6667 s for the earlier pinned run that took 3534 s on
-  quieter cores. A run on two otherwise idle cores has not been made since
-  the changes in "Continuous integration" of `doc/verification.rst`. The
-  top-level tests (2219 s) and the mutants (968 s) are the largest steps,
-  and the bank-equals-store proof took 714 s of the 805 s of the proofs.
+- `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
+  4119 s (6012 s of CPU time) on an earlier commit with 23 fewer mutant rows,
+  while other jobs took about a quarter of its two cores. A pinned run of the
+  commit before the last two changes was stopped unfinished after 61 minutes,
+  with its tests, mutants and proofs still running, while another CI run held
+  the other six cores. The top-level tests, the mutant builds and the
+  bank-equals-store proof (714 s) are the largest steps.
