@@ -131,8 +131,8 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of tic_core_cfg at 2083 ps, same figures | 0, 0, +374 and +68.2 ps at WC, +599 and +17.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
 | Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
 | Layout of tic_ingest at 2083 ps, same figures | 0, 0, +823 and +62.4 ps at WC, +1101 and +16.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
-| `make lint`, `make elab` and `make test` on a clean clone, 6 of the 8 cores (the other two ran the pinned `.ci/run` below) | lint 23 s, elab 53 s, test 475 s | about ten minutes | `make lint elab test` |
-| `.ci/run` on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
+| `.ci/run` on a clean clone on 8 cores, the commit before the last | lint 21 s beside elab 40 s, then test 812 s, mutants 789 s and formal 1090 s side by side, coverage 3 s, 1136 s in all | about half an hour | `.ci/run` |
+| `.ci/run` of an earlier commit with 23 fewer mutant rows on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
 
 ## Release 1.0
 
