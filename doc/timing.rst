@@ -494,7 +494,7 @@ writes from lane 0 of tic_skewcorr (``dv/gate/filters.tcl``). Everything
 else, the stages, delay lines and windows of the corrector included, stays
 at cell level, about 0.71 million cells.
 
-``make gatesim`` builds ``dv/gate/tic_gate_tb.sv`` with Verilator and runs
+``make gatesim`` builds ``dv/tb/tic_tb.sv`` with ``TIC_GATE_LEVEL`` defined and runs
 one top-level test (``GATE_TEST``, ``bypass`` with seed 41 by default)
 against the reference model of the RTL run. The RTL testbench reads the
 swap, bank select, epoch, store and banks of u_coef and the guard, hold,

@@ -22,26 +22,26 @@ dv/gate/netlist.sh "$1" "$build"
 start=$(date +%s)
 {
   verilator --cc --exe --main --timing --assert -j "$jobs" --output-groups "$jobs" \
-    --top-module tic_gate_tb --Mdir "$build/obj" -o tic_gate_tb \
+    --top-module tic_tb --Mdir "$build/obj" -o tic_gate_tb +define+TIC_GATE_LEVEL \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
     --x-assign unique --x-initial unique --output-split-cfuncs 300 \
     +incdir+rtl +incdir+dv/tb +incdir+dv/tests \
     rtl/tic_pkg.sv rtl/tic_filter_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_skew_pkg.sv \
     rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
-    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/gate/tic_gate_tb.sv \
+    dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
     "$build/netlist.v" "$build/filters.v" -v dv/gate/fakeram7_256x256.v \
     -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
     -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
     -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"
-  classes="$build/obj/Vtic_gate_tb_classes.mk"
-  for file in $(grep -l '^VlCoroutine Vtic_gate_tb___024root___eval_initial__' \
-      "$build"/obj/Vtic_gate_tb___024root__[0-9]*.cpp); do
+  classes="$build/obj/Vtic_tb_classes.mk"
+  for file in $(grep -l '^VlCoroutine Vtic_tb___024root___eval_initial__' \
+      "$build"/obj/Vtic_tb___024root__[0-9]*.cpp); do
     name=$(basename "$file" .cpp)
     grep -q "^  $name \\\\$" "$classes" || continue
     sed -i -e "/^  $name \\\\$/d" -e "s/^VM_CLASSES_SLOW += \\\\$/&\\n  $name \\\\/" "$classes"
   done
-  make -C "$build/obj" -f Vtic_gate_tb.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+  make -C "$build/obj" -f Vtic_tb.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 } > "$build/build.log" 2>&1
 echo "build: $(( $(date +%s) - start )) s"
 

@@ -45,6 +45,9 @@ module tic_tb;
   );
 
   // PROBES
+  // A gate-level run (TIC_GATE_LEVEL) has no unit ports to probe, so the scoreboard checks the
+  // stream and the APB alone there.
+`ifndef TIC_GATE_LEVEL
   assign dut_if.coef_swap = u_dut.u_coef.swap_o;
   assign dut_if.coef_bank_sel = u_dut.u_coef.bank_sel_o;
   assign dut_if.coef_epoch = u_dut.u_coef.epoch_o;
@@ -55,6 +58,18 @@ module tic_tb;
   assign dut_if.framer_abort = u_dut.u_ingest.abort_i;
   assign dut_if.framer_hold = u_dut.u_ingest.hold_i;
   assign dut_if.framer_last = u_dut.u_ingest.beat_o.side.valid && u_dut.u_ingest.beat_o.side.batch_last;
+`else
+  assign dut_if.coef_swap = 1'b0;
+  assign dut_if.coef_bank_sel = 1'b0;
+  assign dut_if.coef_epoch = '0;
+  assign dut_if.coef_store = '0;
+  assign dut_if.coef_bank_a = '0;
+  assign dut_if.coef_bank_b = '0;
+  assign dut_if.guard_start = 1'b0;
+  assign dut_if.framer_abort = 1'b0;
+  assign dut_if.framer_hold = 1'b0;
+  assign dut_if.framer_last = 1'b0;
+`endif
 
   // PORT PROTOCOL
   bit started;  // resets have been driven
@@ -81,6 +96,7 @@ module tic_tb;
   assert property (@(posedge clk) disable iff (!started) !dut_if.presetn [* 4] |-> !dut_if.pready)
   else tb_fail("pready high during register file reset");
 
+`ifndef TIC_GATE_LEVEL
   // DESIGN ASSERTIONS FROM RESET
   // Flops start random and the synchronized resets assert three clocks after the pins fall, so
   // the design's assertions are armed only once both pins have been low for four clocks.
@@ -93,6 +109,7 @@ module tic_tb;
     end
     $asserton(0, u_dut);
   end
+`endif
 
   // WATCHDOG
   initial begin
@@ -111,6 +128,9 @@ module tic_tb;
     void'($value$plusargs("ERROR_PRINT=%d", tb_error_print_limit));
     void'($urandom(seed));
     env = new(dut_if, seed);
+`ifdef TIC_GATE_LEVEL
+    env.sb.design_probes = 1'b0;
+`endif
     started = 1'b1;
     run_test(name, env);
     env.sb.finish();
