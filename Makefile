@@ -131,19 +131,20 @@ synth-flat:
 	$(SYNTH_LIMIT) $(SYNTH_FLOW) synth
 
 # GATE-LEVEL SIMULATION
-# Both run on the netlist of the last make synth, each held to 10 GB of address space.
-# make gatesim runs one top-level test with Verilator through the ports of tic_top, and
-# make gatesim-x starts the netlist from X in Icarus and checks that it leaves every reset
-# with known control outputs.
-GATE_LIMIT := prlimit --as=10000000000
-GATE_TEST  ?= bypass
-GATE_SEED  ?= 41
+# Both run on the netlist of the last make synth. make gatesim runs one top-level test with
+# Verilator through the ports of tic_top, each process held to 6 GB of address space, and
+# make gatesim-x starts the netlist from X in Icarus, held to 10 GB, and checks that it leaves
+# every reset with known control outputs.
+GATE_LIMIT   := prlimit --as=6000000000
+GATE_X_LIMIT := prlimit --as=10000000000
+GATE_TEST    ?= bypass
+GATE_SEED    ?= 41
 
 gatesim:
 	$(GATE_LIMIT) dv/gate/gatesim.sh build/gate/sim $(GATE_TEST) $(GATE_SEED) $(SYNTH_NETLIST)
 
 gatesim-x:
-	$(GATE_LIMIT) dv/gate/gatesim_x.sh build/gate/x $(SYNTH_NETLIST)
+	$(GATE_X_LIMIT) dv/gate/gatesim_x.sh build/gate/x $(SYNTH_NETLIST)
 
 clean:
 	rm -rf $(BUILD)

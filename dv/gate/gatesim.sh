@@ -14,14 +14,16 @@ mkdir -p "$build"
 cd "$root"
 
 # BUILD
-dv/gate/netlist.sh "$1" "$build"
+# Every module of the netlist is built on its own and once (hierarchical Verilation), so the 16
+# lanes of a shared skew filter cost one build. Built flat, the netlist did not load in 10 GB.
+python3 dv/gate/split_modules.py "$1" "$build/modules" tic_top
 
 # The packages of rtl/ give the testbench its types and constants. As in dv/run_tests.sh, the
 # initial block that holds every test task is moved to the classes built at -O0, because gcc
 # needs many minutes for it at -O1.
 start=$(date +%s)
 {
-  verilator --cc --exe --main --timing --assert -j "$jobs" --output-groups "$jobs" \
+  verilator --cc --exe --main --timing --assert --hierarchical -j "$jobs" --output-groups "$jobs" \
     --top-module tic_tb --Mdir "$build/obj" -o tic_gate_tb +define+TIC_GATE_LEVEL \
     --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
     --x-assign unique --x-initial unique --output-split-cfuncs 300 \
@@ -30,7 +32,8 @@ start=$(date +%s)
     rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
     dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
-    "$build/netlist.v" "$build/filters.v" -v dv/gate/fakeram7_256x256.v \
+    "$build/modules/hier_blocks.vlt" -y "$build/modules" +libext+.v \
+    -v dv/gate/fakeram7_256x256.v \
     -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
     -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
     -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"
