@@ -134,14 +134,17 @@ synth-flat:
 # Both run on the netlist of the last make synth. make gatesim runs one top-level test with
 # Verilator through the ports of tic_top, each process held to 6 GB of address space, and
 # make gatesim-x starts the netlist from X in Icarus, held to 10 GB, and checks that it leaves
-# every reset with known control outputs.
+# every reset with known control outputs. GATE_RTL names units that make gatesim takes from
+# their RTL instead of the netlist (GATE_RTL=tic_skewcorr).
 GATE_LIMIT   := prlimit --as=6000000000
 GATE_X_LIMIT := prlimit --as=10000000000
 GATE_TEST    ?= bypass
 GATE_SEED    ?= 41
+GATE_RTL     ?=
 
 gatesim:
-	$(GATE_LIMIT) dv/gate/gatesim.sh build/gate/sim $(GATE_TEST) $(GATE_SEED) $(SYNTH_NETLIST)
+	GATE_RTL="$(GATE_RTL)" $(GATE_LIMIT) dv/gate/gatesim.sh build/gate/sim $(GATE_TEST) \
+	  $(GATE_SEED) $(SYNTH_NETLIST)
 
 gatesim-x:
 	$(GATE_X_LIMIT) dv/gate/gatesim_x.sh build/gate/x $(SYNTH_NETLIST)

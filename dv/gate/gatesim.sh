@@ -16,7 +16,12 @@ cd "$root"
 # BUILD
 # Every module of the netlist is built on its own and once (hierarchical Verilation), so the 16
 # lanes of a shared skew filter cost one build. Built flat, the netlist did not load in 10 GB.
-python3 dv/gate/split_modules.py "$1" "$build/modules" tic_top
+# GATE_RTL names units that are taken from rtl/ instead, for a run that does not fit.
+python3 dv/gate/split_modules.py "$1" "$build/modules" tic_top ${GATE_RTL:-}
+rtl_search=()
+if [[ -n ${GATE_RTL:-} ]]; then
+  rtl_search=(-y rtl +libext+.sv)
+fi
 
 # The packages of rtl/ give the testbench its types and constants. As in dv/run_tests.sh, the
 # initial block that holds every test task is moved to the classes built at -O0, because gcc
@@ -32,7 +37,7 @@ start=$(date +%s)
     rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
     dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
-    "$build/modules/hier_blocks.vlt" -y "$build/modules" +libext+.v \
+    "$build/modules/hier_blocks.vlt" -y "$build/modules" +libext+.v "${rtl_search[@]}" \
     -v dv/gate/fakeram7_256x256.v \
     -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
     -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
