@@ -1218,7 +1218,13 @@ rows:
   the ports of its module but not at the pins is proved with the units that
   read the changed signal in the miter, wired as in tic_top, and every other
   input free. There ``abc scorr`` first merges the registers that the two
-  copies share.
+  copies share. A reset value whose effect dies out a few clocks after reset
+  can instead be proved by convergence. Both copies start from reset with
+  the same inputs, and a bounded check asserts the outputs equal in every
+  clock and every register equal in the clock by which the effect is gone
+  (``expose -dff`` makes the registers outputs of a second miter). From that
+  clock the two copies run the same logic on the same inputs, so the bound
+  covers every later clock.
 
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
@@ -1227,16 +1233,15 @@ fails on row 28 as it should. Row 3 changes the reset value of
 reset value of ``beat_q`` is changed instead. Row 2 changes a reset value in
 tic_reg_file and is waived on the reasoning given in its row. Its eqy proof
 does not see reset values, and a miter of tic_reg_file with reset values was
-stopped undecided after about 30 minutes of ``abc pdr``. Row 68 is the other
-waived row (see below). Row 3 was waived before its miter, so the table still
-has two waived rows.
+stopped undecided after about 30 minutes of ``abc pdr``. It is the one
+waived row. Rows 3 and 68 were waived before their proofs.
 
 Results
 ~~~~~~~
 
 Of the 23 rows of the last draw, 19 are killed by their tests (row 65 by
-``reset_in_apb_reset``), rows 57 and 61 (``sby``) and 74 (``eqy``) are
-proved equivalent, and row 68 is waived. Rows 64, 66 and 69 are killed
+``reset_in_apb_reset``), and rows 57, 61 and 68 (``sby``) and 74 (``eqy``)
+are proved equivalent. Rows 64, 66 and 69 are killed
 by design assertions (tic_core_ctrl ``idle_commit_bound`` and
 ``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
 the testbench's own checks see them.
@@ -1253,16 +1258,26 @@ the testbench's own checks see them.
   rejects set to all ones at the last beat (line 108), and on row 57 itself
   when tic_lms takes its statistics without ``update_live``.
 * Row 68 resets ``open_q`` of tic_batch_align to 1, which sends one abort to
-  tic_skew_est in the second clock after a core reset, when it holds nothing
-  to drop. That needs the beat and phase vector from tic_ingest to be zero in
-  the first clock, which they are, because both come from flops that reset
-  to zero. A miter of tic_batch_align and tic_skew_est fed by such flops has
-  5,879 registers. On a loaded machine ``abc pdr`` was stopped undecided
-  after 14 minutes, ``abc &scorr`` with 6 frames merged only 137 registers
-  in 105 s, and with 12 frames it did not finish in 400 s. The accumulators
-  of the two copies are equal only because the abort finds them empty, and
-  no induction of a few frames sees that. The row is waived on this reasoning,
-  which is the one departure from a proof or a kill in the last draw.
+  tic_skew_est in the second clock after a core reset. It holds nothing to
+  drop then, because the beat and phase vector from tic_ingest come from
+  flops that reset to zero, so no batch is open. A miter of the two units
+  has 5,879 registers, and ``abc pdr`` was stopped undecided after 14
+  minutes, because the accumulators of the two copies are equal only while
+  the abort finds them empty. ``dv/mutants/sby/68.sby`` proves it by
+  convergence instead, with tic_ingest, tic_batch_align and tic_skew_est
+  wired as in tic_top and bounded at 7 clocks, the reset clock and six after
+  it. The abort reaches the accumulators of tic_skew_est in the fifth clock
+  after reset, and every register of the two copies is equal from the sixth.
+  tic_skew_est runs on the gated estimator clock, which can drop any of its
+  edges. Only the edges at the ends of the first two clocks take outputs of
+  tic_batch_align from the miter, a reset held through the first clock
+  stands for a dropped first edge, and every later edge takes free inputs.
+  Run alone with ``sby`` on a loaded machine, the check took 22 s (15 s of
+  CPU time). It fails when the registers are compared one clock earlier,
+  when ``accepted_q`` of tic_skew_est resets to all ones in both copies (the
+  abort then clears a count that the other copy keeps), when ``stop_q`` of
+  tic_batch_align resets to 0 in both copies, and when ``counted`` of
+  tic_skew_est takes ``||`` for ``&&`` in one copy only.
 * Row 65 resets the QUAL_* pipeline of tic_core_cfg to all ones. Only a core
   that leaves its reset while the register file is still in reset can take
   it into a batch. ``reset_in_apb_reset`` was written for that case. It found
@@ -1285,7 +1300,10 @@ time, and ended with 74 rows passed and rows 57, 65 and 68 failed.
 That run came before the proof of row 57. With it,
 ``time python3 scripts/mutants.py run --jobs 2 batch_align`` took 4.2 minutes
 and 388 s of CPU time, including the top-level copy and row 68 on a copy of
-its own, and passed row 57 on its proof and failed row 68.
+its own, and passed row 57 on its proof and failed row 68. With the proof of
+row 68, ``time python3 scripts/mutants.py run --jobs 1 batch_align`` took
+7.6 minutes and 381 s of CPU time on a loaded machine and passed both rows on
+their proofs.
 
 Continuous integration
 ----------------------

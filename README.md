@@ -149,17 +149,17 @@ stage. What it has passed, and where:
 | Same, pinned to 2 cores | not met, see the known issues | `taskset -c 0,1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
-| Mutants | 77 rows: killed, proved equivalent (eqy or sby miter) or one of two waived | `make mutants` |
+| Mutants | 77 rows: killed, proved equivalent (eqy or sby miter) or, for row 2, waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg and tic_reg_file | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
 | One top-level test on the netlist | no result | `make gatesim` |
 | Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | not repeated on this RTL, the figures above are from an earlier one | `make converge` |
 
-The release is therefore not signed off. Layout covers a few blocks only,
-the gate-level test has no result, and one mutant is waived where a proof
-was asked for. These and the other known issues are listed below. No known
-issue is a data corruption or a hang that a test shows.
+The release is therefore not signed off. Layout covers a few blocks only
+and the gate-level test has no result. These and the other known issues are
+listed below. No known issue is a data corruption or a hang that a test
+shows.
 
 ## Known issues
 
@@ -198,11 +198,6 @@ issue is a data corruption or a hang that a test shows.
   build was stopped by the kernel's out-of-memory handler at 5.9 GB while
   other jobs held the machine. The gate-level testbench passes `bypass` on
   the RTL.
-- Mutant 68 of `dv/mutants/mutants.tsv` (the reset value of `open_q` in
-  tic_batch_align) is waived on its reasoning, not proved. Its miter with
-  tic_skew_est (5,879 registers) was undecided after 14 minutes. Mutant 3
-  is proved by a miter of tic_framer instead of its earlier waiver, so the
-  table keeps two waived rows.
 - The netlist of `make synth` and its figures predate the last changes to
   tic_core_ctrl, tic_core_cfg and tic_reg_file (a core released inside a
   register-file reset). `make converge` was not repeated on this RTL.
