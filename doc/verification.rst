@@ -1224,17 +1224,26 @@ rows:
   clock and every register equal in the clock by which the effect is gone
   (``expose -dff`` makes the registers outputs of a second miter). From that
   clock the two copies run the same logic on the same inputs, so the bound
-  covers every later clock.
+  covers every later clock. A register that can stay apart for any number
+  of clocks is instead proved by induction, on every other register being
+  equal and on the register being equal wherever it is read.
 
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
 ``accum_last_q`` in tic_framer and is proved by a miter of tic_framer
 (``dv/mutants/sby/3.sby``, about 150 s of CPU time), which fails when the
-reset value of ``beat_q`` is changed instead. Row 2 changes a reset value in
-tic_reg_file and is waived on the reasoning given in its row. Its eqy proof
-does not see reset values, and a miter of tic_reg_file with reset values was
-stopped undecided after about 30 minutes of ``abc pdr``. It is the one
-waived row. Rows 3 and 68 were waived before their proofs.
+reset value of ``beat_q`` is changed instead. Row 2 changes the reset value
+of ``word_q`` in tic_reg_file, which is read only with ``write_q``. The two
+copies hold different words until the first setup phase after a reset, so
+their registers never have to converge, and a miter of tic_reg_file was
+stopped undecided after about 30 minutes of ``abc pdr``.
+``dv/mutants/sby/2.sby`` proves by 3-induction from reset that every other
+register is equal in the two copies and that ``word_q`` is equal whenever
+``write_q`` is set. Run alone with ``sby``, it took 25 s (21 s of CPU time),
+and ``time python3 scripts/mutants.py run --jobs 1 regs`` passed all 16 rows
+of the unit in 89 s. The proof fails when ``write_q`` resets to 1 in both
+copies, and when a read also sets ``write_q`` in one copy. Rows 2, 3 and 68
+were waived before their proofs, and no row is waived now.
 
 Results
 ~~~~~~~

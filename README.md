@@ -149,7 +149,7 @@ stage. What it has passed, and where:
 | Same, pinned to 2 cores | not met, see the known issues | `taskset -c 0,1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
-| Mutants | 77 rows: killed, proved equivalent (eqy or sby miter) or, for row 2, waived | `make mutants` |
+| Mutants | 77 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg and tic_reg_file | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
 | One top-level test on the netlist | no result | `make gatesim` |
