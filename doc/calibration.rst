@@ -197,9 +197,9 @@ leaves gocorr, which is two sub-blocks of 256 clocks and the 11 clocks of the
 sub-block test. The framer starts a guard on the next beat, so the first batch
 after a disturbance has its last beat at most ``778 + N`` clocks after the
 last disturbed beat (17,162 clocks at the default depth), one batch period
-after the hold ends, and its update swaps at most 177 clocks later.
+after the hold ends, and its update swaps at most 178 clocks later.
 
-The recovery bound is therefore ``955 + N`` clocks (17,339 at the default
+The recovery bound is therefore ``956 + N`` clocks (17,340 at the default
 depth), from the clock in which the last disturbed beat leaves gocorr to the
 swap of the first accepted update after it, with no new disturbance in
 between. For a slip the last disturbed beat is the beat of the slipped
@@ -308,20 +308,20 @@ below are for 16-way mode, which is the slower one.
      - 57
      - C = 16 requests that wait only for skew requests
    * - last division result
-     - 84
-     - divider latency of 27
+     - 85
+     - divider latency of 28
    * - update done
-     - 112
+     - 113
      - 28 clocks of candidate stream and store write in tic_lms
    * - build request
-     - 113
+     - 114
      - one register in tic_core_ctrl
    * - swap
-     - 177
+     - 178
      - a build takes at most 64 clocks
 
-The swap therefore lands at least 80 clocks before the next batch's first
-accumulated beat. The RTL asserts both the 177-clock bound and that no batch
+The swap therefore lands at least 79 clocks before the next batch's first
+accumulated beat. The RTL asserts both the 178-clock bound and that no batch
 starts to accumulate while the previous batch's update has not swapped.
 
 Rollback
@@ -490,7 +490,7 @@ clock from a tic_clock_gate in tic_top. The framer's enable opens in the
 clock in which the guard of an active period starts, or in which a retry
 turns an idle guard active. It stays open while the period runs and for 256
 clocks after it ends, whether by its last beat, an abort or a stop. That tail
-covers the update, which is done at most 112 clocks after the last beat, and
+covers the update, which is done at most 113 clocks after the last beat, and
 lets every estimator see the ``batch_stop`` mark that closes the window of an
 abandoned batch, so no valid pulse is left high while the clock stands. The
 gate also opens in any clock with a reference clear or an update clear from

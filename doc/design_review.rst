@@ -81,7 +81,7 @@ only by one of these, the row says so.
        ``test_interf_tone1``, ``test_interf_tone3``, ``test_interf_clip``,
        ``test_interf_impulse``, ``test_interf_off`` and ``test_interf_slip``
        (clocks from the end of each disturbance to the swap that returns the
-       state to track, against ``N + 961``), ``test_interf_fs16_reset``,
+       state to track, against ``N + 962``), ``test_interf_fs16_reset``,
        ``test_cal_hold`` (the scoreboard predicts every abort, hold end and
        following guard start to the clock, in this and every other test)
    * - 6

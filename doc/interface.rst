@@ -308,7 +308,7 @@ batch's guard. The update uses the settings latched with its own batch, not
 the next batch's. It writes the candidates of the parameters it updates into
 the store and ends in one build and one swap, even when no parameter changed.
 The update arithmetic and the merge with a host commit are in
-``doc/calibration.rst``. The swap comes at most 177 clocks after the batch's
+``doc/calibration.rst``. The swap comes at most 178 clocks after the batch's
 last beat leaves the framer, and always before the next batch's first
 accumulated beat.
 

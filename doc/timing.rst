@@ -857,10 +857,15 @@ estimate in ``5_global_route.rpt``, not a figure after extraction.
   from ``taps_i`` into ``pair_q``, and no path failed.
 - tic_div (20,246 cells) was stopped in the pin access of detailed routing
   for the same reason. After global routing its worst setup slack was
-  27.7 ps, from ``req_num_i`` through the negation into ``num_mag_q[47]``.
-  This path may fail after extraction. It spends the 625 ps input budget
-  before a 48-bit negation, and a registered request in tic_div would give
-  it the whole period.
+  27.7 ps, from ``req_num_i`` through the negation into ``num_mag_q[47]``,
+  because that path spent the 625 ps input budget before a 48-bit negation.
+  tic_div now registers the request (valid, operands, channel and kind)
+  before the magnitude stage, so every input ends at a flop and the divider
+  takes one more clock. ``make synth-unit-tic_div`` then gives 21,015 cells
+  and a worst setup slack of 696.3 ps, from ``req_num_q`` through the
+  negation into ``num_mag_q[47]``. The worst input path has 1,238.7 ps. The
+  layout has not been run again, and the tic_div figures of ``make synth``
+  above are from the RTL before the request register.
 - tic_off_est (13,178 cells), ``skew_window_s`` and tic_batch_align were
   stopped in the final report, in detailed routing and in pin placement,
   when their processes were ended with the shell that started them. After

@@ -374,7 +374,7 @@ the register file entered its reset waits for that reset to end.
 An abort under ``ROLLBACK_AUTO`` leaves a rollback request that waits for a
 commit point like a host rollback, unless the rollback of a rejected update
 serves it first. The RTL asserts that the swap of an update comes at most
-177 clocks after the batch's last beat and before the next
+178 clocks after the batch's last beat and before the next
 ``batch_first_i``, that a commit with calibration off or while held swaps
 within 128 clocks, and that no ``batch_first_i`` comes before the first swap
 after a core reset.
@@ -673,7 +673,7 @@ tic_top connects them as follows.
   forces it open. ``retry_i`` of ingest is ``update_done_o`` of tic_lms with
   ``rejected_o`` not zero.
 
-.. list-table:: tic_div (latency 27, one request per clock)
+.. list-table:: tic_div (latency 28, one request per clock)
    :header-rows: 1
 
    * - Port
@@ -697,8 +697,10 @@ tic_top connects them as follows.
      - 4, 2
      - tag passed through
 
-The quotient is ``q = round(num 2^17 / den)``, and a tie (a remainder of
-exactly half the denominator) rounds away from zero. The results are:
+Every request input ends at a flop of tic_div, because the request arrives
+late through the merge of the two requesters in tic_top. The quotient is
+``q = round(num 2^17 / den)``, and a tie (a remainder of exactly half the
+denominator) rounds away from zero. The results are:
 
 .. list-table::
    :header-rows: 1

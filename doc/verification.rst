@@ -449,7 +449,7 @@ and the latency of every beat.
    * - the interference scenarios with the 3 dB and one-batch figures
      - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``, with the recovery
-       bound ``N + 961`` as one batch
+       bound ``N + 962`` as one batch
      - ``dv/unit/qual``
    * - the spur target in both modes within 128K samples per channel
      - ``converge`` (six tone and pattern pairs), ``converge_8way_reset``
@@ -545,10 +545,10 @@ Each scenario checks the following.
   the clock after the last disturbed sample because its highpass still reads
   that sample (the slip clock itself for a slip), to the first beat of the
   bank whose swap returns the state to track. The bound of "Aborts and
-  holds" in ``doc/calibration.rst`` is ``955 + N`` clocks from the last
-  disturbed beat leaving gocorr, so in input clocks it is ``N + 961`` with
+  holds" in ``doc/calibration.rst`` is ``956 + N`` clocks from the last
+  disturbed beat leaving gocorr, so in input clocks it is ``N + 962`` with
   the gocorr latency and the clock from the swap to the first beat of the
-  new bank, 5,057 clocks at 2^12.
+  new bank, 5,058 clocks at 2^12.
 * Spurs. Eight windows are measured after the disturbance: the bank that it
   left in force, the recovered bank and the banks of the next six updates.
   The worst spur of their mean spectrum may be at most 3 dB above the
@@ -979,7 +979,7 @@ changes. The file holds these kinds of exclusion:
   The regs unit testbench presets the counters and checks it.
 * The read wait counter of tic_capture, which exists only for an assertion.
 * The framer's case of a retry while an active batch accumulates. A retry
-  comes with an update's outcome, within the asserted 177 clocks of the
+  comes with an update's outcome, within the asserted 178 clocks of the
   update path, so always inside the next 256-clock guard.
 
 Test-plan cover points

@@ -58,7 +58,7 @@ module tic_core_ctrl
   // Worst case of one update, in clocks after the batch's last beat leaves the framer.
   localparam int SKEW_REQUEST_CLOCKS = 41;  // phase alignment and the skew sequencer
   localparam int GAIN_REQUEST_CLOCKS = NUM_CHANNELS;
-  localparam int DIV_CLOCKS = 27;
+  localparam int DIV_CLOCKS = 28;
   localparam int LMS_DONE_CLOCKS = 28;
   localparam int UPDATE_CLOCKS_MAX = SKEW_REQUEST_CLOCKS + GAIN_REQUEST_CLOCKS + DIV_CLOCKS +
       LMS_DONE_CLOCKS + 1 + BUILD_CLOCKS_MAX;

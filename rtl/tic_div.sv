@@ -36,7 +36,7 @@ module tic_div
   localparam int EXP_W = LZ_W + 1;
   localparam int SHIFT_MAX = NUM_STEPS;  // any larger shift leaves zero
   localparam int ROUND_W = STEP_W;
-  localparam int DIV_LATENCY = NUM_STEPS + 7;
+  localparam int DIV_LATENCY = NUM_STEPS + 8;
 
   typedef logic [OPERAND_W-1:0] operand_t;
   typedef logic [TRIAL_W-1:0] trial_t;
@@ -121,20 +121,37 @@ module tic_div
     end
   end
 
+  // REQUEST
+  // Every request input ends at a flop, because it arrives late through the requester merge of
+  // tic_top and would leave too little of the period for the 49-bit negation.
+  logic signed [OPERAND_W-1:0] req_num_q;
+  operand_t req_den_q;
+  logic [LANE_IDX_W-1:0] req_chan_q;
+  logic [KIND_W-1:0] req_kind_q;
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      req_num_q  <= req_num_i;
+      req_den_q  <= req_den_i;
+      req_chan_q <= req_chan_i;
+      req_kind_q <= req_kind_i;
+    end
+  end
+
   // MAGNITUDE
   info_t sign_info_q;
   operand_t num_mag_q;
   operand_t den_q;
 
   always_ff @(posedge clk_i) begin
-    if (req_valid_i) begin
-      num_mag_q <= req_num_i[OPERAND_W-1] ? operand_t'(-req_num_i) : operand_t'(req_num_i);
-      den_q <= req_den_i;
-      sign_info_q.neg <= req_num_i[OPERAND_W-1];
-      sign_info_q.num_zero <= req_num_i == '0;
-      sign_info_q.den_zero <= req_den_i == '0;
-      sign_info_q.chan <= req_chan_i;
-      sign_info_q.kind <= req_kind_i;
+    if (valid_q[0]) begin
+      num_mag_q <= req_num_q[OPERAND_W-1] ? operand_t'(-req_num_q) : operand_t'(req_num_q);
+      den_q <= req_den_q;
+      sign_info_q.neg <= req_num_q[OPERAND_W-1];
+      sign_info_q.num_zero <= req_num_q == '0;
+      sign_info_q.den_zero <= req_den_q == '0;
+      sign_info_q.chan <= req_chan_q;
+      sign_info_q.kind <= req_kind_q;
     end
   end
 
@@ -144,7 +161,7 @@ module tic_div
   group_t den_group_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
+    if (valid_q[1]) begin
       group_info_q <= sign_info_q;
       num_group_q  <= count_groups(num_mag_q);
       den_group_q  <= count_groups(den_q);
@@ -157,7 +174,7 @@ module tic_div
   coarse_t den_coarse_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
+    if (valid_q[2]) begin
       coarse_info_q <= group_info_q;
       num_coarse_q  <= shift_coarse(num_group_q);
       den_coarse_q  <= shift_coarse(den_group_q);
@@ -172,7 +189,7 @@ module tic_div
   lz_t den_lz_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
+    if (valid_q[3]) begin
       norm_info_q <= coarse_info_q;
       num_norm_q <= num_coarse_q.value << num_coarse_q.fine;
       den_norm_q <= den_coarse_q.value << den_coarse_q.fine;
@@ -205,7 +222,7 @@ module tic_div
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (valid_q[4]) begin
       step_info_q[0] <= norm_info_q;
       rem_q[0] <= fits[0] ? diff[0][OPERAND_W-1:0] : trial[0][OPERAND_W-1:0];
       div_q[0] <= den_norm_q;
@@ -213,7 +230,7 @@ module tic_div
       exp_q[0] <= exp_t'(den_lz_q) - exp_t'(num_lz_q);
     end
     for (int step = 1; step < NUM_STEPS; step++) begin
-      if (valid_q[3+step]) begin
+      if (valid_q[4+step]) begin
         step_info_q[step] <= step_info_q[step-1];
         rem_q[step] <= fits[step] ? diff[step][OPERAND_W-1:0] : trial[step][OPERAND_W-1:0];
         div_q[step] <= div_q[step-1];
@@ -235,7 +252,7 @@ module tic_div
   assign shift = exp_t'(1) - exp_q[LAST];
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3+NUM_STEPS]) begin
+    if (valid_q[4+NUM_STEPS]) begin
       align_info_q <= step_info_q[LAST];
       big_q <= shift < 0;
       if (shift < 0 || shift >= exp_t'(SHIFT_MAX)) begin
@@ -253,7 +270,7 @@ module tic_div
   logic big_round_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4+NUM_STEPS]) begin
+    if (valid_q[5+NUM_STEPS]) begin
       round_info_q <= align_info_q;
       mag_q <= rounded_t'(({1'b0, twice_q} + (ROUND_W + 1)'(1)) >> 1);
       big_round_q <= big_q;
@@ -271,7 +288,7 @@ module tic_div
       (round_info_q.neg ? (mag_q > MAG_NEG_MAX) : (mag_q > MAG_POS_MAX));
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[5+NUM_STEPS]) begin
+    if (valid_q[6+NUM_STEPS]) begin
       out_chan_q <= round_info_q.chan;
       out_kind_q <= round_info_q.kind;
       if (round_info_q.den_zero || (too_big && !round_info_q.num_zero)) begin
@@ -294,7 +311,7 @@ module tic_div
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
   localparam int SETTLE_W = $clog2(DIV_LATENCY + 1);
-  localparam int OUT_STAGE = 5 + NUM_STEPS;  // valid_q index of the rounding stage
+  localparam int OUT_STAGE = 6 + NUM_STEPS;  // valid_q index of the rounding stage
 
   logic [SETTLE_W-1:0] settle_q;
   logic settled;
@@ -313,9 +330,9 @@ module tic_div
   `TIC_ASSERT_INIT(steps_cover_format, NUM_STEPS == QUOT_W + 2)
   `TIC_ASSERT(idle_out_of_reset, clk_i, rst_ni, !settled |-> (valid_q >> settle_q) == '0)
   `TIC_ASSERT(divisor_normalized, clk_i, rst_ni,
-              valid_q[3] && !norm_info_q.den_zero |-> den_norm_q[OPERAND_W-1])
+              valid_q[4] && !norm_info_q.den_zero |-> den_norm_q[OPERAND_W-1])
   `TIC_ASSERT(dividend_normalized, clk_i, rst_ni,
-              valid_q[3] && !norm_info_q.num_zero |-> num_norm_q[OPERAND_W-1])
+              valid_q[4] && !norm_info_q.num_zero |-> num_norm_q[OPERAND_W-1])
   `TIC_ASSERT(overflow_saturates, clk_i, rst_ni,
               res_valid_o && res_ovf_o |-> res_quot_o == QUOT_MAX || res_quot_o == QUOT_MIN)
   `TIC_ASSERT(zero_divisor_overflows, clk_i, rst_ni,
@@ -329,7 +346,7 @@ module tic_div
 
   for (genvar step = 0; step < NUM_STEPS; step++) begin : gen_step_checks
     `TIC_ASSERT(remainder_below_divisor, clk_i, rst_ni,
-                valid_q[4+step] && !step_info_q[step].den_zero |-> rem_q[step] < div_q[step])
+                valid_q[5+step] && !step_info_q[step].den_zero |-> rem_q[step] < div_q[step])
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -1728,7 +1728,7 @@ class tic_scoreboard;
     push_swap(entry);
   endfunction
 
-  localparam int UPDATE_SWAP_CLOCKS = 177;
+  localparam int UPDATE_SWAP_CLOCKS = 178;
 
   // an update taken at a guard start may not have swapped by cycle q
   protected function bit running_update(int unsigned q);

@@ -78,7 +78,7 @@ task automatic test_cal_hold(tic_env env);
   steps.after_hold("update after the hold from track", CAL_TRACK);
 
   // INTERFERENCE IN THE GUARD
-  // after the swap of the update in flight, which comes at most 177 clocks into the guard
+  // after the swap of the update in flight, which comes at most 178 clocks into the guard
   env.wait_quiet(300);
   at = env.sb.next_guard(env.vif.cycle) + 200;
   env.drv.pulse_interf(at, 1);

@@ -14,7 +14,7 @@ localparam real INTERF_DEGRADE_DB = 3.0;
 localparam int WINDOW_CLOCKS = WINDOW_POINTS / NUM_CHANNELS;
 
 // hold release, guard, batch and update swap after the last disturbed beat leaves gocorr
-localparam int RECOVERY_FIXED_CLOCKS = 778 + 177;
+localparam int RECOVERY_FIXED_CLOCKS = 778 + 178;
 
 // CLIP BURSTS
 // Overdriven to 1.5 of full scale a tone clips in 54 % of its samples, so five bursts of 256

@@ -3,7 +3,7 @@ module tb_div;
 
   import tic_pkg::*;
 
-  localparam int LATENCY = 27;
+  localparam int LATENCY = 28;
   localparam int NUM_CLOCKS = 200000;
   localparam int OPERAND_W = 49;
   localparam int KIND_W = 2;

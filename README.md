@@ -112,13 +112,13 @@ uninitialized variables start from random values drawn from the test's seed.
 | Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error) |
 | Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist, RTL from reset | -53.6 dBc | stated only, float model -53.4 dBc | `make test` (skew_limit) |
 | Interference scenarios in track (tone at fs/16 and 3 fs/16, 5 % clip bursts, impulse trains, input off, oscillator phase slip), largest rise of the worst spur of the mean spectrum over the converged state | 1.5 dB (input off) | at most 3 dB | `make test` (interf_*) |
-| Same, clocks from the last disturbed clock to the next accepted update's swap at depth 2^12, worst scenario | 4,960 (phase slip) | at most `N + 961` = 5,057, one batch | `make test` (interf_*) |
+| Same, clocks from the last disturbed clock to the next accepted update's swap at depth 2^12, worst scenario | 4,960 (phase slip) | at most `N + 962` = 5,058, one batch | `make test` (interf_*) |
 | Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) |
 | 16-to-8 and 8-to-16 switches while tracking, worst spur after reconvergence in each mode, latency on both sides of both drains | -83.2 dBc (8-way), -90.9 dBc (16-way), 53 clocks | below -60 dBc, identical latency | `make test` (mode_switch) |
 | Worst interleaving spur of the cascade alone, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
-| Update path, last accumulated beat to the swap, worst case stated and asserted | 177 clocks (158 seen in 16-way, 126 in 8-way) | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
+| Update path, last accumulated beat to the swap, worst case stated and asserted | 178 clocks (159 seen in 16-way and 127 in 8-way by a swap counter in a copy of the RTL, over the 16 calibration-loop runs of `converge`, `converge_8way`, `cal_*`, `skew_error`, `interf_slip`, `interf_fs16_reset` and `mode_switch`) | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells and cell area of tic_top after synthesis | 2,077,906 cells, 292,236 um2 (1,743,819 cells in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included | +195 ps (tic_qual), +458 ps in the skew corrector (D filter on s3), +510 ps from a reset synchronizer | not negative | `make synth` |
@@ -182,7 +182,9 @@ issue is a data corruption or a hang that a test shows.
   `skew_window_s3` failed pin placement twice on a die too small for its
   pins, and the other blocks have not been run, so `make pnr` fails. After
   global routing tic_div had only 27.7 ps of setup slack from `req_num_i`
-  into `num_mag_q[47]`, which may need a registered request.
+  into `num_mag_q[47]`. tic_div now registers its request, and
+  `make synth-unit-tic_div` leaves 696.3 ps of setup slack on that
+  negation, but the layout of tic_div has not been run again.
 - Seventeen connections between units run through a unit without a flop
   (the divider request through tic_lms, and the hold, abort and cause of
   tic_qual, see "Budgets between blocks" in `doc/timing.rst`). They fit one
@@ -205,7 +207,8 @@ issue is a data corruption or a hang that a test shows.
   table keeps two waived rows.
 - The netlist of `make synth` and its figures predate the last changes to
   tic_core_ctrl, tic_core_cfg and tic_reg_file (a core released inside a
-  register-file reset). `make converge` was not repeated on this RTL.
+  register-file reset) and the request register of tic_div.
+  `make converge` was not repeated on this RTL.
 - The data copy of the register-file reset synchronizer has no reader, so
   tic_top keeps one `UNUSEDSIGNAL` waiver for it.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
