@@ -494,7 +494,7 @@ covers the update, which is done at most 113 clocks after the last beat, and
 lets every estimator see the ``batch_stop`` mark that closes the window of an
 abandoned batch, so no valid pulse is left high while the clock stands. The
 gate also opens in any clock with a reference clear or an update clear from
-core control.
+core control, and from one clock before a core reset to its end.
 ``test_mode_i`` forces it open.
 
 The gated units hold their state while the clock is stopped, and the gate

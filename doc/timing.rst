@@ -286,16 +286,17 @@ D filter on s3 alone is 21 % of the corrector.
 No path ends with negative slack. The worst output path has 1,233 ps and the
 worst input path 763 ps. Hold slack is at least 22.7 ps.
 
-The last stage of tic_rst_sync is three flops loaded from the same stage.
-``rst_q`` drives only the reset pins of its domain, ``rst_data_q`` gives
-the reset to the logic that reads it (the enable of the estimator clock
-gate), and ``iso_q`` is the isolation flag. No data path starts at the root
-of a reset tree. The reset group holds the paths from ``rst_data_q`` and
-``iso_q``, and none of them fails. The worst, 510 ps, runs from
-``u_regs_rst_sync/iso_o`` through the isolation of core control into the
-store of tic_coef. The earlier netlist, in which the last synchronizer flop
-drove the reset net as well, failed by up to 17,875 ps at 2,267 endpoints
-on these paths.
+The last stage of tic_rst_sync is two flops. ``rst_q`` drives only the
+reset pins of its domain, and ``iso_q`` is the isolation flag, which also
+holds the estimator clock gate open through a core reset. No data path
+starts at the root of a reset tree. The netlist of ``make synth`` still has
+a third flop, ``rst_data_q``, a copy of ``rst_q`` that fed the clock gate
+and has since been removed. The reset group holds the paths from
+``rst_data_q`` and ``iso_q``, and none of them fails. The worst, 510 ps,
+runs from ``u_regs_rst_sync/iso_o`` through the isolation of core control
+into the store of tic_coef. The earlier netlist, in which the last
+synchronizer flop drove the reset net as well, failed by up to 17,875 ps at
+2,267 endpoints on these paths.
 
 .. list-table:: Skew corrector blocks, worst setup slack in ps, ``make synth``
    :header-rows: 1

@@ -627,10 +627,10 @@ Library
      - Ports
      - Use
    * - ``tic_rst_sync``
-     - ``clk_i``, ``rst_ni`` (pin), ``rst_no``, ``rst_data_no``, ``iso_o``
-     - three-flop reset synchronizer, both edges, with a copy of the reset
-       for logic (``rst_no`` drives only reset pins) and an isolation output
-       one clock ahead of the reset
+     - ``clk_i``, ``rst_ni`` (pin), ``rst_no``, ``iso_o``
+     - three-flop reset synchronizer, both edges. ``rst_no`` drives only
+       reset pins. The isolation output rises one clock ahead of the reset
+       and falls with it, and it serves the logic that reads the reset
    * - ``tic_sync2``
      - ``clk_i``, ``rst_ni``, ``d_i``, ``q_o``
      - two-flop synchronizer
@@ -669,9 +669,10 @@ tic_top connects them as follows.
   by an OR. A collision is asserted never to happen.
 * tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms share one
   tic_clock_gate. Its enable is ingest's ``est_en_o`` or'ed with core
-  control's ``ref_clear_o`` and ``update_clear_o``, and ``test_mode_i``
-  forces it open. ``retry_i`` of ingest is ``update_done_o`` of tic_lms with
-  ``rejected_o`` not zero.
+  control's ``ref_clear_o`` and ``update_clear_o`` and with the core's
+  isolation flag, which holds the gate open through a core reset.
+  ``test_mode_i`` forces it open. ``retry_i`` of ingest is
+  ``update_done_o`` of tic_lms with ``rejected_o`` not zero.
 
 .. list-table:: tic_div (latency 28, one request per clock)
    :header-rows: 1

@@ -38,12 +38,8 @@ module tic_top
 
   // RESETS
   logic core_rst_n;
-  logic core_rst_data_n;  // core_rst_n for logic
   logic core_iso;
   logic regs_rst_n;
-  /* verilator lint_off UNUSEDSIGNAL */  // no logic reads the register file reset
-  logic regs_rst_data_n;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic regs_iso;
 
   // CORRECTION PATH
@@ -171,19 +167,17 @@ module tic_top
 
   // RESET SYNCHRONIZERS
   tic_rst_sync u_core_rst_sync (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rst_no     (core_rst_n),
-      .rst_data_no(core_rst_data_n),
-      .iso_o      (core_iso)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(core_rst_n),
+      .iso_o (core_iso)
   );
 
   tic_rst_sync u_regs_rst_sync (
-      .clk_i      (clk_i),
-      .rst_ni     (presetn_i),
-      .rst_no     (regs_rst_n),
-      .rst_data_no(regs_rst_data_n),
-      .iso_o      (regs_iso)
+      .clk_i (clk_i),
+      .rst_ni(presetn_i),
+      .rst_no(regs_rst_n),
+      .iso_o (regs_iso)
   );
 
   // INGEST
@@ -212,11 +206,12 @@ module tic_top
 
   // ESTIMATOR CLOCK
   // The gate also opens for the clears of core control, which can arrive between active batches,
-  // and stays open while the core is in reset, so that every gated flop also takes its reset on
-  // a clock edge when the reset pin has no edge of its own (power-up in simulation).
+  // and stays open while the core is isolated, so that every gated flop also takes its reset on
+  // a clock edge when the reset pin has no edge of its own (power-up in simulation). It reads
+  // the isolation flag, which covers the reset, because the reset flop drives reset pins only.
   tic_clock_gate u_est_gate (
       .clk_i      (clk_i),
-      .en_i       (est_en || ref_clear || update_clear || !core_rst_data_n),
+      .en_i       (est_en || ref_clear || update_clear || core_iso),
       .test_mode_i(test_mode_i),
       .clk_o      (est_clk)
   );

@@ -3,17 +3,15 @@
 
 module tic_rst_sync (
     input  logic clk_i,
-    input  logic rst_ni,       // reset pin, asynchronous
-    output logic rst_no,       // reset pins of the domain only
-    output logic rst_data_no,  // the same reset for logic that reads it as data
-    output logic iso_o
+    input  logic rst_ni,  // reset pin, asynchronous
+    output logic rst_no,  // reset pins of the domain only
+    output logic iso_o    // isolation, one clock ahead of the reset and over it
 );
 
   localparam int STAGES = 3;
 
   logic [STAGES-2:0] stage_q;
   logic rst_q;
-  logic rst_data_q;
   logic iso_q;
 
   // The flops have no reset of their own, so the pin only takes effect on a clock edge. An
@@ -25,17 +23,10 @@ module tic_rst_sync (
   end
 
   // LAST STAGE
-  // The last stage drives the unbuffered reset tree, so the logic that reads the reset or the
-  // isolation flag gets flops of its own with the same input. They are kept because synthesis
-  // would merge flops that share their input.
-  (* keep *)
+  // rst_q drives the unbuffered reset tree and nothing else. Logic that needs the reset as data
+  // reads the isolation flag instead, which holds over the whole reset.
   always_ff @(posedge clk_i) begin
     rst_q <= stage_q[STAGES-2];
-  end
-
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    rst_data_q <= stage_q[STAGES-2];
   end
 
   // isolation leads the reset by one clock and ends with it
@@ -44,11 +35,10 @@ module tic_rst_sync (
   end
 
   assign rst_no = rst_q;
-  assign rst_data_no = rst_data_q;
-  assign iso_o = iso_q;
+  assign iso_o  = iso_q;
 
   // ASSERTIONS
-  // The three last flops start apart at power-up, so the checks begin once the pin has been
+  // The two last flops start apart at power-up, so the checks begin once the pin has been
   // low for STAGES clocks.
 `ifndef SYNTHESIS
   /* verilator lint_off PROCASSINIT */  // start values of the checks, not a reset
@@ -65,10 +55,10 @@ module tic_rst_sync (
 `endif
 
   `TIC_ASSERT(enter_after_three, clk_i, 1'b1,
-              (!rst_ni) [* STAGES] |=> (stage_q == '0 && !rst_q && !rst_data_q && iso_q))
+              (!rst_ni) [* STAGES] |=> (stage_q == '0 && !rst_q && iso_q))
   `TIC_ASSERT(leave_after_three, clk_i, 1'b1, rst_ni [* STAGES] |=> (rst_no && !iso_o))
-  `TIC_ASSERT(data_copy_equal, clk_i, flushed_q, rst_data_no == rst_no)
   `TIC_ASSERT(iso_covers_reset, clk_i, flushed_q, !rst_no |-> iso_o)
   `TIC_ASSERT(iso_leads_reset, clk_i, flushed_q, $fell(rst_no) |-> $past(iso_o))
+  `TIC_ASSERT(iso_only_ahead_of_reset, clk_i, flushed_q, iso_o && rst_no |=> !rst_no)
 
 endmodule

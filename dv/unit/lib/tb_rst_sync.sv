@@ -4,18 +4,17 @@ module tb_rst_sync;
   logic clk = 1'b0;
   logic pin = 1'b1;
   logic rst_n;
-  logic rst_data_n;
   logic iso;
+  logic ahead;  // iso_o high while the reset is still off
 
   int   passed = 0;
   int   failed = 0;
 
   tic_rst_sync dut (
-      .clk_i      (clk),
-      .rst_ni     (pin),
-      .rst_no     (rst_n),
-      .rst_data_no(rst_data_n),
-      .iso_o      (iso)
+      .clk_i (clk),
+      .rst_ni(pin),
+      .rst_no(rst_n),
+      .iso_o (iso)
   );
 
   always #1 clk = ~clk;
@@ -42,8 +41,6 @@ module tb_rst_sync;
       check($sformatf("%s rst_no after edge %0d", what, edge_count + 1), rst_n,
             rst_seq[edge_count]);
       check($sformatf("%s iso_o after edge %0d", what, edge_count + 1), iso, iso_seq[edge_count]);
-      check($sformatf("%s rst_data_no after edge %0d", what, edge_count + 1), rst_data_n,
-            rst_seq[edge_count]);
     end
   endtask
 
@@ -54,7 +51,6 @@ module tb_rst_sync;
     #0.1;
     check("power-up rst_no", rst_n, 1'b0);
     check("power-up iso_o", iso, 1'b1);
-    check("power-up rst_data_no", rst_data_n, 1'b0);
     check("power-up flops", dut.stage_q == '0, 1'b1);
 
     // RELEASE: both outputs change on the third edge
@@ -74,13 +70,14 @@ module tb_rst_sync;
     drive_pin(1'b1);
     expect_edges("four-clock pulse", 4'b1100, 4'b0011);
 
-    // ISOLATION ALWAYS COVERS THE RESET
+    // ISOLATION IS THE RESET AND THE CLOCK AHEAD OF IT
     for (int step = 0; step < 2000; step++) begin
+      ahead = iso && rst_n;
       @(posedge clk);
       #0.3 pin = ($urandom % 4) != 0;
       #0.1;
       if (!rst_n) check("iso_o during reset", iso, 1'b1);
-      check("rst_data_no follows rst_no", rst_data_n, rst_n);
+      if (ahead) check("reset in the clock after iso_o rises", rst_n, 1'b0);
     end
 
     $display("tb_rst_sync: %0d passed, %0d failed", passed, failed);

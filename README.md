@@ -209,8 +209,6 @@ issue is a data corruption or a hang that a test shows.
   tic_core_ctrl, tic_core_cfg and tic_reg_file (a core released inside a
   register-file reset) and the request register of tic_div.
   `make converge` was not repeated on this RTL.
-- The data copy of the register-file reset synchronizer has no reader, so
-  tic_top keeps one `UNUSEDSIGNAL` waiver for it.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
