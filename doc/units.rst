@@ -374,7 +374,7 @@ the register file entered its reset waits for that reset to end.
 An abort under ``ROLLBACK_AUTO`` leaves a rollback request that waits for a
 commit point like a host rollback, unless the rollback of a rejected update
 serves it first. The RTL asserts that the swap of an update comes at most
-177 clocks after the batch's last beat and before the next
+178 clocks after the batch's last beat and before the next
 ``batch_first_i``, that a commit with calibration off or while held swaps
 within 128 clocks, and that no ``batch_first_i`` comes before the first swap
 after a core reset.
@@ -627,10 +627,10 @@ Library
      - Ports
      - Use
    * - ``tic_rst_sync``
-     - ``clk_i``, ``rst_ni`` (pin), ``rst_no``, ``rst_data_no``, ``iso_o``
-     - three-flop reset synchronizer, both edges, with a copy of the reset
-       for logic (``rst_no`` drives only reset pins) and an isolation output
-       one clock ahead of the reset
+     - ``clk_i``, ``rst_ni`` (pin), ``rst_no``, ``iso_o``
+     - three-flop reset synchronizer, both edges. ``rst_no`` drives only
+       reset pins. The isolation output rises one clock ahead of the reset
+       and falls with it, and it serves the logic that reads the reset
    * - ``tic_sync2``
      - ``clk_i``, ``rst_ni``, ``d_i``, ``q_o``
      - two-flop synchronizer
@@ -669,11 +669,12 @@ tic_top connects them as follows.
   by an OR. A collision is asserted never to happen.
 * tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms share one
   tic_clock_gate. Its enable is ingest's ``est_en_o`` or'ed with core
-  control's ``ref_clear_o`` and ``update_clear_o``, and ``test_mode_i``
-  forces it open. ``retry_i`` of ingest is ``update_done_o`` of tic_lms with
-  ``rejected_o`` not zero.
+  control's ``ref_clear_o`` and ``update_clear_o`` and with the core's
+  isolation flag, which holds the gate open through a core reset.
+  ``test_mode_i`` forces it open. ``retry_i`` of ingest is
+  ``update_done_o`` of tic_lms with ``rejected_o`` not zero.
 
-.. list-table:: tic_div (latency 27, one request per clock)
+.. list-table:: tic_div (latency 28, one request per clock)
    :header-rows: 1
 
    * - Port
@@ -697,8 +698,10 @@ tic_top connects them as follows.
      - 4, 2
      - tag passed through
 
-The quotient is ``q = round(num 2^17 / den)``, and a tie (a remainder of
-exactly half the denominator) rounds away from zero. The results are:
+Every request input ends at a flop of tic_div, because the request arrives
+late through the merge of the two requesters in tic_top. The quotient is
+``q = round(num 2^17 / den)``, and a tie (a remainder of exactly half the
+denominator) rounds away from zero. The results are:
 
 .. list-table::
    :header-rows: 1
