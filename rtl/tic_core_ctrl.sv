@@ -67,23 +67,6 @@ module tic_core_ctrl
   typedef logic [RUN_W-1:0] run_t;
   typedef logic [DRAIN_COUNT_W-1:0] drain_count_t;
 
-  // Register file reset values, for a core that leaves its reset while that file is in reset.
-  localparam applied_t APPLIED_RESET = '{
-      cal_en: 1'b1,
-      mode: MODE_16WAY,
-      stages: '{skew: STAGE_AUTO, offset: STAGE_AUTO, gain: STAGE_AUTO},
-      bounds: '{
-          gain_min: GAIN_MIN_DEFAULT,
-          gain_max: GAIN_MAX_DEFAULT,
-          offset_min: OFFSET_MIN_DEFAULT,
-          offset_max: OFFSET_MAX_DEFAULT,
-          skew_min: SKEW_MIN_DEFAULT,
-          skew_max: SKEW_MAX_DEFAULT
-      },
-      slew: '{gain: SLEW_GAIN_DEFAULT, offset: SLEW_OFFSET_DEFAULT, skew: SLEW_SKEW_DEFAULT},
-      rollback_auto: 1'b0
-  };
-
   // STATE
   logic         boot_q;  // first clock after reset
   logic         regs_seen_q;  // register file out of reset since the core's reset

@@ -101,7 +101,7 @@ module tic_reg_file
   localparam page_t PAGE_LIVE_OFFSET = page_of(ADDR_LIVE_OFFSET);
   localparam page_t PAGE_LIVE_SKEW = page_of(ADDR_LIVE_SKEW);
 
-  // FIELDS AND RESET VALUES
+  // FIELDS
   localparam data_t CTRL_MASK = 32'h0000_0007;
   localparam data_t STAGE_MASK = 32'h0000_003F;
   localparam data_t BATCH_MASK = 32'h0000_0F1F;
@@ -111,32 +111,11 @@ module tic_reg_file
   localparam data_t CAP_CTRL_MASK = data_t'((1 << $bits(tic_capture_pkg::cap_ctrl_t)) - 1);
   localparam data_t CAP_ADDR_MASK = data_t'((1 << $bits(tic_capture_pkg::cap_sel_t)) - 1);
 
-  localparam data_t CTRL_RESET = data_t'(1 << CTRL_CAL_EN);
-
-  localparam int STAGE_GAIN_LSB = 0;
-  localparam int STAGE_OFFSET_LSB = 2;
-  localparam int STAGE_SKEW_LSB = 4;
-
   localparam int STATUS_MODE = 2;
   localparam int STATUS_COMMIT_PENDING = 3;
   localparam int STATUS_BANK = 4;
   localparam int STATUS_EPOCH_LSB = 8;
   localparam int STATUS_CORE_RESET = 16;
-
-  localparam bounds_t BOUNDS_RESET = '{
-      gain_min: GAIN_MIN_DEFAULT,
-      gain_max: GAIN_MAX_DEFAULT,
-      offset_min: OFFSET_MIN_DEFAULT,
-      offset_max: OFFSET_MAX_DEFAULT,
-      skew_min: SKEW_MIN_DEFAULT,
-      skew_max: SKEW_MAX_DEFAULT
-  };
-
-  localparam slew_t SLEW_RESET = '{
-      gain: SLEW_GAIN_DEFAULT,
-      offset: SLEW_OFFSET_DEFAULT,
-      skew: SLEW_SKEW_DEFAULT
-  };
 
   // HELPERS
   function automatic data_t strobe_mask(logic [STRB_W-1:0] strb);
@@ -427,7 +406,7 @@ module tic_reg_file
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q       <= CTRL_RESET;
-      stage_q      <= '0;
+      stage_q      <= STAGE_RESET;
       batch_q      <= BATCH_RESET;
       mu_q         <= MU_RESET;
       conv_q       <= CONV_RESET;
@@ -640,15 +619,7 @@ module tic_reg_file
 
   // OUTPUTS TO THE CORE
   always_comb begin
-    req_o.cal_en = ctrl_q[CTRL_CAL_EN];
-    req_o.mode = mode_e'(ctrl_q[CTRL_MODE]);
-    req_o.rollback_auto = ctrl_q[CTRL_ROLLBACK_AUTO];
-    req_o.stages.gain = stage_ctrl_e'(stage_q[STAGE_GAIN_LSB+:2]);
-    req_o.stages.offset = stage_ctrl_e'(stage_q[STAGE_OFFSET_LSB+:2]);
-    req_o.stages.skew = stage_ctrl_e'(stage_q[STAGE_SKEW_LSB+:2]);
-    req_o.bounds = bounds_q;
-    req_o.slew = slew_q;
-
+    req_o = applied_from_words(ctrl_q, stage_q, bounds_q, slew_q);
     batch_cfg_o = batch_cfg_from_words(batch_q, mu_q, conv_q);
   end
 

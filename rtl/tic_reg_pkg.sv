@@ -117,9 +117,31 @@ package tic_reg_pkg;
   localparam offset_t SLEW_OFFSET_DEFAULT = offset_t'(16384);
   localparam skew_t SLEW_SKEW_DEFAULT = skew_t'(32768);
 
+  localparam data_t CTRL_RESET = data_t'(1 << CTRL_CAL_EN);
+  localparam data_t STAGE_RESET = 32'h0000_0000;
   localparam data_t BATCH_RESET = data_t'(DEPTH_LOG2_DEFAULT);
   localparam data_t MU_RESET = 32'h0000_0011;
   localparam data_t CONV_RESET = 32'h0000_0040;
+
+  localparam bounds_t BOUNDS_RESET = '{
+      gain_min: GAIN_MIN_DEFAULT,
+      gain_max: GAIN_MAX_DEFAULT,
+      offset_min: OFFSET_MIN_DEFAULT,
+      offset_max: OFFSET_MAX_DEFAULT,
+      skew_min: SKEW_MIN_DEFAULT,
+      skew_max: SKEW_MAX_DEFAULT
+  };
+
+  localparam slew_t SLEW_RESET = '{
+      gain: SLEW_GAIN_DEFAULT,
+      offset: SLEW_OFFSET_DEFAULT,
+      skew: SLEW_SKEW_DEFAULT
+  };
+
+  // STAGE FIELDS, two bits each
+  localparam int STAGE_GAIN_SHIFT = 0;
+  localparam int STAGE_OFFSET_SHIFT = 2;
+  localparam int STAGE_SKEW_SHIFT = 4;
 
   // BATCH SETTINGS
   localparam int BATCH_DUTY_SHIFT = 8;
@@ -149,5 +171,26 @@ package tic_reg_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam batch_cfg_t BATCH_CFG_RESET = batch_cfg_from_words(BATCH_RESET, MU_RESET, CONV_RESET);
+
+  // CTRL and STAGE words, bounds and slew limits to the settings that a commit applies
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits are ignored
+  function automatic applied_t applied_from_words(data_t ctrl_word, data_t stage_word,
+                                                  bounds_t bounds, slew_t slew);
+    applied_t applied;
+    applied.cal_en = ctrl_word[CTRL_CAL_EN];
+    applied.mode = mode_e'(ctrl_word[CTRL_MODE]);
+    applied.stages.gain = stage_ctrl_e'(stage_word[STAGE_GAIN_SHIFT+:2]);
+    applied.stages.offset = stage_ctrl_e'(stage_word[STAGE_OFFSET_SHIFT+:2]);
+    applied.stages.skew = stage_ctrl_e'(stage_word[STAGE_SKEW_SHIFT+:2]);
+    applied.bounds = bounds;
+    applied.slew = slew;
+    applied.rollback_auto = ctrl_word[CTRL_ROLLBACK_AUTO];
+    return applied;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam applied_t APPLIED_RESET = applied_from_words(
+      CTRL_RESET, STAGE_RESET, BOUNDS_RESET, SLEW_RESET
+  );
 
 endpackage

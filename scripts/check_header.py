@@ -173,7 +173,7 @@ def expected_macros(reg_items, core_items):
     """Map every RTL constant to the header macros that must carry it."""
     wanted = {}
     for name, (value, kind) in reg_items.items():
-        if kind == "irq_bit_e" or re.match(r"(CTRL|COMMIT)_", name):
+        if kind == "irq_bit_e" or re.match(r"(CTRL|COMMIT)_(?!RESET$)", name):
             wanted[f"TIC_{name}_SHIFT"] = (value, name)
             wanted[f"TIC_{name}_MASK"] = (1 << value, name)
         elif name.endswith("_DEFAULT"):
