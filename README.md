@@ -150,7 +150,7 @@ stage. What it has passed, and where:
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
 | Mutants | 77 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
-| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg and tic_reg_file | `make synth` |
+| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg, tic_reg_file, tic_div and tic_rst_sync | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
 | One top-level test on the netlist | no result | `make gatesim` |
 | Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
@@ -202,7 +202,8 @@ shows.
   the RTL.
 - The netlist of `make synth` and its figures predate the last changes to
   tic_core_ctrl, tic_core_cfg and tic_reg_file (a core released inside a
-  register-file reset) and the request register of tic_div.
+  register-file reset), the request register of tic_div and the removal of
+  the data copy of the reset in tic_rst_sync.
   `make converge` was not repeated on this RTL.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
