@@ -118,7 +118,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Worst interleaving spur of the cascade alone, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
-| Update path, last accumulated beat to the swap, worst case stated and asserted | 178 clocks (159 seen in 16-way and 127 in 8-way by a swap counter in a copy of the RTL, over the 16 calibration-loop runs of `converge`, `converge_8way`, `cal_*`, `skew_error`, `interf_slip`, `interf_fs16_reset` and `mode_switch`) | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
+| Update path, last accumulated beat to the swap, worst case stated and asserted | 178 clocks, asserted in every top-level run | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells and cell area of tic_top after synthesis | 2,077,906 cells, 292,236 um2 (1,743,819 cells in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included | +195 ps (tic_qual), +458 ps in the skew corrector (D filter on s3), +510 ps from a reset synchronizer | not negative | `make synth` |
