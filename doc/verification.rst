@@ -191,6 +191,13 @@ Top-level tests
        registers at their defaults. The core must run a whole batch on the
        register reset values with no abort, and the loop goes on after the
        register file returns.
+   * - ``reset_apb_commit``
+     - with calibration off, a transfer issued while ``presetn_i`` is low,
+       which completes in the clock of the automatic commit of the reset
+       values. A ``CTRL`` write that clears ``CAL_EN`` must be taken by that
+       commit, so the state stays off with one swap and no guard starts for a
+       batch period. An ``APPLY`` written the same way is the same commit,
+       with one swap and ``CNT_SWAP`` at 1.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -458,7 +465,7 @@ and the latency of every beat.
      - ``make converge`` (7 tones by 5 patterns in each mode, not in CI)
    * - each reset alone in mid-traffic, an access in the first clock after it
      - ``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``,
-       ``irq``, ``capture_reset``, ``soak_cal``
+       ``irq``, ``capture_reset``, ``soak_cal``, ``reset_apb_commit``
      - ``dv/unit/lib`` (synchronizers)
 
 Interference scenarios

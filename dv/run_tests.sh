@@ -102,6 +102,7 @@ TESTS=(
   "cal_depth_stuck 941"
   "converge_8way_reset 972"
   "reset_in_apb_reset 943"
+  "reset_apb_commit 947"
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"

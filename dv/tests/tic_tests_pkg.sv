@@ -133,6 +133,7 @@ package tic_tests_pkg;
   `include "test_cal_ref_power_converge.svh"
   `include "test_cal_depth_stuck.svh"
   `include "test_reset_in_apb_reset.svh"
+  `include "test_reset_apb_commit.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -214,6 +215,7 @@ package tic_tests_pkg;
       "cal_depth_stuck": test_cal_depth_stuck(env);
       "converge_8way_reset": test_converge_8way_reset(env);
       "reset_in_apb_reset": reset_in_apb_reset(env);
+      "reset_apb_commit": test_reset_apb_commit(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
