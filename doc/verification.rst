@@ -198,6 +198,14 @@ Top-level tests
        commit, so the state stays off with one swap and no guard starts for a
        batch period. An ``APPLY`` written the same way is the same commit,
        with one swap and ``CNT_SWAP`` at 1.
+   * - ``cal_div_zero_interval``
+     - a stopped oscillator from reset at depth 2^12 with ``NOMINAL`` off, so
+       every batch ends with an interval sum of 0 and every skew division
+       overflows. In 16-way and then in 8-way mode only the skew part is
+       rejected. ``LIVE_SKEW`` stays 0, the gain and offset steps that follow
+       on the divider match the model, ``DIV_OVF`` and ``HOLD`` are set and
+       the state is hold. With the oscillator restarted in a guard, the hold
+       ends and the loop reaches track.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each

@@ -103,6 +103,7 @@ TESTS=(
   "converge_8way_reset 972"
   "reset_in_apb_reset 943"
   "reset_apb_commit 947"
+  "cal_div_zero_interval 953"
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"

@@ -134,6 +134,7 @@ package tic_tests_pkg;
   `include "test_cal_depth_stuck.svh"
   `include "test_reset_in_apb_reset.svh"
   `include "test_reset_apb_commit.svh"
+  `include "test_cal_div_zero_interval.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -216,6 +217,7 @@ package tic_tests_pkg;
       "converge_8way_reset": test_converge_8way_reset(env);
       "reset_in_apb_reset": reset_in_apb_reset(env);
       "reset_apb_commit": test_reset_apb_commit(env);
+      "cal_div_zero_interval": test_cal_div_zero_interval(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
