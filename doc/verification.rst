@@ -206,6 +206,13 @@ Top-level tests
        on the divider match the model, ``DIV_OVF`` and ``HOLD`` are set and
        the state is hold. With the oscillator restarted in a guard, the hold
        ends and the loop reaches track.
+   * - ``cal_div_ovf_dropped``
+     - a mid-scale batch in track, whose gain divisions divide by a zero
+       reference, with its update dropped in turn by a host rollback, by a
+       commit to 8-way mode and by a disable. Each time ``DIV_OVF`` must be
+       set, with no ``HOLD``, no ``ABORT``, no ``CNT_REJECT`` step and the
+       state that the rollback, the mode change or the disable gives. The
+       test fails and is listed in ``dv/tests/known_issues.txt``.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each

@@ -104,6 +104,7 @@ TESTS=(
   "reset_in_apb_reset 943"
   "reset_apb_commit 947"
   "cal_div_zero_interval 953"
+  "cal_div_ovf_dropped 967"
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"

@@ -135,6 +135,7 @@ package tic_tests_pkg;
   `include "test_reset_in_apb_reset.svh"
   `include "test_reset_apb_commit.svh"
   `include "test_cal_div_zero_interval.svh"
+  `include "test_cal_div_ovf_dropped.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -218,6 +219,7 @@ package tic_tests_pkg;
       "reset_in_apb_reset": reset_in_apb_reset(env);
       "reset_apb_commit": test_reset_apb_commit(env);
       "cal_div_zero_interval": test_cal_div_zero_interval(env);
+      "cal_div_ovf_dropped": test_cal_div_ovf_dropped(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -168,6 +168,12 @@ issue is a data corruption or a hang that a test shows.
   interval the split pattern at +-0.15 Ts no longer slips, and the spur did
   not change (-53.3 dBc in the float model with either window), so the limit
   is the cascade's.
+- `DIV_OVF` is not raised when the gain divisions of an update overflow and
+  a host rollback, a mode change or a disable drops that update, although
+  the specification asks for it whether the update is used or dropped.
+  `cal_div_ovf_dropped` fails on this and is listed in
+  `dv/tests/known_issues.txt`. The state, the counters and the banks are
+  right in that case.
 - tic_top is synthesized whole but timed in blocks (`make synth`, see
   `doc/timing.rst`), because a flat timing run of its 2.1 million cells ran
   out of memory on a shared machine. The skew corrector and its filters and
