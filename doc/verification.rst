@@ -483,6 +483,41 @@ and the latency of every beat.
        ``irq``, ``capture_reset``, ``soak_cal``, ``reset_apb_commit``
      - ``dv/unit/lib`` (synchronizers)
 
+Convergence sweep
+-----------------
+
+``make converge`` runs ``converge`` and ``converge_8way`` on the 35 seeds of
+each in ``dv/tests/sweep.txt``, which cover the seven tones by the five skew
+patterns, and ``skew_error`` on its four patterns. It is not part of CI. The
+six ``converge`` and two ``converge_8way`` seeds of CI are among them and
+give the same figures as in CI. On the present RTL all 74 runs pass. With
+two jobs on a machine shared with layout runs, a run took 73 s of wall-clock
+time on average and the sweep 47 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 16-way
+     - 8-way
+     - Target
+   * - Worst interleaving spur of the window
+     - -68.9 dBc (split, 0.75 of Nyquist)
+     - -76.4 dBc (alternating, 0.75 of Nyquist)
+     - below -60 dBc
+   * - Largest SNDR difference from the float loop model
+     - 0.41 dB below it
+     - 0.18 dB below it
+     - within 1.0 dB
+   * - Worst skew estimate error of one default batch
+     - 8.6e-5 Ts rms (random pattern)
+     -
+     - at most 5e-4 Ts rms
+
+The +-0.15 Ts corner is not part of the sweep. ``skew_limit`` on its CI seed
+751, run alone, gives -53.6 dBc against -53.4 dBc for the float loop model,
+which misses -60 dBc (see the known issues of the README).
+
 Interference scenarios
 ----------------------
 

@@ -106,10 +106,11 @@ uninitialized variables start from random values drawn from the test's seed.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Worst interleaving spur from reset with default registers, window ending at sample 131,072 per channel, 16-way, 6 tone and pattern pairs | -73.0 dBc | below -60 dBc | `make test` (converge) |
-| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc | below -60 dBc | `make converge` |
-| Same in 8-way mode, 7 tones by 5 patterns | -76.4 dBc | below -60 dBc | `make converge` |
-| RTL SNDR against the float loop model on the same draw, largest difference | 0.24 dB (0.41 dB over the sweep of `make converge`) | within 1.0 dB | `make test` (converge, converge_8way) |
-| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error) |
+| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (split pattern, 0.75 of Nyquist) | below -60 dBc | `make converge` |
+| Same in 8-way mode, 7 tones by 5 patterns | -76.4 dBc (alternating pattern, 0.75 of Nyquist) | below -60 dBc | `make converge` |
+| RTL SNDR against the float loop model on the same draw, largest difference | 0.24 dB | within 1.0 dB | `make test` (converge, converge_8way) |
+| Same over the 70 spur runs of the sweep | 0.41 dB in 16-way mode, 0.18 dB in 8-way mode, the RTL below the model in both | within 1.0 dB | `make converge` |
+| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms, also the worst of the four patterns of the sweep | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` |
 | Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist, RTL from reset | -53.6 dBc | stated only, float model -53.4 dBc | `make test` (skew_limit) |
 | Interference scenarios in track (tone at fs/16 and 3 fs/16, 5 % clip bursts, impulse trains, input off, oscillator phase slip), largest rise of the worst spur of the mean spectrum over the converged state | 1.5 dB (input off) | at most 3 dB | `make test` (interf_*) |
 | Same, clocks from the last disturbed clock to the next accepted update's swap at depth 2^12, worst scenario | 4,960 (phase slip) | at most `N + 961` = 5,057, one batch | `make test` (interf_*) |
@@ -154,7 +155,7 @@ stage. What it has passed, and where:
 | Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
 | One top-level test on the netlist | no result | `make gatesim` |
 | Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
-| Convergence sweep over every tone and skew pattern in both modes | not repeated on this RTL, the figures above are from an earlier one | `make converge` |
+| Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on this RTL, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a few blocks only,
 the gate-level test has no result, and one mutant is waived where a proof
@@ -163,8 +164,9 @@ issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
-- The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
-  -60 dBc, in the float model and in the RTL. With the slip window at half an
+- The +-0.15 Ts corner near 0.9 of Nyquist reaches -53.6 dBc in the RTL
+  and -53.4 dBc in the float model, not -60 dBc (`skew_limit`, seed 751,
+  which `make converge` does not run). With the slip window at half an
   interval the split pattern at +-0.15 Ts no longer slips, and the spur did
   not change (-53.3 dBc in the float model with either window), so the limit
   is the cascade's.
@@ -211,7 +213,7 @@ issue is a data corruption or a hang that a test shows.
   table keeps two waived rows.
 - The netlist of `make synth` and its figures predate the last changes to
   tic_core_ctrl, tic_core_cfg and tic_reg_file (a core released inside a
-  register-file reset). `make converge` was not repeated on this RTL.
+  register-file reset).
 - The data copy of the register-file reset synchronizer has no reader, so
   tic_top keeps one `UNUSEDSIGNAL` waiver for it.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
