@@ -191,6 +191,28 @@ Top-level tests
        registers at their defaults. The core must run a whole batch on the
        register reset values with no abort, and the loop goes on after the
        register file returns.
+   * - ``reset_apb_commit``
+     - with calibration off, a transfer issued while ``presetn_i`` is low,
+       which completes in the clock of the automatic commit of the reset
+       values. A ``CTRL`` write that clears ``CAL_EN`` must be taken by that
+       commit, so the state stays off with one swap and no guard starts for a
+       batch period. An ``APPLY`` written the same way is the same commit,
+       with one swap and ``CNT_SWAP`` at 1.
+   * - ``cal_div_zero_interval``
+     - a stopped oscillator from reset at depth 2^12 with ``NOMINAL`` off, so
+       every batch ends with an interval sum of 0 and every skew division
+       overflows. In 16-way and then in 8-way mode only the skew part is
+       rejected. ``LIVE_SKEW`` stays 0, the gain and offset steps that follow
+       on the divider match the model, ``DIV_OVF`` and ``HOLD`` are set and
+       the state is hold. With the oscillator restarted in a guard, the hold
+       ends and the loop reaches track.
+   * - ``cal_div_ovf_dropped``
+     - a mid-scale batch in track, whose gain divisions divide by a zero
+       reference, with its update dropped in turn by a host rollback, by a
+       commit to 8-way mode and by a disable. Each time ``DIV_OVF`` must be
+       set, with no ``HOLD``, no ``ABORT``, no ``CNT_REJECT`` step and the
+       state that the rollback, the mode change or the disable gives. The
+       test fails and is listed in ``dv/tests/known_issues.txt``.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -458,8 +480,43 @@ and the latency of every beat.
      - ``make converge`` (7 tones by 5 patterns in each mode, not in CI)
    * - each reset alone in mid-traffic, an access in the first clock after it
      - ``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``,
-       ``irq``, ``capture_reset``, ``soak_cal``
+       ``irq``, ``capture_reset``, ``soak_cal``, ``reset_apb_commit``
      - ``dv/unit/lib`` (synchronizers)
+
+Convergence sweep
+-----------------
+
+``make converge`` runs ``converge`` and ``converge_8way`` on the 35 seeds of
+each in ``dv/tests/sweep.txt``, which cover the seven tones by the five skew
+patterns, and ``skew_error`` on its four patterns. It is not part of CI. The
+six ``converge`` and two ``converge_8way`` seeds of CI are among them and
+give the same figures as in CI. On the present RTL all 74 runs pass. With
+two jobs on a machine shared with layout runs, a run took 73 s of wall-clock
+time on average and the sweep 47 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 16-way
+     - 8-way
+     - Target
+   * - Worst interleaving spur of the window
+     - -68.9 dBc (split, 0.75 of Nyquist)
+     - -76.4 dBc (alternating, 0.75 of Nyquist)
+     - below -60 dBc
+   * - Largest SNDR difference from the float loop model
+     - 0.41 dB below it
+     - 0.18 dB below it
+     - within 1.0 dB
+   * - Worst skew estimate error of one default batch
+     - 8.6e-5 Ts rms (random pattern)
+     -
+     - at most 5e-4 Ts rms
+
+The +-0.15 Ts corner is not part of the sweep. ``skew_limit`` on its CI seed
+751, run alone, gives -53.6 dBc against -53.4 dBc for the float loop model,
+which misses -60 dBc (see the known issues of the README).
 
 Interference scenarios
 ----------------------
