@@ -222,8 +222,10 @@ module tic_capture
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_req_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_sel_q <= '0;
+    end else if (read_req_i) begin
       read_sel_q <= read_sel_i;
     end
   end

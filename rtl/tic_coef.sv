@@ -6,7 +6,7 @@ module tic_coef
 #(
     // clocks a bank stays untouched after it goes out of use, raised only by testbenches
     parameter  int READ_ONLY_CLOCKS = GOCORR_LATENCY + SKEWCORR_LATENCY,
-    localparam int COUNT_W          = 6
+    localparam int COUNT_W          = CLAMP_COUNT_W
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -19,7 +19,7 @@ module tic_coef
     input  logic                         cand_valid_i,
     input  logic        [LANE_IDX_W-1:0] cand_chan_i,
     input  chan_param_t                  cand_i,
-    input  logic        [           2:0] cand_en_i,     // gain, offset, skew
+    input  logic        [NUM_PARAMS-1:0] cand_en_i,     // gain, offset, skew
     input  logic                         build_i,
     output logic                         build_busy_o,
     output logic                         swap_o,
@@ -31,7 +31,6 @@ module tic_coef
     output logic        [   COUNT_W-1:0] clamp_count_o
 );
 
-  localparam int NUM_PARAMS = 3;
   localparam int PARAM_GAIN = 0;
   localparam int PARAM_OFFSET = 1;
   localparam int PARAM_SKEW = 2;

@@ -4,14 +4,13 @@
 module tic_lms
   import tic_pkg::*;
 #(
-    parameter  logic [1:0] SKEW_KIND    = 2'd1,  // divider tag of a skew_est request
-    parameter  logic [1:0] GAIN_KIND    = 2'd2,  // divider tag of a gain request
-    localparam int         POWER_W      = 49,
-    localparam int         OFFSET_SUM_W = 34,
-    localparam int         DIV_W        = 49,
-    localparam int         QUOT_W       = 18,
-    localparam int         KIND_W       = 2,
-    localparam int         NUM_PARAMS   = 3
+    localparam int                KIND_W       = 2,
+    parameter  logic [KIND_W-1:0] SKEW_KIND    = KIND_W'(1),  // divider tag of a skew_est request
+    parameter  logic [KIND_W-1:0] GAIN_KIND    = KIND_W'(2),  // divider tag of a gain request
+    localparam int                POWER_W      = 49,
+    localparam int                OFFSET_SUM_W = 34,
+    localparam int                DIV_W        = 49,
+    localparam int                QUOT_W       = 18
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,

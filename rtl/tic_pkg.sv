@@ -10,12 +10,15 @@ package tic_pkg;
   localparam int PHASE_W = 16;
   localparam int EPOCH_W = 8;
   localparam int NUM_ABORT_CAUSES = 7;  // qualification causes, CNT_ABORT_CLIP to CNT_ABORT_POWER
+  localparam int LANE_COUNT_W = $clog2(NUM_LANES + 1);  // samples of one beat
   localparam int TDATA_W = NUM_LANES * SAMPLE_W;
   localparam int TUSER_W = NUM_LANES + EPOCH_W;
   localparam int CODE_MID = 2048;
   localparam int CODE_SHIFT = SAMPLE_W - CODE_W;
 
   // COEFFICIENT FORMATS
+  localparam int NUM_PARAMS = 3;  // gain, offset and skew
+  localparam int CLAMP_COUNT_W = $clog2(NUM_PARAMS * NUM_CHANNELS + 1);
   localparam int GAIN_W = 18;
   localparam int GAIN_FRAC = 16;
   localparam int OFFSET_W = 20;
@@ -59,6 +62,8 @@ package tic_pkg;
   localparam int DEPTH_LOG2_MAX = 18;
   localparam int DEPTH_LOG2_DEFAULT = 14;
   localparam int DEPTH_LOG2_W = 5;
+  localparam int SHIFT_CODE_W = 4;  // mu, leakage and duty codes
+  localparam int CONV_THRESH_W = 16;
   localparam int MODE_DRAIN_CLOCKS = 128;
   localparam int COMMIT_IDLE_CLOCKS = 128;  // bound on a commit while no batch accumulates
   localparam int QUAL_REACH_BEATS = 6;
@@ -173,15 +178,15 @@ package tic_pkg;
 
   // settings latched at the first beat of every batch
   typedef struct packed {
-    logic [DEPTH_LOG2_W-1:0] depth_log2;
-    logic [3:0] duty;
-    logic [3:0] mu_gain;
-    logic [3:0] mu_offset;
-    logic [3:0] mu_skew;
-    logic [3:0] leak_gain;
-    logic [3:0] leak_offset;
-    logic [3:0] leak_skew;
-    logic [15:0] conv_thresh;
+    logic [DEPTH_LOG2_W-1:0]  depth_log2;
+    logic [SHIFT_CODE_W-1:0]  duty;
+    logic [SHIFT_CODE_W-1:0]  mu_gain;
+    logic [SHIFT_CODE_W-1:0]  mu_offset;
+    logic [SHIFT_CODE_W-1:0]  mu_skew;
+    logic [SHIFT_CODE_W-1:0]  leak_gain;
+    logic [SHIFT_CODE_W-1:0]  leak_offset;
+    logic [SHIFT_CODE_W-1:0]  leak_skew;
+    logic [CONV_THRESH_W-1:0] conv_thresh;
   } batch_cfg_t;
 
   // REGISTER FILE TO CORE
@@ -210,11 +215,11 @@ package tic_pkg;
     logic div_ovf;  // a division of the loop overflowed
     logic batch_abort;  // qualification aborted the batch in progress
     logic [NUM_ABORT_CAUSES-1:0] abort_cause;  // causes seen this clock, CNT_ABORT_* order
-    logic [4:0] impulse_count;  // impulse samples this clock
+    logic [LANE_COUNT_W-1:0] impulse_count;  // impulse samples this clock
     logic capture_done;  // a capture wrote its last corrected word
-    logic [5:0] clamp_count;  // values bound or slew clamped this clock
-    logic [4:0] sat_count;  // saturated output samples this clock
-    logic [4:0] clip_count;  // clipped input samples this clock
+    logic [CLAMP_COUNT_W-1:0] clamp_count;  // values bound or slew clamped this clock
+    logic [LANE_COUNT_W-1:0] sat_count;  // saturated output samples this clock
+    logic [LANE_COUNT_W-1:0] clip_count;  // clipped input samples this clock
   } core_events_t;
 
   typedef struct packed {

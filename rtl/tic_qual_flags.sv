@@ -29,7 +29,8 @@ module tic_qual_flags
   logic [REACH-1:0] good_q;
   logic [WINDOW-1:0] bad_d;  // bubble or flagged
   logic [WINDOW-2:0] bad_q;
-  logic [LINE_LEN-1:0] line_d, line_q;
+  logic [LINE_LEN-1:0] line_d;
+  logic [LINE_LEN-1:0] line_q;
   logic slot_bad;
   logic verdict;
 

@@ -158,14 +158,14 @@ package tic_reg_pkg;
                                                       data_t conv_word);
     batch_cfg_t cfg;
     cfg.depth_log2 = batch_word[DEPTH_LOG2_W-1:0];
-    cfg.duty = batch_word[BATCH_DUTY_SHIFT+:4];
-    cfg.mu_gain = mu_word[MU_GAIN_SHIFT+:4];
-    cfg.mu_offset = mu_word[MU_OFFSET_SHIFT+:4];
-    cfg.mu_skew = mu_word[MU_SKEW_SHIFT+:4];
-    cfg.leak_gain = mu_word[MU_LEAK_GAIN_SHIFT+:4];
-    cfg.leak_offset = mu_word[MU_LEAK_OFFSET_SHIFT+:4];
-    cfg.leak_skew = mu_word[MU_LEAK_SKEW_SHIFT+:4];
-    cfg.conv_thresh = conv_word[15:0];
+    cfg.duty = batch_word[BATCH_DUTY_SHIFT+:SHIFT_CODE_W];
+    cfg.mu_gain = mu_word[MU_GAIN_SHIFT+:SHIFT_CODE_W];
+    cfg.mu_offset = mu_word[MU_OFFSET_SHIFT+:SHIFT_CODE_W];
+    cfg.mu_skew = mu_word[MU_SKEW_SHIFT+:SHIFT_CODE_W];
+    cfg.leak_gain = mu_word[MU_LEAK_GAIN_SHIFT+:SHIFT_CODE_W];
+    cfg.leak_offset = mu_word[MU_LEAK_OFFSET_SHIFT+:SHIFT_CODE_W];
+    cfg.leak_skew = mu_word[MU_LEAK_SKEW_SHIFT+:SHIFT_CODE_W];
+    cfg.conv_thresh = conv_word[CONV_THRESH_W-1:0];
     return cfg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

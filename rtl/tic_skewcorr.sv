@@ -6,15 +6,15 @@ module tic_skewcorr
   import tic_filter_pkg::*;
   import tic_skew_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  beat_t       beat_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  beat_t                    beat_i,
     /* verilator lint_off UNUSEDSIGNAL */  // gain and offset are applied in gocorr
-    input  bank_t       bank_a_i,
-    input  bank_t       bank_b_i,
+    input  bank_t                    bank_a_i,
+    input  bank_t                    bank_b_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output beat_t       beat_o,
-    output logic  [4:0] sat_count_o
+    output beat_t                    beat_o,
+    output logic  [LANE_COUNT_W-1:0] sat_count_o
 );
 
   // PIPELINE PLAN
@@ -75,8 +75,8 @@ module tic_skewcorr
   sig_lanes_t s3;
   lanes_t y;
   lane_mask_t y_sat;
-  logic [4:0] sat_count_d;
-  logic [4:0] sat_count_q;
+  logic [LANE_COUNT_W-1:0] sat_count_d;
+  logic [LANE_COUNT_W-1:0] sat_count_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // only window, center and control taps are read
   beat_side_t [SIDE_DEPTH-1:0] side_taps;
@@ -384,7 +384,7 @@ module tic_skewcorr
   always_comb begin
     sat_count_d = '0;
     for (int j = 0; j < NUM_LANES; j++) begin
-      sat_count_d = sat_count_d + 5'(y_sat[j]);
+      sat_count_d = sat_count_d + LANE_COUNT_W'(y_sat[j]);
     end
   end
 
