@@ -13,35 +13,51 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 mkdir -p "$build"
 cd "$root"
 
-# BUILD
+# NETLIST
 # Every module of the netlist is built on its own and once (hierarchical Verilation), so the 16
 # lanes of a shared skew filter cost one build. Built flat, the netlist did not load in 10 GB.
 # GATE_RTL names units that are taken from rtl/ instead, for a run that does not fit.
 python3 dv/gate/split_modules.py "$1" "$build/modules" tic_top ${GATE_RTL:-}
-rtl_search=()
+rtl=()
 if [[ -n ${GATE_RTL:-} ]]; then
-  rtl_search=(-y rtl +libext+.sv)
+  rtl=(rtl/tic_pkg.sv rtl/tic_filter_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_skew_pkg.sv
+    rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv -y rtl +libext+.sv)
 fi
 
+# The netlist becomes a library behind a wrapper named tic_top, because a hierarchical build
+# refuses the delays of the testbench classes.
+start=$(date +%s)
+{
+  verilator --cc --hierarchical --lib-create tic_top --top-module tic_top --assert \
+    -j "$jobs" --Mdir "$build/dut" -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+    --x-assign unique --x-initial unique --output-split-cfuncs 300 +incdir+rtl \
+    "${rtl[@]}" "$build/modules/hier_blocks.vlt" -y "$build/modules" +libext+.v \
+    "$build/modules/tic_top.v" -v dv/gate/fakeram7_256x256.v \
+    -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
+    -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
+    -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"
+  echo "netlist verilated: $(( $(date +%s) - start )) s"
+  make -C "$build/dut" -f Vtic_top.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+} > "$build/netlist.log" 2>&1
+echo "netlist build: $(( $(date +%s) - start )) s"
+libraries=$(find "$(realpath "$build/dut")" -name 'lib*.a' | sort | tr '\n' ' ')
+
+# TESTBENCH
 # The packages of rtl/ give the testbench its types and constants. As in dv/run_tests.sh, the
 # initial block that holds every test task is moved to the classes built at -O0, because gcc
 # needs many minutes for it at -O1.
 start=$(date +%s)
 {
-  verilator --cc --exe --main --timing --assert --hierarchical -j "$jobs" --output-groups "$jobs" \
+  verilator --cc --exe --main --timing --assert -j "$jobs" --output-groups "$jobs" \
     --top-module tic_tb --Mdir "$build/obj" -o tic_gate_tb +define+TIC_GATE_LEVEL \
-    --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+    --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --output-split-cfuncs 300 \
     +incdir+rtl +incdir+dv/tb +incdir+dv/tests \
     rtl/tic_pkg.sv rtl/tic_filter_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_skew_pkg.sv \
     rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
     dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
-    "$build/modules/hier_blocks.vlt" -y "$build/modules" +libext+.v "${rtl_search[@]}" \
-    -v dv/gate/fakeram7_256x256.v \
-    -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
-    -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
-    -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"
+    "$build/dut/tic_top.sv" -LDFLAGS "-Wl,--start-group $libraries -Wl,--end-group"
   classes="$build/obj/Vtic_tb_classes.mk"
   for file in $(grep -l '^VlCoroutine Vtic_tb___024root___eval_initial__' \
       "$build"/obj/Vtic_tb___024root__[0-9]*.cpp); do
@@ -51,7 +67,7 @@ start=$(date +%s)
   done
   make -C "$build/obj" -f Vtic_tb.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 } > "$build/build.log" 2>&1
-echo "build: $(( $(date +%s) - start )) s"
+echo "testbench build: $(( $(date +%s) - start )) s"
 
 # RUN
 "$build/obj/tic_gate_tb" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
