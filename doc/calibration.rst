@@ -287,6 +287,14 @@ and that update are merged as follows.
 
 A swap that carries only an update does not raise ``COMMIT_DONE``.
 
+A dropped update still takes its statistics into tic_lms and issues its gain
+divisions after the skew divisions, exactly as a used one, so ``DIV_OVF``
+reports an overflow among them. tic_lms then ends it without a candidate
+stream and without ``update_done_o``, so the store, last-good, the state and
+``CNT_REJECT`` stay as they were. We keep the divisions because an overflow
+marks a batch whose statistics were unfit (a zero reference power, for
+example), which the host wants to see whether or not the update is used.
+
 Worst-case update time
 ~~~~~~~~~~~~~~~~~~~~~~
 

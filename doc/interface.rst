@@ -312,6 +312,15 @@ The update arithmetic and the merge with a host commit are in
 last beat leaves the framer, and always before the next batch's first
 accumulated beat.
 
+A rollback, a mode change or a disable at the commit point drops the update
+of the batch that has just ended. A dropped update still runs its divisions
+on the statistics and settings of its own batch, in the same clocks as a
+used update, so an overflow among them sets ``IRQ_STATUS.DIV_OVF``. It writes
+nothing into the store and has no swap or outcome of its own, so the
+calibration state and ``CNT_REJECT`` change only as the commit itself changes
+them. A core reset discards the divisions in flight, and their overflow is
+not reported.
+
 Calibration state
 ~~~~~~~~~~~~~~~~~
 
@@ -750,8 +759,8 @@ a change one clock later. The interrupt bits are set as follows.
      - a value is clamped on its way into the store
    * - 6
      - ``DIV_OVF``
-     - a division of the calibration loop overflows, whether its update is
-       used or dropped
+     - a division of the calibration loop overflows, whether a commit point
+       uses or drops its update (see "Updates")
    * - 7
      - ``CAPTURE_DONE``
      - a capture ends, one clock after ``CAP_STATUS.DONE`` rises
