@@ -334,13 +334,12 @@ that every value written into the store lies within the applied bounds.
    * - ``update_live_o``
      - out (core)
      - logic
-     - from the batch's last beat to ``update_done_i``, gates the statistics
-       into tic_lms
-   * - ``update_clear_o``, ``ref_clear_o``
+     - from the batch's last beat to ``update_done_i``, low from a commit
+       point that drops the update
+   * - ``ref_clear_o``
      - out (core)
      - logic
-     - pulses, drop the update (mode change or disable at a commit) and clear
-       skew_est's reference (mode change)
+     - pulse, clears skew_est's reference (mode change)
    * - ``hold_i``, ``abort_i``
      - in (core)
      - logic
@@ -658,9 +657,9 @@ tic_top connects them as follows.
   estimator.
 * tic_skew_est takes ingest's phase vector and the batch markers through
   tic_batch_align, and its ``NOMINAL`` range through tic_core_cfg.
-* tic_lms takes its batch settings, mode and rejects from tic_batch_align.
-  Its statistic pulses reach it only while ``update_live_o`` is high, and
-  its stage controls are the applied ones.
+* tic_lms takes its batch settings, mode and rejects from tic_batch_align,
+  every statistic pulse of the estimators, and ``update_live_o`` of core
+  control as ``live_i``. Its stage controls are the applied ones.
 * ``hold_o`` and ``abort_o`` of tic_qual drive the framer's ``hold_i`` and
   ``abort_i`` and core control. ``cause_o``, ``abort_o`` and
   ``impulse_count_o`` feed ``CNT_ABORT_*``, ``IRQ_STATUS.ABORT`` and
@@ -669,8 +668,10 @@ tic_top connects them as follows.
   by an OR. A collision is asserted never to happen.
 * tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms share one
   tic_clock_gate. Its enable is ingest's ``est_en_o`` or'ed with core
-  control's ``ref_clear_o`` and ``update_clear_o`` and with the core's
-  isolation flag, which holds the gate open through a core reset.
+  control's ``ref_clear_o`` and with the core's isolation flag, which holds
+  the gate open through a core reset. ``est_en_o`` stays high after a batch
+  ends for longer than any update takes, so it also covers the divisions of
+  a dropped update.
   ``test_mode_i`` forces it open. ``retry_i`` of ingest is
   ``update_done_o`` of tic_lms with ``rejected_o`` not zero.
 
@@ -880,10 +881,10 @@ every numerator below 2^44 in magnitude, so none of the 48-bit sums or
      - Dir
      - Width
      - Use
-   * - ``clear_i``
+   * - ``live_i``
      - in
      - 1
-     - drop the update in flight (mode change, reset, rollback)
+     - low once core control has dropped the update
    * - ``mode_i``, ``batch_cfg_i``
      - in
      - ``mode_e``, ``batch_cfg_t``
@@ -935,6 +936,12 @@ every numerator below 2^44 in magnitude, so none of the 48-bit sums or
 
 ``converged_o`` is high when every parameter that got candidates stayed at or
 below ``CONV`` on every channel, and also when no parameter got any.
+
+An update opens on its first statistic pulse and always issues its gain
+divisions. When ``live_i`` is low in the clock in which the last division
+result is in, the update returns to idle without candidates and without
+``update_done_o``. ``live_i`` must not fall after that clock, and it must rise
+only while the unit is idle, which is asserted.
 
 The divider requests of tic_skew_est and tic_lms are merged by an OR after
 each is gated by its own valid. The candidates reach tic_coef at most C + 12

@@ -1257,15 +1257,16 @@ the testbench's own checks see them.
 
 * Row 57 resets the rejects of tic_batch_align to all ones. They reach
   ``update_reject_o`` at once, but tic_lms reads them only as the candidate
-  stream of an update starts. An update opens only on statistics gated by
-  ``update_live`` of tic_core_ctrl, which is set by a batch's last beat, and
-  that beat also clears the rejects. ``dv/mutants/sby/57.sby`` proves this
-  with tic_batch_align, tic_lms and tic_core_ctrl in the miter in about 3 s
-  of CPU time. The results of tic_lms that tic_core_ctrl reads are free
-  inputs there, because they depend on the rejects only through the
-  candidate enables, which the miter compares. The same miter fails on the
+  stream of an update starts, and it starts the stream only while
+  ``update_live`` of tic_core_ctrl is high. ``update_live`` is set by a
+  batch's last beat, and that beat also clears the rejects.
+  ``dv/mutants/sby/57.sby`` proves this with tic_batch_align, tic_lms and
+  tic_core_ctrl in the miter in about 3 s of CPU time. The results of
+  tic_lms that tic_core_ctrl reads are free inputs there, because they
+  depend on the rejects only through the candidate enables, which the miter
+  compares. The same miter fails on the
   rejects set to all ones at the last beat (line 108), and on row 57 itself
-  when tic_lms takes its statistics without ``update_live``.
+  when ``live_i`` of tic_lms is tied high.
 * Row 68 resets ``open_q`` of tic_batch_align to 1, which sends one abort to
   tic_skew_est in the second clock after a core reset. It holds nothing to
   drop then, because the beat and phase vector from tic_ingest come from

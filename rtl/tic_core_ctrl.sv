@@ -38,7 +38,6 @@ module tic_core_ctrl
     input  logic                       update_converged_i,
     input  logic                       update_rejected_i,
     output logic                       update_live_o,
-    output logic                       update_clear_o,
     output logic                       ref_clear_o,
     // events and status
     output logic                       commit_done_o,
@@ -131,7 +130,6 @@ module tic_core_ctrl
   logic         update_swap_d;
   logic         outcome_converged_q;
   logic         outcome_rejected_q;
-  logic         update_clear_q;
   logic         ref_clear_q;
   logic         enter_track_q;
   logic         enter_hold_q;
@@ -263,7 +261,8 @@ module tic_core_ctrl
   // UPDATE TRACKING
   // A batch's update is live from its last beat until tic_lms is done, and its outcome waits
   // for the swap that carries it. A commit at the guard start either merges with it (store
-  // load now, build after the update) or drops it.
+  // load now, build after the update) or drops it, and tic_lms then ends the dropped update
+  // after its divisions.
   logic outcome;
 
   assign update_live_d = (update_live_q && !update_drop && !update_end) ||
@@ -360,7 +359,6 @@ module tic_core_ctrl
       update_swap_q       <= 1'b0;
       outcome_converged_q <= 1'b0;
       outcome_rejected_q  <= 1'b0;
-      update_clear_q      <= 1'b0;
       ref_clear_q         <= 1'b0;
       enter_track_q       <= 1'b0;
       enter_hold_q        <= 1'b0;
@@ -403,11 +401,10 @@ module tic_core_ctrl
         outcome_converged_q <= update_converged_i;
         outcome_rejected_q  <= update_rejected_i;
       end
-      update_clear_q <= update_drop;
-      ref_clear_q    <= mode_change;
-      enter_track_q  <= state_d == CAL_TRACK && state_q != CAL_TRACK;
-      enter_hold_q   <= state_d == CAL_HOLD && state_q != CAL_HOLD;
-      reject_q       <= outcome && outcome_rejected_q;
+      ref_clear_q   <= mode_change;
+      enter_track_q <= state_d == CAL_TRACK && state_q != CAL_TRACK;
+      enter_hold_q  <= state_d == CAL_HOLD && state_q != CAL_HOLD;
+      reject_q      <= outcome && outcome_rejected_q;
     end
   end
 
@@ -433,7 +430,6 @@ module tic_core_ctrl
   assign coef_ok_o = state_q == CAL_TRACK
                   || (!applied_o.cal_en && all_override && !request_q && !apply_active_q);
   assign update_live_o = update_live_q;
-  assign update_clear_o = update_clear_q;
   assign ref_clear_o = ref_clear_q;
   assign commit_done_o = commit_done_q;
   assign mode_done_o = mode_done_q;

@@ -15,7 +15,7 @@ module tic_lms
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
-    input  logic                                              clear_i,
+    input  logic                                              live_i,
     // batch settings and controls, parameter masks in gain, offset, skew order
     input  mode_e                                             mode_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -107,6 +107,8 @@ module tic_lms
   logic issue_load;
   logic issue_pending_q;
   logic results_done;
+  logic stream_start;
+  logic drop_end;  // a dropped update has its division results
   logic gain_result;
   logic skew_result;
   logic last_out;
@@ -164,6 +166,11 @@ module tic_lms
   assign results_done = arrived_q.gain_count == active_count && arrived_q.skew_seen &&
       (!arrived_q.skew_ok || arrived_q.skew_count == active_count);
 
+  // A dropped update still issues its gain divisions, so that their overflow is reported, and
+  // then ends without candidates.
+  assign stream_start = state_q == LMS_RESULTS && results_done && live_i;
+  assign drop_end = state_q == LMS_RESULTS && results_done && !live_i;
+
   always_comb begin
     arrived_d = arrived_q;
     if (gain_valid_i) arrived_d.gain_seen = 1'b1;
@@ -180,7 +187,7 @@ module tic_lms
       arrived_d.skew_count = arrived_q.skew_count + count_t'(1);
       arrived_d.skew_ovf   = arrived_q.skew_ovf || div_ovf_i;
     end
-    if (clear_i || done_q[DONE_DELAY-1]) arrived_d = '0;
+    if (drop_end || done_q[DONE_DELAY-1]) arrived_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,9 +227,11 @@ module tic_lms
         if (index_q == active_count && (!issue_pending_q || issue_fire)) state_d = LMS_RESULTS;
       end
       LMS_RESULTS: begin
-        if (results_done) begin
+        if (stream_start) begin
           state_d = LMS_STREAM;
           index_d = '0;
+        end else if (drop_end) begin
+          state_d = LMS_IDLE;
         end
       end
       LMS_STREAM: begin
@@ -234,7 +243,6 @@ module tic_lms
       end
       default: state_d = LMS_IDLE;
     endcase
-    if (clear_i) state_d = LMS_IDLE;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -264,7 +272,7 @@ module tic_lms
     if (!rst_ni) begin
       ref_read_q <= 1'b0;
     end else begin
-      ref_read_q <= state_q == LMS_REFERENCE && !clear_i;
+      ref_read_q <= state_q == LMS_REFERENCE;
     end
   end
 
@@ -319,8 +327,6 @@ module tic_lms
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_pending_q <= 1'b0;
-    end else if (clear_i) begin
-      issue_pending_q <= 1'b0;
     end else if (issue_load) begin
       issue_pending_q <= 1'b1;
     end else if (issue_fire) begin
@@ -355,9 +361,6 @@ module tic_lms
   // one parameter is treated alike.
   param_mask_t auto_q;
   param_mask_t send_q;
-  logic stream_start;
-
-  assign stream_start = state_q == LMS_RESULTS && results_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -387,7 +390,7 @@ module tic_lms
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= state_q == LMS_STREAM && !clear_i;
+      read_valid_q <= state_q == LMS_STREAM;
     end
   end
 
@@ -413,7 +416,7 @@ module tic_lms
     if (!rst_ni) begin
       error_valid_q <= 1'b0;
     end else begin
-      error_valid_q <= read_valid_q && !clear_i;
+      error_valid_q <= read_valid_q;
     end
   end
 
@@ -488,8 +491,6 @@ module tic_lms
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_valid_q <= '0;
-    end else if (clear_i) begin
-      side_valid_q <= '0;
     end else begin
       side_valid_q <= {side_valid_q[STEP_LATENCY-2:0], error_valid_q};
     end
@@ -522,18 +523,14 @@ module tic_lms
       converged_q <= 1'b0;
       done_q <= '0;
     end else begin
-      if (clear_i || stream_start) begin
+      if (stream_start) begin
         out_count_q <= '0;
         conv_run_q  <= 1'b1;
       end else if (cand_valid_o) begin
         out_count_q <= out_count_q + count_t'(1);
         conv_run_q  <= conv_run_q && item_conv;
       end
-      if (clear_i) begin
-        done_q <= '0;
-      end else begin
-        done_q <= {done_q[DONE_DELAY-2:0], last_out};
-      end
+      done_q <= {done_q[DONE_DELAY-2:0], last_out};
       if (done_q[DONE_DELAY-2]) begin
         converged_q <= conv_run_q;
       end
@@ -592,6 +589,9 @@ module tic_lms
   `TIC_ASSERT(done_after_every_channel, clk_i, rst_ni,
               update_done_o |-> state_q == LMS_FINISH && out_count_q == active_count)
   `TIC_ASSERT(idle_after_done, clk_i, rst_ni, update_done_o |=> state_q == LMS_IDLE)
+  `TIC_ASSERT(live_through_stream, clk_i, rst_ni,
+              state_q == LMS_STREAM || state_q == LMS_FINISH |-> live_i)
+  `TIC_ASSERT(live_opens_idle, clk_i, rst_ni, $rose(live_i) |-> state_q == LMS_IDLE)
   `TIC_ASSERT(done_pulse, clk_i, rst_ni, update_done_o |=> !update_done_o)
   /* verilator lint_on SYNCASYNCNET */
 `endif

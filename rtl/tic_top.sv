@@ -103,7 +103,6 @@ module tic_top
   mode_e update_mode;
   tic_qual_pkg::part_mask_t update_reject;
   logic update_live;
-  logic update_clear;
   logic ref_clear;
   logic batch_retry;
   logic est_en;
@@ -205,13 +204,14 @@ module tic_top
   );
 
   // ESTIMATOR CLOCK
-  // The gate also opens for the clears of core control, which can arrive between active batches,
-  // and stays open while the core is isolated, so that every gated flop also takes its reset on
-  // a clock edge when the reset pin has no edge of its own (power-up in simulation). It reads
-  // the isolation flag, which covers the reset, because the reset flop drives reset pins only.
+  // The gate also opens for the reference clear of core control, which can arrive between
+  // active batches, and stays open while the core is isolated, so that every gated flop also
+  // takes its reset on a clock edge when the reset pin has no edge of its own (power-up in
+  // simulation). It reads the isolation flag, which covers the reset, because the reset flop
+  // drives reset pins only.
   tic_clock_gate u_est_gate (
       .clk_i      (clk_i),
-      .en_i       (est_en || ref_clear || update_clear || core_iso),
+      .en_i       (est_en || ref_clear || core_iso),
       .test_mode_i(test_mode_i),
       .clk_o      (est_clk)
   );
@@ -376,24 +376,24 @@ module tic_top
   );
 
   // UPDATE ENGINE
-  // Statistics reach tic_lms only while their batch's update is live, so the late sums of a
-  // dropped update cannot open a new one.
+  // Every batch's statistics reach tic_lms. A dropped update still issues its divisions, so that
+  // DIV_OVF sees their overflow, and ends without candidates because update_live is low by then.
   tic_lms #(
       .SKEW_KIND(SKEW_KIND),
       .GAIN_KIND(GAIN_KIND)
   ) u_lms (
       .clk_i          (est_clk),
       .rst_ni         (core_rst_n),
-      .clear_i        (update_clear),
+      .live_i         (update_live),
       .mode_i         (update_mode),
       .batch_cfg_i    (update_cfg),
       .stages_i       (applied.stages),
       .reject_i       (update_reject),
-      .gain_valid_i   (gain_sums_valid && update_live),
+      .gain_valid_i   (gain_sums_valid),
       .highpass_sum_i (highpass_sum),
-      .offset_valid_i (offset_sums_valid && update_live),
+      .offset_valid_i (offset_sums_valid),
       .offset_sum_i   (offset_sum),
-      .skew_valid_i   (skew_result_valid && update_live),
+      .skew_valid_i   (skew_result_valid),
       .skew_ok_i      (skew_result_ok),
       .skew_req_i     (skew_req_valid),
       .div_req_valid_o(lms_req_valid),
@@ -583,7 +583,6 @@ module tic_top
       .update_converged_i(update_converged),
       .update_rejected_i (update_rejected != '0),
       .update_live_o     (update_live),
-      .update_clear_o    (update_clear),
       .ref_clear_o       (ref_clear),
       .commit_done_o     (commit_done),
       .mode_done_o       (mode_done),

@@ -1,6 +1,6 @@
 # Mutant 57: the reset value of reject_q reaches update_reject_o, but tic_lms reads reject_i
-# only into send_q as its candidate stream starts, and it leaves LMS_IDLE only on statistics
-# gated by update_live of tic_core_ctrl. update_live is set only by a batch's last beat, which
+# only into send_q as its candidate stream starts, and it starts the stream only while
+# update_live of tic_core_ctrl is high. update_live is set only by a batch's last beat, which
 # also clears reject_q in both copies, so the reset value is never taken.
 # The miter holds tic_batch_align, tic_lms and tic_core_ctrl, wired as in tic_top, with every
 # other input free. Both copies start from one state and the reset may come at any clock.

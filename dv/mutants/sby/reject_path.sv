@@ -1,4 +1,4 @@
-// Batch rejects from tic_batch_align to tic_lms, whose updates tic_core_ctrl opens and clears.
+// Batch rejects from tic_batch_align to tic_lms, whose updates tic_core_ctrl opens and drops.
 module reject_path
   import tic_pkg::*;
   import tic_qual_pkg::part_mask_t;
@@ -81,7 +81,6 @@ module reject_path
   );
 
   logic update_live;
-  logic update_clear;
 
   /* verilator lint_off PINCONNECTEMPTY */
   tic_core_ctrl u_core_ctrl (
@@ -112,7 +111,6 @@ module reject_path
       .update_converged_i(update_converged_i),
       .update_rejected_i (update_rejected_i),
       .update_live_o     (update_live),
-      .update_clear_o    (update_clear),
       .ref_clear_o       (),
       .commit_done_o     (),
       .mode_done_o       (),
@@ -126,16 +124,16 @@ module reject_path
   tic_lms u_lms (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (update_clear),
+      .live_i         (update_live),
       .mode_i         (update_mode),
       .batch_cfg_i    (update_cfg),
       .stages_i       (stages_i),
       .reject_i       (update_reject),
-      .gain_valid_i   (gain_valid_i && update_live),
+      .gain_valid_i   (gain_valid_i),
       .highpass_sum_i (highpass_sum_i),
-      .offset_valid_i (offset_valid_i && update_live),
+      .offset_valid_i (offset_valid_i),
       .offset_sum_i   (offset_sum_i),
-      .skew_valid_i   (skew_valid_i && update_live),
+      .skew_valid_i   (skew_valid_i),
       .skew_ok_i      (skew_ok_i),
       .skew_req_i     (skew_req_i),
       .div_req_valid_o(),

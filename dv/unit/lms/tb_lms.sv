@@ -24,7 +24,7 @@ module tb_lms;
   // DUT
   logic clk;
   logic rst_n = 1'b0;
-  logic clear = 1'b0;
+  logic live = 1'b0;
   mode_e mode = MODE_16WAY;
   batch_cfg_t batch_cfg = '0;
   stage_ctrls_t stages = '0;
@@ -67,7 +67,7 @@ module tb_lms;
   tic_lms dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .clear_i        (clear),
+      .live_i         (live),
       .mode_i         (mode),
       .batch_cfg_i    (batch_cfg),
       .stages_i       (stages),
@@ -202,6 +202,7 @@ module tb_lms;
   logic [2:0] exp_en;
   logic exp_converged;
   logic [2:0] exp_rejected;
+  bit exp_gain_ovf;
 
   // coverage
   int cover_mode[2];
@@ -215,7 +216,8 @@ module tb_lms;
   int cover_skew_off = 0;
   int cover_rejects = 0;
   int cover_stalls = 0;
-  int cover_clears = 0;
+  int cover_drops = 0;
+  int cover_drop_ovf = 0;
   int cover_stage[3][4];
   int worst_done[2];
 
@@ -462,6 +464,7 @@ module tb_lms;
     for (int param = 0; param < 3; param++) begin
       if (exp_en[param] && saturated[param]) cover_saturated[param]++;
     end
+    exp_gain_ovf = gain_ovf;
     if (gain_ovf) cover_gain_ovf++;
     if (skew_ovf) cover_skew_ovf++;
     if (!skew_ok_set) cover_skew_off++;
@@ -490,15 +493,17 @@ module tb_lms;
     int skew_start;
     int skew_style;
     int skew_next;
-    int clear_at;
+    int drop_at;
     int requests_seen;
+    int gain_results;
+    bit gain_result_ovf;
     int last_request;
     int cands_seen;
     longint first_cand;
     longint last_input;
     longint done_at;
     bit opened;
-    bit cleared;
+    bit dropped;
     bit finished;
 
     make_scenario();
@@ -515,21 +520,24 @@ module tb_lms;
     skew_style = $urandom_range(2, 0);
     skew_start = skew_at + ((skew_style == 0) ? 2 : 1);
     skew_next  = 0;
-    clear_at   = -1;
+    // Core control drops an update at a commit point just after its batch ends, so the drop
+    // comes here anywhere up to the first gain request, well before the division results.
+    drop_at    = -1;
     if ($urandom_range(24, 0) == 0) begin
-      clear_at = ((gain_at > offset_at) ? gain_at : offset_at);
-      if (skew_at > clear_at) clear_at = skew_at;
-      clear_at += $urandom_range(100, 1);
+      drop_at = ((gain_at > offset_at) ? gain_at : offset_at);
+      drop_at = $urandom_range(drop_at + count, 0);
     end
 
     requests_seen = 0;
+    gain_results = 0;
+    gain_result_ovf = 1'b0;
     last_request = 0;
     cands_seen = 0;
     first_cand = -1;
     last_input = -1;
     done_at = -1;
     opened = 1'b0;
-    cleared = 1'b0;
+    dropped = 1'b0;
     finished = 1'b0;
 
     for (int step = 0; step < TIMEOUT_CLOCKS && !finished; step++) begin
@@ -550,7 +558,12 @@ module tb_lms;
         mode = mode_e'($urandom_range(1, 0));
         batch_cfg = random_cfg();
       end
-      clear = step == clear_at;
+      // update_live of core control falls with a drop or in the clock after update_done_o
+      if (step == drop_at) begin
+        dropped = 1'b1;
+        cover_drops++;
+      end
+      live = !dropped && done_at < 0;
 
       // skew requester
       skew_req = 1'b0;
@@ -581,7 +594,7 @@ module tb_lms;
         fail("request outputs not zero while idle");
       if (dut.issue_pending_q && !lms_req_valid) cover_stalls++;
       if (lms_req_valid || skew_req) last_request = step;
-      if (lms_req_valid && !cleared) begin
+      if (lms_req_valid) begin
         if (requests_seen >= count) begin
           fail("extra gain request");
         end else begin
@@ -602,11 +615,15 @@ module tb_lms;
         end
         requests_seen++;
       end
-      if (res_valid && opened && !cleared) last_input = cycle;
+      if (res_valid && opened && !dropped) last_input = cycle;
+      if (res_valid && res_kind == KIND_GAIN) begin
+        gain_results++;
+        gain_result_ovf |= res_ovf;
+      end
 
       // candidates
-      if (cleared) begin
-        if (cand_valid || update_done) fail("output after clear");
+      if (dropped) begin
+        if (cand_valid || update_done) fail("output of a dropped update");
       end else if (cand_valid) begin
         int chan;
         if (cands_seen >= count) begin
@@ -635,7 +652,7 @@ module tb_lms;
       end
 
       // done
-      if (update_done && !cleared) begin
+      if (update_done && !dropped) begin
         done_at = cycle;
         if (cands_seen != count) fail($sformatf("done after %0d candidates", cands_seen));
         else if (cycle != first_cand + count - 1 + 2) fail("done not two clocks after the last");
@@ -653,12 +670,9 @@ module tb_lms;
           fail($sformatf("done %0d clocks after the last input", cycle - last_input));
         end
       end
-      if (step == clear_at) begin
-        cleared = 1'b1;
-        cover_clears++;
-      end
-      // a cleared update ends once the divider holds no more of its results
-      if (cleared && (skew_next == count || !skew_ok_set) && step > last_request + DRAIN_CLOCKS)
+      // a dropped update ends once the divider holds no more of its results
+      if (dropped && requests_seen == count && step > skew_at + 2 &&
+          (skew_next == count || !skew_ok_set) && step > last_request + DRAIN_CLOCKS)
         finished = 1'b1;
       // the unit asserts that it is idle in this clock
       if (done_at >= 0 && cycle == done_at + 1) begin
@@ -667,7 +681,18 @@ module tb_lms;
     end
 
     if (!finished) fail("no update_done_o");
-    if (!cleared && requests_seen != count) fail("missing gain requests");
+    if (requests_seen != count) fail("missing gain requests");
+
+    // A dropped update returns every gain result with its overflow, for DIV_OVF, and is idle
+    // after them.
+    if (dropped) begin
+      if (gain_results != count) fail($sformatf("dropped update: %0d gain results", gain_results));
+      if (gain_result_ovf != exp_gain_ovf)
+        fail($sformatf("dropped update: gain overflow %b, expected %b", gain_result_ovf,
+                       exp_gain_ovf));
+      if (int'(dut.state_q) != 0) fail("dropped update not idle after its results");  // LMS_IDLE
+      if (exp_gain_ovf) cover_drop_ovf++;
+    end
 
     // quiet gap with new settings
     @(negedge clk);
@@ -676,7 +701,7 @@ module tb_lms;
     gain_valid = 1'b0;
     skew_valid = 1'b0;
     skew_req = 1'b0;
-    clear = 1'b0;
+    live = 1'b0;
     repeat ($urandom_range(
         12, 0
     )) begin
@@ -708,7 +733,8 @@ module tb_lms;
     if (cover_mode[0] == 0 || cover_mode[1] == 0) fail("a mode unseen");
     if (cover_converged[0] == 0 || cover_converged[1] == 0) fail("convergence outcome unseen");
     if (cover_gain_ovf == 0 || cover_skew_ovf == 0) fail("no divider overflow");
-    if (cover_skew_off == 0 || cover_rejects == 0 || cover_clears == 0) fail("case unseen");
+    if (cover_skew_off == 0 || cover_rejects == 0 || cover_drops == 0 || cover_drop_ovf == 0)
+      fail("case unseen");
     if (cover_stalls == 0) fail("no gain request held by a skew request");
     if (worst_done[MODE_16WAY] != DONE_CLOCKS_16WAY || worst_done[MODE_8WAY] != DONE_CLOCKS_8WAY)
       fail("worst case not reached");
@@ -733,8 +759,8 @@ module tb_lms;
 
     $display("updates %0d, 8-way %0d, converged %0d, gain overflow %0d, skew overflow %0d",
              NUM_UPDATES, cover_mode[1], cover_converged[1], cover_gain_ovf, cover_skew_ovf);
-    $display("skew off %0d, rejects %0d, clears %0d, held requests %0d", cover_skew_off,
-             cover_rejects, cover_clears, cover_stalls);
+    $display("skew off %0d, rejects %0d, drops %0d (gain overflow %0d), held requests %0d",
+             cover_skew_off, cover_rejects, cover_drops, cover_drop_ovf, cover_stalls);
     $display("saturated gain %0d offset %0d skew %0d", cover_saturated[0], cover_saturated[1],
              cover_saturated[2]);
     $display("worst clocks from the last input to done: 16-way %0d, 8-way %0d",

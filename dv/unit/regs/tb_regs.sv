@@ -82,7 +82,6 @@ module tb_regs;
   logic update_converged;
   logic update_rejected;
   logic update_live;
-  logic update_clear;
   logic ref_clear;
   logic enter_track;
   logic enter_hold;
@@ -184,7 +183,6 @@ module tb_regs;
       .update_converged_i(update_converged),
       .update_rejected_i(update_rejected),
       .update_live_o(update_live),
-      .update_clear_o(update_clear),
       .ref_clear_o  (ref_clear),
       .commit_done_o(commit_done),
       .mode_done_o  (mode_done),
@@ -300,7 +298,8 @@ module tb_regs;
   logic load_build_mismatch = 1'b0;
   logic merge_wait = 1'b0;  // a load waits for the update's build
   logic update_built = 1'b0;  // update_done in the previous clock
-  int n_update_clear = 0;
+  logic live_prev = 1'b0;
+  int n_update_drop = 0;  // update_live falling without update_done
   int n_ref_clear = 0;
   int n_rollback = 0;
   int n_snapshot = 0;
@@ -340,7 +339,8 @@ module tb_regs;
           (build && !load && !rollback && !update_built))
         load_build_mismatch <= 1'b1;
       update_built <= update_done;
-      if (update_clear) n_update_clear <= n_update_clear + 1;
+      live_prev <= update_live;
+      if (live_prev && !update_live && !update_built) n_update_drop <= n_update_drop + 1;
       if (ref_clear) n_ref_clear <= n_ref_clear + 1;
       if (build) begin
         n_build <= n_build + 1;
@@ -1461,7 +1461,7 @@ module tb_regs;
     int builds;
     int loads;
     int guard_cycle;
-    int clears;
+    int drops;
     $display("updates, states and merged commits");
     check(cal_state == CAL_ACQUIRE, "not acquiring before the updates");
     write_reg(12'h084, 32'hFFFF_FFFF);
@@ -1504,14 +1504,14 @@ module tb_regs;
     expect_irq(32'h1 << IRQ_BIT_CONVERGED, "CONVERGED on the return to track");
 
     // a mode change at the guard drops the update and restarts acquisition
-    clears = n_update_clear;
+    drops = n_update_drop;
     write_reg(12'h004, 32'h3);
     write_reg(12'h00C, 32'h1);
     swaps = n_swap;
     end_batch(1'b1);
     idle(2);
     check(!update_live, "mode change did not drop the update");
-    check(n_update_clear == clears + 1 && n_ref_clear > 0, "no update or reference clear");
+    check(n_update_drop == drops + 1 && n_ref_clear > 0, "no update drop or reference clear");
     check(cal_state == CAL_ACQUIRE, "mode change did not restart acquisition");
     wait (drain_prev && !drain);
     wait_swap_count(swaps + 1);
@@ -1541,13 +1541,13 @@ module tb_regs;
     run_update(1'b1, 1'b0, CAL_TRACK, "run of two");
 
     // disabling calibration at the guard drops the update as well
-    clears = n_update_clear;
+    drops = n_update_drop;
     write_reg(12'h004, 32'h0);
     write_reg(12'h00C, 32'h1);
     swaps = n_swap;
     end_batch(1'b1);
     idle(2);
-    check(!update_live && n_update_clear == clears + 1, "disable did not drop the update");
+    check(!update_live && n_update_drop == drops + 1, "disable did not drop the update");
     wait_swap_count(swaps + 1);
     idle(4);
     check(cal_state == CAL_OFF && !coef_ok, "calibration not off after the disable");
@@ -1595,7 +1595,7 @@ module tb_regs;
     int loads;
     int rollbacks;
     int commits;
-    int clears;
+    int drops;
     int accepts;
     int snapshots;
     int first_cycle;
@@ -1624,7 +1624,7 @@ module tb_regs;
     builds = n_build;
     loads = n_load;
     commits = n_commit_done;
-    clears = n_update_clear;
+    drops = n_update_drop;
     state_before = cal_state;
     write_reg(12'h00C, 32'h2);
     check(!status.commit_pending, "a rollback alone set COMMIT_PENDING");
@@ -1637,7 +1637,7 @@ module tb_regs;
     check(n_rollback == rollbacks + 1 && last_rollback == guard_cycle + 1,
           "host rollback not in the clock after the guard");
     check(last_build == guard_cycle + 1 && n_load == loads, "host rollback without its own build");
-    check(!update_live && n_update_clear == clears + 1, "host rollback did not drop the update");
+    check(!update_live && n_update_drop == drops + 1, "host rollback did not drop the update");
     wait_swap_count(swaps + 1);
     idle(3);
     check(n_swap == swaps + 1 && n_build == builds + 1, "host rollback not one build and swap");
