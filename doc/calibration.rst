@@ -501,8 +501,10 @@ clocks after it ends, whether by its last beat, an abort or a stop. That tail
 covers the update, which is done at most 113 clocks after the last beat, and
 lets every estimator see the ``batch_stop`` mark that closes the window of an
 abandoned batch, so no valid pulse is left high while the clock stands. The
-gate also opens in any clock with a reference clear or an update clear from
-core control, and from one clock before a core reset to its end.
+divisions of a dropped update end no later than those of a used one, so the
+tail covers them as well, also after a disable or a mode change stops the
+framer. The gate also opens in any clock with a reference clear from core
+control, and from one clock before a core reset to its end.
 ``test_mode_i`` forces it open.
 
 The gated units hold their state while the clock is stopped, and the gate

@@ -940,8 +940,11 @@ below ``CONV`` on every channel, and also when no parameter got any.
 An update opens on its first statistic pulse and always issues its gain
 divisions. When ``live_i`` is low in the clock in which the last division
 result is in, the update returns to idle without candidates and without
-``update_done_o``. ``live_i`` must not fall after that clock, and it must rise
-only while the unit is idle, which is asserted.
+``update_done_o``. When ``live_i`` falls later, during the candidate stream
+(a drop at a guard start that an abort has restarted), the stream stops and
+the unit is idle in the next clock. A candidate already on ``cand_valid_o``
+in the clock of the fall still goes out, and no ``update_done_o`` follows.
+``live_i`` must rise only while the unit is idle, which is asserted.
 
 The divider requests of tic_skew_est and tic_lms are merged by an OR after
 each is gated by its own valid. The candidates reach tic_coef at most C + 12

@@ -109,6 +109,7 @@ module tic_lms
   logic results_done;
   logic stream_start;
   logic drop_end;  // a dropped update has its division results
+  logic stream_drop;  // live_i fell during the candidate stream
   logic gain_result;
   logic skew_result;
   logic last_out;
@@ -167,9 +168,11 @@ module tic_lms
       (!arrived_q.skew_ok || arrived_q.skew_count == active_count);
 
   // A dropped update still issues its gain divisions, so that their overflow is reported, and
-  // then ends without candidates.
+  // then ends without candidates. A drop at a later guard start (after an abort in the guard)
+  // can find the stream running, which then stops at once.
   assign stream_start = state_q == LMS_RESULTS && results_done && live_i;
   assign drop_end = state_q == LMS_RESULTS && results_done && !live_i;
+  assign stream_drop = (state_q == LMS_STREAM || state_q == LMS_FINISH) && !live_i;
 
   always_comb begin
     arrived_d = arrived_q;
@@ -187,7 +190,7 @@ module tic_lms
       arrived_d.skew_count = arrived_q.skew_count + count_t'(1);
       arrived_d.skew_ovf   = arrived_q.skew_ovf || div_ovf_i;
     end
-    if (drop_end || done_q[DONE_DELAY-1]) arrived_d = '0;
+    if (drop_end || stream_drop || done_q[DONE_DELAY-1]) arrived_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,6 +246,7 @@ module tic_lms
       end
       default: state_d = LMS_IDLE;
     endcase
+    if (stream_drop) state_d = LMS_IDLE;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,7 +394,7 @@ module tic_lms
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= state_q == LMS_STREAM;
+      read_valid_q <= state_q == LMS_STREAM && !stream_drop;
     end
   end
 
@@ -416,7 +420,7 @@ module tic_lms
     if (!rst_ni) begin
       error_valid_q <= 1'b0;
     end else begin
-      error_valid_q <= read_valid_q;
+      error_valid_q <= read_valid_q && !stream_drop;
     end
   end
 
@@ -491,6 +495,8 @@ module tic_lms
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_valid_q <= '0;
+    end else if (stream_drop) begin
+      side_valid_q <= '0;
     end else begin
       side_valid_q <= {side_valid_q[STEP_LATENCY-2:0], error_valid_q};
     end
@@ -530,7 +536,11 @@ module tic_lms
         out_count_q <= out_count_q + count_t'(1);
         conv_run_q  <= conv_run_q && item_conv;
       end
-      done_q <= {done_q[DONE_DELAY-2:0], last_out};
+      if (stream_drop) begin
+        done_q <= '0;
+      end else begin
+        done_q <= {done_q[DONE_DELAY-2:0], last_out};
+      end
       if (done_q[DONE_DELAY-2]) begin
         converged_q <= conv_run_q;
       end
@@ -589,8 +599,8 @@ module tic_lms
   `TIC_ASSERT(done_after_every_channel, clk_i, rst_ni,
               update_done_o |-> state_q == LMS_FINISH && out_count_q == active_count)
   `TIC_ASSERT(idle_after_done, clk_i, rst_ni, update_done_o |=> state_q == LMS_IDLE)
-  `TIC_ASSERT(live_through_stream, clk_i, rst_ni,
-              state_q == LMS_STREAM || state_q == LMS_FINISH |-> live_i)
+  `TIC_ASSERT(stream_stops_on_drop, clk_i, rst_ni,
+              stream_drop |=> state_q == LMS_IDLE && !cand_valid_o && !update_done_o)
   `TIC_ASSERT(live_opens_idle, clk_i, rst_ni, $rose(live_i) |-> state_q == LMS_IDLE)
   `TIC_ASSERT(done_pulse, clk_i, rst_ni, update_done_o |=> !update_done_o)
   /* verilator lint_on SYNCASYNCNET */

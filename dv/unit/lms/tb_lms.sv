@@ -217,6 +217,8 @@ module tb_lms;
   int cover_rejects = 0;
   int cover_stalls = 0;
   int cover_drops = 0;
+  int cover_late_drops = 0;
+  int cover_late_cands = 0;  // late drops after some candidates
   int cover_drop_ovf = 0;
   int cover_stage[3][4];
   int worst_done[2];
@@ -494,6 +496,10 @@ module tb_lms;
     int skew_style;
     int skew_next;
     int drop_at;
+    bit late;
+    int late_at;
+    bit late_dropped;
+    bit quiet;
     int requests_seen;
     int gain_results;
     bit gain_result_ovf;
@@ -527,6 +533,11 @@ module tb_lms;
       drop_at = ((gain_at > offset_at) ? gain_at : offset_at);
       drop_at = $urandom_range(drop_at + count, 0);
     end
+    // A drop at a later guard start can also find the candidate stream running. It is placed
+    // from the first stream clock up to the clock before update_done_o.
+    late = drop_at < 0 && $urandom_range(12, 0) == 0;
+    late_at = -1;
+    late_dropped = 1'b0;
 
     requests_seen = 0;
     gain_results = 0;
@@ -563,7 +574,17 @@ module tb_lms;
         dropped = 1'b1;
         cover_drops++;
       end
-      live = !dropped && done_at < 0;
+      if (late && late_at < 0 && int'(dut.state_q) == 6) begin  // LMS_STREAM
+        late_at = step + $urandom_range(count + 9, 0);
+      end
+      if (step == late_at) begin
+        late_dropped = 1'b1;
+        cover_late_drops++;
+        if (cands_seen != 0) cover_late_cands++;
+      end
+      live = !dropped && !late_dropped && done_at < 0;
+      // outputs registered before a late drop still show in its own clock
+      quiet = dropped || (late_dropped && step != late_at);
 
       // skew requester
       skew_req = 1'b0;
@@ -622,7 +643,7 @@ module tb_lms;
       end
 
       // candidates
-      if (dropped) begin
+      if (quiet) begin
         if (cand_valid || update_done) fail("output of a dropped update");
       end else if (cand_valid) begin
         int chan;
@@ -652,7 +673,7 @@ module tb_lms;
       end
 
       // done
-      if (update_done && !dropped) begin
+      if (update_done && !quiet) begin
         done_at = cycle;
         if (cands_seen != count) fail($sformatf("done after %0d candidates", cands_seen));
         else if (cycle != first_cand + count - 1 + 2) fail("done not two clocks after the last");
@@ -674,6 +695,9 @@ module tb_lms;
       if (dropped && requests_seen == count && step > skew_at + 2 &&
           (skew_next == count || !skew_ok_set) && step > last_request + DRAIN_CLOCKS)
         finished = 1'b1;
+      if (late_dropped && step == late_at + 1 && int'(dut.state_q) != 0)
+        fail("update dropped in its stream not idle");  // LMS_IDLE
+      if (late_dropped && step == late_at + DRAIN_CLOCKS) finished = 1'b1;
       // the unit asserts that it is idle in this clock
       if (done_at >= 0 && cycle == done_at + 1) begin
         finished = 1'b1;
@@ -688,11 +712,13 @@ module tb_lms;
     if (dropped) begin
       if (gain_results != count) fail($sformatf("dropped update: %0d gain results", gain_results));
       if (gain_result_ovf != exp_gain_ovf)
-        fail($sformatf("dropped update: gain overflow %b, expected %b", gain_result_ovf,
-                       exp_gain_ovf));
+        fail($sformatf(
+             "dropped update: gain overflow %b, expected %b", gain_result_ovf, exp_gain_ovf));
       if (int'(dut.state_q) != 0) fail("dropped update not idle after its results");  // LMS_IDLE
       if (exp_gain_ovf) cover_drop_ovf++;
     end
+    if (late_dropped && (gain_results != count || done_at >= 0))
+      fail("update dropped in its stream: division results or update_done_o wrong");
 
     // quiet gap with new settings
     @(negedge clk);
@@ -733,7 +759,8 @@ module tb_lms;
     if (cover_mode[0] == 0 || cover_mode[1] == 0) fail("a mode unseen");
     if (cover_converged[0] == 0 || cover_converged[1] == 0) fail("convergence outcome unseen");
     if (cover_gain_ovf == 0 || cover_skew_ovf == 0) fail("no divider overflow");
-    if (cover_skew_off == 0 || cover_rejects == 0 || cover_drops == 0 || cover_drop_ovf == 0)
+    if (cover_skew_off == 0 || cover_rejects == 0 || cover_drops == 0 || cover_drop_ovf == 0 ||
+        cover_late_drops == 0 || cover_late_cands == 0 || cover_late_cands == cover_late_drops)
       fail("case unseen");
     if (cover_stalls == 0) fail("no gain request held by a skew request");
     if (worst_done[MODE_16WAY] != DONE_CLOCKS_16WAY || worst_done[MODE_8WAY] != DONE_CLOCKS_8WAY)
@@ -761,6 +788,7 @@ module tb_lms;
              NUM_UPDATES, cover_mode[1], cover_converged[1], cover_gain_ovf, cover_skew_ovf);
     $display("skew off %0d, rejects %0d, drops %0d (gain overflow %0d), held requests %0d",
              cover_skew_off, cover_rejects, cover_drops, cover_drop_ovf, cover_stalls);
+    $display("drops in the stream %0d, after a candidate %0d", cover_late_drops, cover_late_cands);
     $display("saturated gain %0d offset %0d skew %0d", cover_saturated[0], cover_saturated[1],
              cover_saturated[2]);
     $display("worst clocks from the last input to done: 16-way %0d, 8-way %0d",
