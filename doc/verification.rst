@@ -212,8 +212,9 @@ Top-level tests
        commit to 8-way mode and by a disable. Each time ``DIV_OVF`` must be
        set, with no ``HOLD``, no ``ABORT``, no ``CNT_REJECT`` step and the
        state that the rollback, the mode change or the disable gives. After
-       an enable the next two batches must give their updates. The test fails
-       and is listed in ``dv/tests/known_issues.txt``.
+       an enable the next two batches must give their updates. The
+       scoreboard expects ``DIV_OVF`` for every dropped update whose gain or
+       skew divisions overflow in the model, in the mode of its own batch.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each

@@ -1849,12 +1849,17 @@ class tic_scoreboard;
     if (update_ready && !mode_change && !disabled && !rolled_back) begin
       cal_update(entry, c);
     end else if (update_ready) begin
-      // the update is dropped, its divisions may still report an overflow
-      tic_ref_cal_pkg::ref_update_t dropped = tic_ref_cal_pkg::ref_cal_update(
-          store, applied, update_cfg, update_stats, update_skew, 3'b000
-      );
-      log_event(EV_DIV_OVF, c, c + GUARD_CLOCKS, longint'(dropped.gain_ovf || dropped.skew_ovf),
-                1'b1);
+      // A dropped update still runs its divisions in the mode of its own batch, so their
+      // overflow is reported as for a used one.
+      tic_ref_cal_pkg::chan_sums_t steps;
+      bit gain_ovf;
+      bit skew_ovf;
+      tic_ref_cal_pkg::ref_gain_steps(update_skew.mode, update_stats.highpass,
+                                      int'(update_cfg.mu_gain), steps, gain_ovf);
+      tic_ref_cal_pkg::ref_skew_steps(update_skew, store, int'(update_cfg.mu_skew), steps,
+                                      skew_ovf);
+      log_event(EV_DIV_OVF, c, c + GUARD_CLOCKS,
+                longint'(gain_ovf || (update_skew.ok && skew_ovf)));
     end
     update_ready = 1'b0;
 

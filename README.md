@@ -126,7 +126,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Connections between blocks, output and input figure of each side plus 300 ps of wire, worst | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 192 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
 | Gate-level `bypass` test, netlist with the skew filters at word level | not finished: stopped after about an hour in Verilator's elaboration | passes | `make gatesim` |
 | Control outputs from X through four resets, netlist with the skew filters at word level | PASS, no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
-| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` |
+| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, on the RTL before tic_lms ran the divisions of a dropped update | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +413 and +71.2 ps at WC, +630 and +18.1 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_core_cfg at 2083 ps, same figures | 0, 0, +374 and +68.2 ps at WC, +599 and +17.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
@@ -149,9 +149,9 @@ stage. What it has passed, and where:
 | Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | 194 passed, 1 failed on the commit before the last, in 1136 s on 8 cores (test 812 s, mutants 789 s and formal 1090 s side by side, 6950 s CPU). The failure was mutant 67, whose row pointed at the wrong one of two equal lines after a change above it. The rows of tic_core_ctrl now name their lines, and `scripts/mutants.py run regs` gives 16 passed, 0 failed. The whole run was not repeated | `.ci/run` |
 | Same, pinned to 2 cores | not met, see the known issues | `taskset -c 0,1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
-| Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
+| Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions, on the RTL before tic_lms ran the divisions of a dropped update | `make coverage` |
 | Mutants | 77 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
-| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg, tic_reg_file, tic_div and tic_rst_sync | `make synth` |
+| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg, tic_reg_file, tic_div, tic_rst_sync, tic_lms and tic_top | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
 | One top-level test on the netlist | no result | `make gatesim` |
 | Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
@@ -170,12 +170,6 @@ shows.
   interval the split pattern at +-0.15 Ts no longer slips, and the spur did
   not change (-53.3 dBc in the float model with either window), so the limit
   is the cascade's.
-- `DIV_OVF` is not raised when the gain divisions of an update overflow and
-  a host rollback, a mode change or a disable drops that update, although
-  the specification asks for it whether the update is used or dropped.
-  `cal_div_ovf_dropped` fails on this and is listed in
-  `dv/tests/known_issues.txt`. The state, the counters and the banks are
-  right in that case.
 - tic_top is synthesized whole but timed in blocks (`make synth`, see
   `doc/timing.rst`), because a flat timing run of its 2.1 million cells ran
   out of memory on a shared machine. The skew corrector and its filters and
