@@ -120,9 +120,11 @@ synth:
 
 # timing and budget check of the netlist of the last make synth
 synth-timing:
-	syn/time_blocks.sh $(SYNTH_NETLIST) $(BUILD)/timing
 	status=0; \
-	syn/budget_check.py $(BUILD)/timing $(WIRE_ALLOWANCE) > $(BUILD)/timing/budget.txt || status=1; \
+	syn/time_blocks.sh $(SYNTH_NETLIST) $(BUILD)/timing || status=1; \
+	syn/budget_check.py $(BUILD)/timing $(WIRE_ALLOWANCE) syn/units/constraint.sdc \
+	  syn/units/config.mk \
+	  > $(BUILD)/timing/budget.txt || status=1; \
 	grep -v "^pass" $(BUILD)/timing/budget.txt; \
 	exit $$status
 

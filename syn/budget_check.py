@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Budget check of the connections between blocks, from the .ports files of time_blocks.sh.
 
-Usage: budget_check.py <timing folder> <wire allowance in ps>
+Usage: budget_check.py <timing folder> <wire allowance in ps> <unit SDC> <unit config>
 """
 import collections
+import fnmatch
 import functools
 import pathlib
 import re
@@ -11,15 +12,56 @@ import sys
 
 BIT = re.compile(r"\[\d+\]$")
 LANE = re.compile(r"g_lane\[\d+\]")
+BUDGET = re.compile(r"port_budget\s+(\S+)\s+(input|output)\s+(\{[^}]*\}|\S+)\s+(\d+)")
+
+# Blocks that are not laid out on their own, whose side of a connection keeps its synthesis figure
+NOT_LAID_OUT = {"(top)", "tic_rst_sync", "tic_clock_gate"}
 
 
 def number(text):
     return int(text) if re.fullmatch(r"-?\d+", text) else None
 
 
+def read_budgets(sdc):
+    """Port budgets of the unit SDC, the default delay outside a port and the clock uncertainty"""
+    text = pathlib.Path(sdc).read_text()
+    budgets = collections.defaultdict(list)  # (module, direction) -> [(pattern, delay)]
+    for line in text.splitlines():
+        line = line.strip()
+        if not line.startswith("port_budget "):
+            continue
+        match = BUDGET.fullmatch(line)
+        if not match:
+            sys.exit(f"budget check: unparsed budget in {sdc}: {line}")
+        module, direction, pattern, delay = match.groups()
+        budgets[(module, direction)].append((pattern.strip("{}"), int(delay)))
+    default = re.search(r"set input_delay_max \[expr \{([\d.]+) \* \$clk_period\}\]", text)
+    minimum = re.search(r"set input_delay_min \[expr \{([\d.]+) \* \$clk_period\}\]", text)
+    uncertainty = re.search(r"set_clock_uncertainty (\d+) ", text)
+    if not budgets or not default or not minimum or not uncertainty:
+        sys.exit(f"budget check: no port budgets, default delays or uncertainty in {sdc}")
+    return budgets, float(default.group(1)), float(minimum.group(1)), int(uncertainty.group(1))
+
+
+def read_flop_inputs(config):
+    """Inputs that the unit config declares driven straight from a flop, by module"""
+    text = pathlib.Path(config).read_text()
+    tops = dict(re.findall(r"^top_(\S+)\s*:=\s*(\S+)", text, re.MULTILINE))
+    flops = {}
+    for unit, ports in re.findall(r"^flops_(\S+)\s*:=\s*(.*)$", text, re.MULTILINE):
+        module = tops.get(unit, unit)
+        if flops.setdefault(module, set(ports.split())) != set(ports.split()):
+            sys.exit(f"budget check: two lists of flop inputs for {module} in {config}")
+    if not flops:
+        sys.exit(f"budget check: no flop inputs in {config}")
+    return flops
+
+
 def main():
     folder = pathlib.Path(sys.argv[1])
     wire = int(sys.argv[2])
+    budgets, default_share, minimum_share, uncertainty = read_budgets(sys.argv[3])
+    flop_inputs = read_flop_inputs(sys.argv[4])
     files = sorted(folder.glob("*.ports"))
     if not files:
         sys.exit(f"budget check: no .ports files in {folder}")
@@ -29,6 +71,9 @@ def main():
     outputs = collections.defaultdict(dict)  # block -> bit -> (figure, start)
     links = collections.defaultdict(list)
     vias = collections.defaultdict(list)  # block -> (input, shell pin, delay bound)
+    modules = collections.defaultdict(dict)  # block -> unit -> module
+    glues = collections.defaultdict(list)  # block -> (unit output, unit input, delay bound)
+    throughs = collections.defaultdict(lambda: collections.defaultdict(set))  # output -> inputs
     period = None
     for path in files:
         block = None
@@ -47,6 +92,12 @@ def main():
                 vias[block].append((field[1], field[2], int(field[3])))
             elif field[0] == "link" and len(field) == 7:
                 links[block].append(field[1:])
+            elif field[0] == "unit" and len(field) == 3:
+                modules[block][field[1]] = field[2]
+            elif field[0] == "glue" and len(field) == 4:
+                glues[block].append((field[1], field[2], int(field[3])))
+            elif field[0] == "through" and len(field) == 3:
+                throughs[block][field[2]].add(field[1])
             else:
                 sys.exit(f"budget check: unparsed line in {path}: {line}")
     if period is None:
@@ -196,7 +247,190 @@ def main():
     for row in rows:
         print(row)
     print("not checked: " + ", ".join(f"{count} bits {what}" for what, count in sorted(skipped.items())))
-    print(f"budget: {len(groups)} connections, {failed} failing")
+
+    # PORT BUDGETS
+    # A unit layout sees the delay outside each port, its budget of its own, the flop delay of
+    # an input that the unit config declares driven by a flop, or the default. It may take the
+    # period less that delay on its side, so the figure of its own side must fit that share at
+    # every port. A connection with a budget of its own on either side composes when both
+    # shares and the wire allowance fit one period. A side that is not laid out keeps its
+    # synthesis figure, and a unit crossed without a flop adds the delay outside the input it
+    # is crossed from.
+    default = round(default_share * period)
+    flop_delay = round(minimum_share * period)
+    used = set()
+
+    def module_budget(module, direction, name):
+        """(delay outside the port, its kind) for a module and a port name without the unit"""
+        base = BIT.sub("", name)
+        for pattern, delay in budgets.get((module, direction), []):
+            # a bit is named whole, a port by a pattern
+            if any(item == name if "[" in item else fnmatch.fnmatchcase(base, item)
+                   for item in pattern.split()):
+                used.add((module, direction, pattern))
+                return delay, "budget"
+        if direction == "input" and any(base.startswith(item) for item in flop_inputs.get(module, ())):
+            return flop_delay, "flop"
+        return default, "default"
+
+    def budget_of(block, unit, direction, pin):
+        module = modules[block].get(unit)
+        if module is None:
+            return None
+        delay, kind = module_budget(module, direction, pin[len(unit) + 1:])
+        return delay if kind == "budget" else None
+
+    def outside(block, unit, direction, pin):
+        module = modules[block].get(unit)
+        return module_budget(module or "", direction, pin[len(unit) + 1:])[0]
+
+    def laid_out(block, unit):
+        return unit not in NOT_LAID_OUT and modules[block].get(unit) not in NOT_LAID_OUT
+
+    budget_groups = collections.defaultdict(lambda: {"bits": 0, "sum": None, "glue": None,
+                                                     "problems": set()})
+    own_groups = collections.defaultdict(lambda: {"bits": 0, "worst": None, "share": None})
+
+    def note(key, total, problems, glue=None):
+        group = budget_groups[key]
+        group["bits"] += 1
+        group["sum"] = total if group["sum"] is None else max(total, group["sum"])
+        if glue is not None:
+            group["glue"] = glue if group["glue"] is None else max(glue, group["glue"])
+        group["problems"] |= problems
+
+    def note_own(key, need, share):
+        """the figure of one side of a port bit against its share of the period"""
+        group = own_groups[key]
+        group["bits"] += 1
+        if group["worst"] is None or need - share > group["worst"] - group["share"]:
+            group["worst"], group["share"] = need, share
+
+    for block in sorted(links):
+        arrivals = collections.defaultdict(list)  # (unit, start unit) -> [(input, arrival)]
+        drives = {}  # unit output -> (driver unit, figure, start unit)
+        for driver_unit, driver_port, drive, unit, port, _ in links[block]:
+            if drive.count(":") == 2 and not drive.startswith("box:"):
+                value, start, _ = drive.split(":")
+                arrivals[(unit, start)].append((port, int(value)))
+                drives[driver_port] = (driver_unit, int(value), start)
+
+        def drive_side(driver_unit, driver_port, out_figure, start, own=True):
+            """share, problems and whether the driver side is checked against budgets"""
+            crossing = driver_unit not in NOT_LAID_OUT and start != driver_unit
+            budget = budget_of(block, driver_unit, "output", driver_port) \
+                if driver_unit != "(top)" else None
+            problems = set()
+            segment = out_figure
+            if crossing:
+                # the inputs that reach this output, or every input from the start unit
+                reach = throughs[block].get(driver_port, set())
+                entry = [outside(block, driver_unit, "input", pin) - arrival
+                         for pin, arrival in arrivals[(driver_unit, start)]
+                         if pin in reach or not reach]
+                if not entry:
+                    problems.add(f"no input of {driver_unit} from {start}")
+                segment = out_figure + max(entry, default=0)
+            if budget is not None:
+                share = period - budget
+                if segment + uncertainty > share:
+                    problems.add(f"{driver_port} needs {segment + uncertainty}")
+            elif laid_out(block, driver_unit):
+                share = period - default
+                if crossing:
+                    problems.add(f"no budget at {driver_port}")
+            else:
+                share = out_figure
+            if own and laid_out(block, driver_unit):
+                note_own((block, "out", BIT.sub("", driver_port)), segment + uncertainty, share)
+            return share, problems, budget is not None or crossing
+
+        def receive_side(unit, port, in_figure, own=True):
+            budget = budget_of(block, unit, "input", port) if unit != "(top)" else None
+            problems = set()
+            if budget is not None:
+                share = period - budget
+                if in_figure > share:
+                    problems.add(f"{port} needs {in_figure}")
+            elif laid_out(block, unit):
+                share = period - outside(block, unit, "input", port)
+            else:
+                share = in_figure
+            if own and laid_out(block, unit):
+                note_own((block, "in", BIT.sub("", port)), in_figure, share)
+            return share, problems, budget is not None
+
+        receivers = {}  # unit input -> input figure
+        for driver_unit, driver_port, drive, unit, port, receive in links[block]:
+            if drive in ("reset", "const", "port") or receive == "unused":
+                continue
+            if drive.startswith("box:") or receive.startswith("box:"):
+                # a filter or stage of the corrector against its own run
+                for side, direction, pin in ((drive, "output", driver_port), (receive, "input", port)):
+                    if not side.startswith("box:"):
+                        continue
+                    _, module, name = side.split(":", 2)
+                    figure = box_out(module, name) if direction == "output" else box_in(module, name)
+                    if figure in (None, "unused"):
+                        continue
+                    delay = module_budget(module.split("$")[0], direction, name)[0]
+                    key = (block, direction[:-3], LANE.sub("g_lane[*]", BIT.sub("", pin)))
+                    note_own(key, figure + (uncertainty if direction == "output" else 0),
+                             period - delay)
+                continue
+            out_figure, start, problem = resolve_drive(drive)
+            in_figure, problem_in = resolve_receive(receive)
+            if problem or problem_in or in_figure == "unused":
+                continue
+            receivers[port] = in_figure
+            drive_share, drive_problems, drive_budgeted = drive_side(driver_unit, driver_port,
+                                                                     out_figure, start)
+            receive_share, receive_problems, receive_budgeted = receive_side(unit, port, in_figure)
+            if drive_budgeted or receive_budgeted:
+                key = (block, LANE.sub("g_lane[*]", BIT.sub("", driver_port)), BIT.sub("", port), "")
+                note(key, drive_share + wire + receive_share, drive_problems | receive_problems)
+
+        # across logic of the block from one unit into another
+        for output, load, delay in glues[block]:
+            if output not in drives or load not in receivers:
+                continue
+            driver_unit, out_figure, start = drives[output]
+            drive_share, drive_problems, drive_budgeted = drive_side(driver_unit, output, out_figure,
+                                                                     start, own=False)
+            receive_share, receive_problems, receive_budgeted = receive_side(
+                load.split("/")[0], load, receivers[load], own=False)
+            if drive_budgeted or receive_budgeted:
+                key = (block, BIT.sub("", output), BIT.sub("", load), " (glue)")
+                note(key, drive_share + wire + delay + receive_share,
+                     drive_problems | receive_problems, delay)
+
+    unused = [f"{module} {direction} {pattern}" for (module, direction), entries in budgets.items()
+              for pattern, _ in entries if (module, direction, pattern) not in used]
+    print(f"port budgets: default {default} ps outside a port, clock uncertainty {uncertainty} ps")
+    print("verdict sum bits block: driver -> receiver")
+    for key, group in sorted(budget_groups.items(), key=lambda item: -item[1]["sum"]):
+        block, driver_port, port, glue = key
+        if group["glue"] is not None:
+            glue = f" (glue of {block}, {group['glue']} ps)"
+        verdict = "FAIL" if group["problems"] or group["sum"] > period else "pass"
+        failed += verdict != "pass"
+        problem = f", {sorted(group['problems'])[0]}" if group["problems"] else ""
+        print(f"{verdict:4} {group['sum']:>5} {group['bits']:>6} {block}: {driver_port} -> {port}{glue}"
+              f"{problem}")
+    print("verdict need share bits block: port of a laid-out block, its own side")
+    own_failed = 0
+    for key, group in sorted(own_groups.items(), key=lambda item: item[1]["share"] - item[1]["worst"]):
+        block, direction, port = key
+        verdict = "FAIL" if group["worst"] > group["share"] else "pass"
+        own_failed += verdict != "pass"
+        print(f"{verdict:4} {group['worst']:>5} {group['share']:>5} {group['bits']:>6} {block}: "
+              f"{direction} {port}")
+    failed += own_failed
+    for text in unused:
+        print(f"FAIL budget of {text} matches no port")
+    failed += len(unused)
+    print(f"budget: {len(groups)} connections, {len(budget_groups)} with port budgets, "
+          f"{len(own_groups)} ports of laid-out blocks ({own_failed} over their share), {failed} failing")
     return 1 if failed else 0
 
 

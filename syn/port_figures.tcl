@@ -5,7 +5,9 @@
 #        to the capturing flop with its setup time and the clock uncertainty.
 # Every block gives "port" lines for its own ports. A block with units or shells under it gives
 # "link" lines for every bit that crosses into one of them, and for the bits that leave one
-# into logic of the block itself.
+# into logic of the block itself, "unit" lines with the module of each, "glue" lines for the
+# bits that cross logic of the block itself from one unit into another, and "through" lines for
+# the inputs of a unit that reach its outputs without a flop on a path from another unit.
 
 proc figure_ps {seconds} {
   return [format %.0f [expr {$seconds * 1e12}]]
@@ -158,6 +160,74 @@ proc combinational_fanout {pin} {
   return $found
 }
 
+# Output pins of a unit reached from one of its input pins through its logic without a flop
+proc unit_reach {pin unit} {
+  set found {}
+  set front [list $pin]
+  set seen [dict create]
+  for {set depth 0} {$depth < 24 && [llength $front] > 0} {incr depth} {
+    set next {}
+    foreach driver $front {
+      foreach other [net_pins $driver] {
+        if {![$other is_leaf]} {
+          if {[get_property $other direction] eq "output" && \
+            [string match "$unit/*" [pin_name $other]] && ![dict exists $seen $other]} {
+            dict set seen $other 1
+            lappend found $other
+          }
+          continue
+        }
+        if {![$other is_load] || [pin_unit $other {}] ne $unit} {
+          continue
+        }
+        set cell [$other instance]
+        if {[dict exists $seen [get_full_name $cell]] || \
+          [llength [get_pins -quiet -of_objects $cell -filter "name == CLK"]] > 0} {
+          continue
+        }
+        dict set seen [get_full_name $cell] 1
+        lappend next {*}[get_pins -of_objects $cell -filter "direction == output"]
+      }
+    }
+    set front $next
+  }
+  return $found
+}
+
+# Unit input pins reached from the driver of a unit output through logic of the block itself,
+# each with the worst arrival at its driver
+proc glue_reach {pin} {
+  set found {}
+  set front [list $pin]
+  set seen [dict create]
+  for {set depth 0} {$depth < 16 && [llength $front] > 0} {incr depth} {
+    set next {}
+    foreach driver $front {
+      foreach other [net_pins $driver] {
+        if {![$other is_leaf]} {
+          if {$depth > 0 && ![$other is_top_level_port] && \
+            [get_property $other direction] eq "input"} {
+            lappend found [list $other [lindex [arrival_figure $driver] 0]]
+          }
+          continue
+        }
+        if {![$other is_load] || [pin_unit $other {}] ne "(top)"} {
+          continue
+        }
+        set cell [$other instance]
+        if {[dict exists $seen [get_full_name $cell]] || \
+          [llength [get_pins -quiet -of_objects $cell -filter "name == CLK"]] > 0} {
+          continue
+        }
+        dict set seen [get_full_name $cell] 1
+        lappend next {*}[get_pins -of_objects $cell -filter "direction == output"]
+      }
+    }
+    set front $next
+  }
+  return $found
+}
+
 # Figure of a pin of a shell, taken from the run of its own module
 proc box_figure {inst port_pin} {
   set module [string map {\\ ""} [get_property $inst ref_name]]
@@ -234,6 +304,14 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
       dict set box_set [block_name $inst] $inst
     }
   }
+  set unit_set [dict create]
+  foreach inst $units {
+    set module [lindex [split [string map {\\ ""} [get_property $inst ref_name]] "\$"] 0]
+    puts $out "unit [block_name $inst] $module"
+    dict set unit_set [block_name $inst] 1
+  }
+  set entries [dict create]
+  set crossed [dict create]
   set clock_set [dict create]
   foreach pin $clock_pins {
     dict set clock_set [get_full_name $pin] 1
@@ -319,6 +397,13 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
           }
         }
         puts $out "link $driver_unit $driver_port $drive $unit $name $receive"
+        set fields [split $drive ":"]
+        if {[llength $fields] == 3 && [lindex $fields 0] ne "box"} {
+          dict lappend entries "$unit [lindex $fields 1]" $pin
+          if {[lindex $fields 1] ne $driver_unit && [dict exists $unit_set $driver_unit]} {
+            dict set crossed "$driver_unit [lindex $fields 1]" 1
+          }
+        }
       } elseif {[llength $top_loads] > 0} {
         # a unit output into logic of the block itself
         set inner {}
@@ -335,6 +420,34 @@ proc write_port_figures {file_name block black_boxes clock_pins reset_flops} {
           set drive [join [arrival_figure [lindex $inner 0]] ":"]
         }
         puts $out "link $unit $name $drive (top) (top) [required_figure $top_loads $period]"
+        if {$is_box || [llength $inner] == 0 || [llength [split $drive ":"]] != 3} {
+          continue
+        }
+        if {[lindex [split $drive ":"] 1] ne $unit} {
+          dict set crossed "$unit [lindex [split $drive ":"] 1]" 1
+        }
+        set arrival [lindex [split $drive ":"] 0]
+        foreach reach [glue_reach [lindex $inner 0]] {
+          lassign $reach load load_arrival
+          if {$load_arrival ne "untimed"} {
+            puts $out "glue $name [pin_name $load] [expr {$load_arrival - $arrival}]"
+          }
+        }
+      }
+    }
+  }
+
+  # CROSSED UNITS
+  # The inputs of a unit that a path from another unit crosses, with the outputs of the unit
+  # that each of them reaches without a flop
+  foreach key [dict keys $crossed] {
+    lassign $key unit start
+    if {![dict exists $entries $key]} {
+      continue
+    }
+    foreach pin [dict get $entries $key] {
+      foreach output [unit_reach $pin $unit] {
+        puts $out "through [pin_name $pin] [pin_name $output]"
       }
     }
   }

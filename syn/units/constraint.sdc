@@ -39,6 +39,77 @@ if {[info exists ::env(UNIT_FLOP_INPUTS)] && $::env(UNIT_FLOP_INPUTS) ne ""} {
   }
 }
 
+# PORT BUDGETS
+# A path that crosses a unit without a flop shares one period between the unit that launches
+# it, the unit it crosses and the unit that captures it, and the 30 % budget on the far side of
+# each port does not bound the three together. The ports on such paths get delays of their
+# own, in ps, set from the block timing of make synth so that both sides of every connection
+# and the 300 ps wire allowance fit one period. syn/budget_check.py reads the same lines.
+proc port_budget {unit direction ports delay} {
+  upvar 1 clk_name clk_name port_reference port_reference
+  if {$unit ne $::env(DESIGN_NAME)} {
+    return
+  }
+  set pins [get_ports $ports]
+  if {[llength $pins] == 0} {
+    error "port_budget: $unit has no port $ports"
+  }
+  if {$direction eq "input"} {
+    set_input_delay -max $delay -clock $clk_name {*}$port_reference $pins
+  } else {
+    set_output_delay -max $delay -clock $clk_name {*}$port_reference $pins
+  }
+}
+
+# Divider request of tic_skew_est, which tic_lms passes to the divider while it yields. The
+# request register of tic_div takes it after the merge in tic_top.
+port_budget tic_skew_est output {div_req_valid_o div_num_o div_den_o div_tag_o} 1883
+port_budget tic_lms input skew_req_i 520
+port_budget tic_lms output {div_req_valid_o div_num_o div_den_o div_chan_o div_kind_o} 1323
+port_budget tic_div input {req_valid_i req_num_i req_den_i req_chan_i req_kind_i} 1185
+
+# Hold, abort and cause of tic_qual, which are gated by the calibration state of core control
+port_budget tic_core_ctrl output cal_state_o 1853
+port_budget tic_qual input cal_state_i 550
+port_budget tic_qual output hold_o 900
+port_budget tic_qual output abort_o 1000
+port_budget tic_qual output cause_o 1050
+port_budget tic_ingest input hold_i 1500
+port_budget tic_core_cfg input hold_i 1500
+port_budget tic_batch_align input hold_i 1500
+port_budget tic_core_ctrl input hold_i 1500
+port_budget tic_ingest input abort_i 1400
+port_budget tic_core_ctrl input abort_i 1400
+port_budget tic_capture input {trig_i[1]} 1400
+port_budget tic_reg_file input {events_i[29]} 1400
+port_budget tic_reg_file input {events_i[22] events_i[23] events_i[24] events_i[25] events_i[26] events_i[27] events_i[28]} 1340
+
+# Batch settings, which tic_core_cfg passes from the register file until the isolation flag
+# of its reset synchronizer rises
+port_budget tic_reg_file output batch_cfg_o 1903
+port_budget tic_core_cfg input {regs_iso_i batch_cfg_i} 480
+port_budget tic_core_cfg output batch_cfg_o 1363
+port_budget tic_ingest input batch_cfg_i 1040
+
+# Applied settings, which core control passes from the register file at boot, the coefficient
+# flag, which reads the applied settings, and the status, which carries the bank and epoch of
+# tic_coef. The isolation flag comes from its synchronizer flop in tic_top.
+port_budget tic_reg_file output req_o 1903
+port_budget tic_coef output {bank_sel_o epoch_o} 1783
+port_budget tic_core_ctrl input regs_iso_i 420
+port_budget tic_core_ctrl input req_i 480
+port_budget tic_core_ctrl input {bank_sel_i epoch_i} 600
+port_budget tic_core_ctrl output applied_o 1283
+port_budget tic_core_ctrl output coef_ok_o 1363
+port_budget tic_core_ctrl output status_o 1203
+port_budget tic_coef input applied_i 700
+port_budget tic_batch_align input cal_en_i 1100
+port_budget tic_core_cfg input cal_en_i 1100
+port_budget tic_ingest input {cal_en_i mode_i} 1100
+port_budget tic_lms input stages_i 1100
+port_budget tic_gocorr input coef_ok_i 1040
+port_budget tic_reg_file input status_i 1180
+
 # ASYNCHRONOUS INPUTS
 # The interference flag enters through a synchronizer and is never timed. A unit's reset comes
 # from a reset synchronizer flop in the parent, and its release is timed (recovery and removal)
