@@ -114,6 +114,61 @@ if {[llength $reset_flops] > 0} {
     -digits 1 > [file rootname $report_file]_reset.rpt
 }
 
+# The last flop of each synchronizer (rst_q, named after rst_no when yosys takes the port name)
+# is the root of a reset tree. Its net is followed through buffers and inverters, and every load
+# it reaches must be the reset or set pin of a flop. A timing path would also count the clear
+# arcs of the flops it resets, so the check is on the netlist instead.
+proc reset_tree_loads {flop} {
+  set loads {}
+  set resets 0
+  set front [get_pins -of_objects $flop -filter "direction == output"]
+  set seen [dict create]
+  while {[llength $front] > 0} {
+    set next {}
+    foreach driver $front {
+      foreach pin [net_pins $driver] {
+        if {[$pin is_top_level_port]} {
+          lappend loads [get_full_name $pin]
+          continue
+        }
+        if {![$pin is_leaf] || ![$pin is_load]} {
+          continue
+        }
+        set cell [$pin instance]
+        if {[llength [get_pins -quiet -of_objects $cell -filter "name == CLK"]] > 0} {
+          if {[lsearch -exact {RESETN SETN} [get_property $pin lib_pin_name]] < 0} {
+            lappend loads [get_full_name $pin]
+          } else {
+            incr resets
+          }
+        } elseif {![dict exists $seen [get_full_name $cell]]} {
+          dict set seen [get_full_name $cell] 1
+          lappend next {*}[get_pins -of_objects $cell -filter "direction == output"]
+        }
+      }
+    }
+    set front $next
+  }
+  return [list $loads $resets]
+}
+
+set tree_flops {}
+foreach cell $reset_flops {
+  if {[string match *rst_q* [get_full_name $cell]] || [string match *rst_no* [get_full_name $cell]]} {
+    lappend tree_flops $cell
+  }
+}
+set tree_loads {}
+set tree_resets 0
+foreach flop $tree_flops {
+  lassign [reset_tree_loads $flop] loads resets
+  lappend tree_loads {*}$loads
+  incr tree_resets $resets
+}
+if {[llength $reset_flops] > 0 && $tree_resets == 0} {
+  error "the reset synchronizers reach no reset pin"
+}
+
 set groups [list \
   all [worst_path -to $endpoints] \
   reg_to_reg [worst_path -from $clock_pins -to $data_pins] \
@@ -159,6 +214,9 @@ if {[llength $reset_group] > 0} {
   lassign $reset_group line count
   puts $out [format "reset_sync %s" $line]
   puts $out [format "failing_endpoints_from_reset_sync %d" $count]
+  puts $out [format "reset_tree_flops %d reset_pins %d" [llength $tree_flops] $tree_resets]
+  puts $out [format "data_loads_of_reset_tree %d %s" [llength $tree_loads] \
+    [lrange $tree_loads 0 4]]
 }
 puts $out [format "hold %s" $hold]
 puts $out "units: failing worst"

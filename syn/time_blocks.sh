@@ -61,7 +61,15 @@ for pid in "${pids[@]}"; do
   wait "$pid"
 done
 
+status=0
+lines="flops|all|failing_endpoints|reset_sync|failing_endpoints_from_reset_sync|reset_tree_flops"
+lines+="|data_loads_of_reset_tree|hold"
 for name in top skewcorr "${lane_modules[@]##*.}"; do
-  grep -E "^(flops|all|failing_endpoints|reset_sync|failing_endpoints_from_reset_sync|hold) " \
-    "$out/$name.txt" | sed "s/^/$name: /"
+  grep -E "^($lines) " "$out/$name.txt" | sed "s/^/$name: /" || status=1
+  grep -q "^failing_endpoints 0$" "$out/$name.txt" || status=1
 done
+
+# VERDICT
+# A failing path, a block without a summary or a reset tree root that reaches data fails.
+grep -q "^data_loads_of_reset_tree 0 *$" "$out/top.txt" || status=1
+exit $status
