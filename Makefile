@@ -137,7 +137,8 @@ synth-flat:
 # Verilator through the ports of tic_top, each process held to 6 GB of address space, and
 # make gatesim-x starts the netlist from X in Icarus, held to 10 GB, and checks that it leaves
 # every reset with known control outputs. GATE_RTL names units that make gatesim takes from
-# their RTL instead of the netlist (GATE_RTL=tic_skewcorr).
+# their RTL instead of the netlist (GATE_RTL=tic_skewcorr), and GATE_WORD the shared modules of
+# the skew corrector that make gatesim-x takes at word level (the filters and stages by default).
 GATE_LIMIT   := prlimit --as=6000000000
 GATE_X_LIMIT := prlimit --as=10000000000
 GATE_TEST    ?= bypass

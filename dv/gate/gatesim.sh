@@ -14,9 +14,11 @@ mkdir -p "$build"
 cd "$root"
 
 # NETLIST
-# Every module of the netlist is built on its own and once (hierarchical Verilation), so the 16
-# lanes of a shared skew filter cost one build. Built flat, the netlist did not load in 10 GB.
-# GATE_RTL names units that are taken from rtl/ instead, for a run that does not fit.
+# Every module of the netlist becomes a library of its own, children first, and a parent sees
+# the wrappers of its children only. A shared skew filter is built once for its 16 lanes, and
+# no process holds more than one module. Verilator's own hierarchical mode first elaborates
+# the whole netlist and ran out of 6 GB there. The cells are compiled at -O0, because the 52,652
+# cells of tic_coef alone give 69 MB of C++. GATE_RTL names units that are taken from rtl/.
 python3 dv/gate/split_modules.py "$1" "$build/modules" tic_top ${GATE_RTL:-}
 rtl=()
 if [[ -n ${GATE_RTL:-} ]]; then
@@ -24,23 +26,33 @@ if [[ -n ${GATE_RTL:-} ]]; then
     rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv -y rtl +libext+.sv)
 fi
 
-# The netlist becomes a library behind a wrapper named tic_top, because a hierarchical build
-# refuses the delays of the testbench classes.
+mkdir -p "$build/lib"
 start=$(date +%s)
-{
-  verilator --cc --hierarchical --lib-create tic_top --top-module tic_top --assert \
-    -j "$jobs" --Mdir "$build/dut" -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-    --x-assign unique --x-initial unique --output-split-cfuncs 300 +incdir+rtl \
-    "${rtl[@]}" "$build/modules/hier_blocks.vlt" -y "$build/modules" +libext+.v \
-    "$build/modules/tic_top.v" -v dv/gate/fakeram7_256x256.v \
-    -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
-    -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
-    -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"
-  echo "netlist verilated: $(( $(date +%s) - start )) s"
-  make -C "$build/dut" -f Vtic_top.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-} > "$build/netlist.log" 2>&1
+libraries=()
+while read -r module children; do
+  library=$build/lib/$module
+  libraries+=("$(realpath -m "$library/lib$module.a")")
+  if [[ $library/lib$module.a -nt $build/modules/$module.v ]]; then
+    continue
+  fi
+  wrappers=()
+  for child in $children; do
+    wrappers+=("$build/lib/$child/$child.sv")
+  done
+  {
+    verilator --cc --lib-create "$module" --top-module "$module" --assert -j "$jobs" \
+      --Mdir "$library" -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ps/1ps \
+      --x-assign unique --x-initial unique --output-split-cfuncs 300 +incdir+rtl "${rtl[@]}" \
+      "$build/modules/$module.v" "${wrappers[@]}" -v dv/gate/fakeram7_256x256.v \
+      -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
+      -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
+      -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"
+    make -C "$library" -f "V$module.mk" -j "$jobs" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+      "lib$module.a"
+  } > "$library.log" 2>&1
+  echo "$module: $(( $(date +%s) - start )) s"
+done < "$build/modules/order.txt"
 echo "netlist build: $(( $(date +%s) - start )) s"
-libraries=$(find "$(realpath "$build/dut")" -name 'lib*.a' | sort | tr '\n' ' ')
 
 # TESTBENCH
 # The packages of rtl/ give the testbench its types and constants. As in dv/run_tests.sh, the
@@ -57,7 +69,7 @@ start=$(date +%s)
     rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv \
     dv/ref/tic_ref_pkg.sv dv/ref/tic_ref_cal_pkg.sv dv/ref/tic_src_pkg.sv \
     dv/tb/tic_dut_if.sv dv/tb/tic_tb_pkg.sv dv/tests/tic_tests_pkg.sv dv/tb/tic_tb.sv \
-    "$build/dut/tic_top.sv" -LDFLAGS "-Wl,--start-group $libraries -Wl,--end-group"
+    "$build/lib/tic_top/tic_top.sv" -LDFLAGS "-Wl,--start-group ${libraries[*]} -Wl,--end-group"
   classes="$build/obj/Vtic_tb_classes.mk"
   for file in $(grep -l '^VlCoroutine Vtic_tb___024root___eval_initial__' \
       "$build"/obj/Vtic_tb___024root__[0-9]*.cpp); do

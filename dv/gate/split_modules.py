@@ -83,18 +83,30 @@ def main():
             used.add(name)
             front.extend(children[name])
 
+    # A file that keeps its text keeps its time, so that a rerun rebuilds only what changed.
     folder.mkdir(parents=True, exist_ok=True)
     for old in folder.glob("*.v"):
-        old.unlink()
+        if old.stem not in used:
+            old.unlink()
     for name in used:
-        (folder / f"{name}.v").write_text(bodies[name] + "\n")
+        path = folder / f"{name}.v"
+        if not path.exists() or path.read_text() != bodies[name] + "\n":
+            path.write_text(bodies[name] + "\n")
 
-    # Every module but the top is built on its own and once, however often it is placed.
-    blocks = sorted(used - {top})
-    lines = ["`verilator_config"] + [f'hier_block -module "{name}"' for name in blocks]
-    (folder / "hier_blocks.vlt").write_text("\n".join(lines) + "\n")
-    print(f"split_modules: {len(starts)} modules, {len(used)} under {top}, "
-          f"{len(blocks)} built on their own")
+    # Every module is built on its own and once, however often it is placed, children before
+    # parents. A line of order.txt holds a module and its children.
+    order = []
+
+    def visit(name):
+        if name not in order:
+            for child in sorted(children[name]):
+                visit(child)
+            order.append(name)
+
+    visit(top)
+    lines = [" ".join([name] + sorted(children[name])) for name in order]
+    (folder / "order.txt").write_text("\n".join(lines) + "\n")
+    print(f"split_modules: {len(starts)} modules, {len(used)} under {top}")
 
 
 if __name__ == "__main__":
