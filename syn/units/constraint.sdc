@@ -66,7 +66,7 @@ proc port_budget {unit direction ports delay} {
 port_budget tic_skew_est output {div_req_valid_o div_num_o div_den_o div_tag_o} 1883
 port_budget tic_lms input skew_req_i 520
 port_budget tic_lms output {div_req_valid_o div_num_o div_den_o div_chan_o div_kind_o} 1323
-port_budget tic_div input {req_valid_i req_num_i req_den_i req_chan_i req_kind_i} 1185
+port_budget tic_div input {req_valid_i req_num_i req_den_i req_chan_i req_kind_i} 1210
 
 # Hold, abort and cause of tic_qual, which are gated by the calibration state of core control
 port_budget tic_core_ctrl output cal_state_o 1853
@@ -87,9 +87,9 @@ port_budget tic_reg_file input {events_i[22] events_i[23] events_i[24] events_i[
 # Batch settings, which tic_core_cfg passes from the register file until the isolation flag
 # of its reset synchronizer rises
 port_budget tic_reg_file output batch_cfg_o 1903
-port_budget tic_core_cfg input {regs_iso_i batch_cfg_i} 480
-port_budget tic_core_cfg output batch_cfg_o 1363
-port_budget tic_ingest input batch_cfg_i 1040
+port_budget tic_core_cfg input {regs_iso_i batch_cfg_i} 500
+port_budget tic_core_cfg output batch_cfg_o 1340
+port_budget tic_ingest input batch_cfg_i 1060
 
 # Applied settings, which core control passes from the register file at boot, the coefficient
 # flag, which reads the applied settings, and the status, which carries the bank and epoch of
@@ -97,18 +97,18 @@ port_budget tic_ingest input batch_cfg_i 1040
 port_budget tic_reg_file output req_o 1903
 port_budget tic_coef output {bank_sel_o epoch_o} 1783
 port_budget tic_core_ctrl input regs_iso_i 420
-port_budget tic_core_ctrl input req_i 480
-port_budget tic_core_ctrl input {bank_sel_i epoch_i} 600
+port_budget tic_core_ctrl input req_i 500
+port_budget tic_core_ctrl input {bank_sel_i epoch_i} 620
 port_budget tic_core_ctrl output applied_o 1283
-port_budget tic_core_ctrl output coef_ok_o 1363
+port_budget tic_core_ctrl output coef_ok_o 1340
 port_budget tic_core_ctrl output status_o 1203
 port_budget tic_coef input applied_i 700
-port_budget tic_batch_align input cal_en_i 1100
-port_budget tic_core_cfg input cal_en_i 1100
-port_budget tic_ingest input {cal_en_i mode_i} 1100
-port_budget tic_lms input stages_i 1100
-port_budget tic_gocorr input coef_ok_i 1040
-port_budget tic_reg_file input status_i 1180
+port_budget tic_batch_align input cal_en_i 1120
+port_budget tic_core_cfg input cal_en_i 1120
+port_budget tic_ingest input {cal_en_i mode_i} 1120
+port_budget tic_lms input stages_i 1120
+port_budget tic_gocorr input coef_ok_i 1060
+port_budget tic_reg_file input status_i 1200
 
 # ASYNCHRONOUS INPUTS
 # The interference flag enters through a synchronizer and is never timed. A unit's reset comes
