@@ -23,7 +23,7 @@ python3 dv/gate/split_modules.py "$1" "$build/modules" tic_top ${GATE_RTL:-}
 rtl=()
 if [[ -n ${GATE_RTL:-} ]]; then
   rtl=(rtl/tic_pkg.sv rtl/tic_filter_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_skew_pkg.sv
-    rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv -y rtl +libext+.sv)
+    rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv -y rtl -y rtl/lib +libext+.sv)
 fi
 
 mkdir -p "$build/lib"
@@ -85,4 +85,12 @@ echo "testbench build: $(( $(date +%s) - start )) s"
 "$build/obj/tic_gate_tb" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
   +verilator+rand+reset+2 +verilator+error+limit+100000 +OUT="$build/out" \
   | tee "$build/$test.log"
+
+# VERDICT
+# As in dv/run_tests.sh, an assertion of the design fails the run, whatever the scoreboard says.
+asserts=$(grep -c "Assertion failed in tic_tb.u_dut" "$build/$test.log" || true)
+if [[ $asserts -ne 0 ]]; then
+  echo "FAIL $test: $asserts assertions of the design"
+  exit 1
+fi
 grep -q "^PASS $test" "$build/$test.log"
