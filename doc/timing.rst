@@ -3,11 +3,13 @@ Timing at 480 MHz
 
 The core runs on one 480 MHz clock (2083 ps) on ASAP7. We synthesize the
 whole of tic_top with the stock OpenROAD flow and time the netlist at the
-slow (WC) corner, block by block. The netlist has 2.08 million cells, 84 %
-of them in the skew corrector. No path fails, the paths from the reset
-synchronizers included, and the tightest margin is 195 ps, in tic_qual.
-Every connection between two blocks is also checked against one period
-with an allowance for the wire between them.
+slow (WC) corner, block by block. The netlist of commit 7d3a496 has 2.09
+million cells, 84 % of them in the skew corrector. No path fails, the paths
+from the reset synchronizers included, and the tightest margin is 195 ps,
+in tic_qual. Every connection between two blocks is also checked against
+one period with an allowance for the wire between them, and every port of a
+block that is laid out on its own against its budget in the unit SDC. One
+path fails that check (see "Port budgets"), so ``make synth`` fails.
 
 These are post-synthesis, pre-placement figures. The clock is ideal, there
 is no wire load from placement and the resets are not yet buffered, so the
@@ -87,8 +89,8 @@ load of the netlist, where ``syn/report.tcl`` times the whole design flat
 and adds the cells and area of each unit. The cell and path procedures are
 shared with the unit runs in ``syn/common.tcl``.
 
-We ran ``make synth`` on the present design with ``JOBS=2`` on a machine
-shared with simulation and layout runs (load average 13 to 22 on 8 cores).
+We ran ``make synth`` on commit 7d3a496 with ``JOBS=2`` on a machine
+shared with simulation and layout runs (load average 11 to 30 on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -97,22 +99,22 @@ shared with simulation and layout runs (load average 13 to 22 on 8 cores).
      - Time
      - Peak memory
    * - Front end and module sharing (750 modules merged)
-     - 68 s
+     - 38 s
      - 0.63 GB
    * - Synthesis and ABC mapping, one module at a time
-     - 74 min
-     - 1.69 GB
+     - 81 min
+     - 1.70 GB
    * - Block timing with OpenSTA, all blocks and the budget check
        (``make synth-timing``)
-     - 7 min
-     - 1.33 GB
+     - 14 min
+     - not measured
 
 Results
 -------
 
-The netlist holds 2,077,906 cells with 292,236 um\ :sup:`2` of cell area.
-tic_skewcorr takes 1,743,819 cells (239,684 um\ :sup:`2`), and the other
-units 334,087. The counts are from the flow's ``synth_stat.txt``, whose
+The netlist holds 2,088,530 cells with 293,444 um\ :sup:`2` of cell area.
+tic_skewcorr takes 1,755,403 cells (240,971 um\ :sup:`2`), and the other
+units 333,127. The counts are from the flow's ``synth_stat.txt``, whose
 hierarchy total counts a shared module once for every instance.
 
 .. list-table:: Cells per unit, ``make synth``
@@ -125,32 +127,32 @@ hierarchy total counts a shared module once for every instance.
      - 128,202
      - 16,404
    * - tic_coef (with tic_coef_builder)
-     - 54,003
-     - 7,254
+     - 52,652
+     - 7,117
    * - tic_gocorr
-     - 36,508
-     - 4,855
+     - 36,171
+     - 4,815
    * - tic_div
-     - 20,288
-     - 2,816
+     - 21,028
+     - 2,913
    * - tic_skew_est (with tic_skew_est_seq)
      - 18,104
      - 2,656
    * - tic_reg_file
-     - 18,103
-     - 2,215
+     - 18,100
+     - 2,220
    * - tic_lms (with tic_lms_step)
-     - 15,443
-     - 2,118
+     - 15,459
+     - 2,120
    * - tic_gain_est
      - 14,988
      - 2,012
    * - tic_off_est
-     - 13,365
-     - 1,716
+     - 13,272
+     - 1,714
    * - tic_capture (three fakeram7_256x256 macros, 8,261 um\ :sup:`2`)
-     - 7,530
-     - 9,167
+     - 7,583
+     - 9,168
    * - tic_ingest (with tic_framer, tic_sync2)
      - 4,135
      - 798
@@ -158,23 +160,23 @@ hierarchy total counts a shared module once for every instance.
      - 1,280
      - 197
    * - tic_core_ctrl
-     - 1,216
-     - 174
+     - 1,237
+     - 172
    * - tic_batch_align
      - 767
      - 147
    * - two tic_rst_sync
-     - 12
-     - 4
+     - 10
+     - 3.2
    * - tic_clock_gate
      - 1
      - 0.3
    * - tic_top itself
-     - 142
-     - 19
+     - 138
+     - 18
    * - tic_skewcorr, all 16 lanes
-     - 1,743,819
-     - 239,684
+     - 1,755,403
+     - 240,971
 
 .. list-table:: Cells of tic_skewcorr per instance, ``make synth``
    :header-rows: 1
@@ -189,24 +191,24 @@ hierarchy total counts a shared module once for every instance.
      - 907
    * - D2 on s1
      - 16
-     - 10,472
-     - 1,449
+     - 10,503
+     - 1,453
    * - E2 on s1
      - 16
      - 7,030
      - 973
    * - D3 on s2
      - 16
-     - 14,001
-     - 1,936
+     - 13,579
+     - 1,899
    * - E2 on s2 and s3
      - 32
      - 6,948
      - 964
    * - D on s3
      - 16
-     - 22,917
-     - 3,196
+     - 24,032
+     - 3,310
    * - E3 on s3
      - 16
      - 10,650
@@ -228,8 +230,8 @@ hierarchy total counts a shared module once for every instance.
      - 47,499
      - 8,817
 
-A lane takes 106,020 cells, of which 85,574 are in its eight filters. The
-D filter on s3 alone is 21 % of the corrector.
+A lane takes 106,744 cells, of which 86,298 are in its eight filters. The
+D filter on s3 alone is 22 % of the corrector.
 
 .. list-table:: tic_top without the skew corrector, worst setup slack in ps by end unit, ``make synth``
    :header-rows: 1
@@ -240,61 +242,62 @@ D filter on s3 alone is 21 % of the corrector.
    * - tic_qual
      - 195
      - ``u_qual/square_side_o[50]`` to ``u_qual/bb_snap_q[271]``
+   * - tic_coef
+     - 349
+     - ``u_regs_rst_sync/iso_o`` to ``u_coef/store_o[753]``
+   * - tic_gocorr
+     - 399
+     - ``u_gocorr/mul_sample_q[38]`` to ``u_gocorr/prod_q[100]``
    * - tic_gain_est
      - 401
      - ``u_qual/square_side_o[64]`` to ``u_gain_est/u_window.open_q``
-   * - tic_coef
-     - 510
-     - ``u_regs_rst_sync/iso_o`` to ``u_coef/store_o[341]``
-   * - tic_gocorr
-     - 515
-     - ``u_gocorr/mul_gain_q[44]`` to ``u_gocorr/prod_q[99]``
    * - tic_div
-     - 521
-     - ``u_skew_est/u_seq.div_req_valid_o`` to ``u_div/num_mag_q[47]``
+     - 644
+     - ``u_div/req_num_q[0]`` to ``u_div/num_mag_q[47]``
    * - tic_reg_file
-     - 763
-     - ``paddr_i[2]`` to ``u_reg_file/prdata_o[16]``
+     - 785
+     - ``u_core_ctrl/cal_state_o[0]`` to ``u_reg_file/count_q[318]``
    * - tic_skew_est
      - 837
      - ``u_skew_est/acc_q[288]`` to ``u_skew_est/acc_q[335]``
-   * - tic_lms
-     - 886
-     - ``u_lms/index_q[1]`` to ``u_lms/num_q[47]``
    * - tic_ingest
-     - 928
-     - ``u_core_ctrl/cal_state_o[1]`` to ``u_ingest/u_framer.linger_q[5]``
+     - 923
+     - ``u_core_ctrl/cal_state_o[0]`` to ``u_ingest/u_framer.linger_q[5]``
+   * - tic_lms
+     - 965
+     - ``u_lms/read_store_q[0]`` to ``u_lms/skew_error_q[18]``
    * - tic_core_ctrl
-     - 1,033
-     - ``u_core_ctrl/cal_state_o[1]`` to ``u_core_ctrl/applied_q[70]``
+     - 983
+     - ``u_core_ctrl/cal_state_o[0]`` to ``u_core_ctrl/applied_q[145]``
    * - tic_capture
-     - 1,106
-     - ``u_core_ctrl/cal_state_o[1]`` to ``u_capture/raw_count_q[1]``
+     - 1,058
+     - ``u_core_ctrl/cal_state_o[0]`` to ``u_capture/raw_count_q[7]``
    * - tic_core_cfg
-     - 1,141
-     - ``u_core_ctrl/cal_state_o[1]`` to ``u_core_cfg/qual_cfg_o[100]``
+     - 1,136
+     - ``u_core_ctrl/cal_state_o[0]`` to ``u_core_cfg/qual_cfg_o[100]``
    * - tic_off_est
-     - 1,220
+     - 1,146
      - ``u_gocorr/beat_o[306]`` to ``u_off_est/u_window.open_q``
    * - tic_batch_align
-     - 1,259
-     - ``u_core_ctrl/cal_state_o[1]`` to ``u_batch_align/stop_q``
+     - 1,253
+     - ``u_core_ctrl/cal_state_o[0]`` to ``u_batch_align/stop_q``
    * - tic_rst_sync, both
-     - 1,929
+     - 1,931
      - ``stage_q[1]`` to ``iso_o``
 
 No path ends with negative slack. The worst output path has 1,233 ps and the
-worst input path 763 ps. Hold slack is at least 22.7 ps.
+worst input path 830 ps. Hold slack is at least 22.7 ps.
 
 The last stage of tic_rst_sync is two flops. ``rst_q`` drives only the
 reset pins of its domain, and ``iso_q`` is the isolation flag, which also
-holds the estimator clock gate open through a core reset. No data path
-starts at the root of a reset tree. The netlist of ``make synth`` still has
-a third flop, ``rst_data_q``, a copy of ``rst_q`` that fed the clock gate
-and has since been removed. The reset group holds the paths from
-``rst_data_q`` and ``iso_q``, and none of them fails. The worst, 510 ps,
-runs from ``u_regs_rst_sync/iso_o`` through the isolation of core control
-into the store of tic_coef. The earlier netlist, in which the last
+holds the estimator clock gate open through a core reset. The block timing
+follows the net of each ``rst_q`` through buffers and inverters and fails
+on any load that is not the reset or set pin of a flop. In the netlist the
+two ``rst_q`` flops reach 17,649 reset pins and no data pin, so no data path
+starts at the root of a reset tree. The reset group holds the paths from
+the other flops of the synchronizers, and none of them fails. The worst,
+349 ps, runs from ``u_regs_rst_sync/iso_o`` through the isolation of core
+control into the store of tic_coef. An earlier netlist, in which the last
 synchronizer flop drove the reset net as well, failed by up to 17,875 ps at
 2,267 endpoints on these paths.
 
@@ -315,24 +318,24 @@ synchronizer flop drove the reset net as well, failed by up to 17,875 ps at
      - ``taps_i`` to ``g_tap[2].g_used.pair_q``
    * - D2 on s1
      - 505
-     - 859
-     - ``taps_i`` to ``g_tap[3].g_used.pair_q``
+     - 806
+     - ``taps_i`` to ``g_tap[1].g_used.pair_q``
    * - E2 on s1
      - 533
      - 990
      - ``taps_i`` to ``g_tap[5].g_used.pair_q``
    * - D3 on s2
-     - 505
-     - 803
-     - ``taps_i`` to ``g_tap[13].g_used.pair_q``
+     - 522
+     - 666
+     - ``taps_i`` to ``g_tap[15].g_used.pair_q``
    * - E2 on s2 and s3
      - 527
      - 989
      - ``taps_i`` to ``g_tap[5].g_used.pair_q``
    * - D on s3
-     - 458
-     - 458
-     - ``u_tree`` level 1 to level 2
+     - 505
+     - 716
+     - ``taps_i`` to ``g_tap[19].g_used.pair_q``
    * - E3 on s3
      - 505
      - 750
@@ -354,7 +357,7 @@ No path of the skew corrector fails. Hold slack is at least 25.7 ps in every
 block. The worst input path of every filter is the pair sum from ``taps_i``
 into ``pair_q``, which starts after the 625 ps input budget. The budget
 check below replaces that budget by the real path from the window. Inside
-the filters the adder tree levels leave at least 458 ps.
+the filters the adder tree levels leave at least 666 ps.
 
 Budgets between blocks
 ----------------------
@@ -398,9 +401,9 @@ without a flop, and the report names the block where it starts.
 Results
 ~~~~~~~
 
-``make synth`` checked 192 connections, and none fails. The tightest are
-below, in ps, with the limit at 1,783 ps (2083 ps less the 300 ps wire
-allowance).
+``make synth`` checked 187 connections on the synthesis figures, and none
+fails. The tightest are below, in ps, with the limit at 1,783 ps (2083 ps
+less the 300 ps wire allowance).
 
 .. list-table:: Tightest connections between blocks, ``make synth``
    :header-rows: 1
@@ -410,110 +413,221 @@ allowance).
      - Output
      - Input
      - Sum
+   * - ``u_core_ctrl/applied_o``, from the isolation flag
+     - ``u_coef/applied_i``
+     - 384
+     - 1,371
+     - 1,734
+   * - ``u_regs_rst_sync/iso_o``
+     - ``u_core_ctrl/regs_iso_i``
+     - 106
+     - 1,628
+     - 1,734
    * - ``u_qual/square_side_o``
      - ``u_gain_est/side_i``
      - 843
      - 869
      - 1,682
-   * - ``u_core_ctrl/applied_o``
-     - ``u_coef/applied_i``
-     - 350
-     - 1,258
-     - 1,577
-   * - ``u_regs_rst_sync/iso_o``
-     - ``u_core_ctrl/regs_iso_i``
-     - 112
-     - 1,461
-     - 1,573
-   * - tic_skew_est through the request merge of tic_top
-     - ``u_div/req_num_i``
-     - 394
-     - 1,194
-     - 1,562
+   * - ``u_reg_file/req_o``
+     - ``u_core_ctrl/req_i``
+     - 131
+     - 1,436
+     - 1,544
+   * - ``u_core_ctrl/rollback_o``
+     - ``u_coef/rollback_i``
+     - 132
+     - 1,383
+     - 1,515
    * - ``u_reg_file/ovr_o``
      - ``u_coef/ovr_i``
-     - 418
-     - 1,137
-     - 1,491
+     - 416
+     - 1,153
+     - 1,503
    * - E3 filter on s3 (``filt_o``)
      - step 4 stage (``filt_i``)
      - 103
      - 1,357
      - 1,460
-   * - window of s3 in tic_skewcorr
-     - E3 filter on s3 (``taps_i``)
-     - 276
-     - 953
-     - 1,229
-   * - ``u_core_ctrl/cal_state_o``
-     - ``u_qual/cal_state_i``
-     - 165
-     - 1,156
-     - 1,321
 
-``square_side_o`` starts at a flop of tic_qual and reaches the port after
-843 ps, which leaves 101 ps to the limit. The next state of core control
-now leaves tic_core_ctrl from a flop (165 ps), and the window mode select
-reaches the filters through the mux after its select flop (310 ps at most),
-so both fit. Seventeen connections still run through a unit without a
-flop:
-
-- the divider request of tic_skew_est through tic_lms, five ports, 1,562 ps
-  at most,
-- the hold, abort and cause outputs of tic_qual, which start in core
-  control, nine connections, 1,320 ps at most,
-- the batch settings of tic_core_cfg and ``coef_ok_o`` of core control,
-  which start at the isolation flag of the register file's reset
-  synchronizer, and the status of core control, which starts in tic_coef.
-
-A unit layout with 625 ps on the far side of each port does not bound
-these, so their ports need budgets of their own before the layouts are
-joined. Of the 89,934 bits seen, 587 come from ports of tic_top, 167 are
+Twenty-two connections run through a unit without a flop. The divider
+request of tic_skew_est passes through tic_lms into the merge of tic_top,
+the hold, abort and cause of tic_qual start at the calibration state of
+core control, and the batch settings of tic_core_cfg and the applied
+settings, coefficient flag and status of core control start at the
+isolation flag of the register file's reset synchronizer or in tic_coef.
+Of the 89,929 bits seen, 587 come from ports of tic_top, 167 are
 constants, 15 go to reset pins, 5,786 drive nothing and 2,304 start at
 inputs of the corrector, and none of these is checked.
+
+Port budgets
+~~~~~~~~~~~~
+
+A unit layout sees only the delay outside each of its ports, and it may
+use the rest of the period on its own side. The unit SDC sets that delay
+to 625 ps (30 % of the period) by default, to 104 ps at the inputs that
+``syn/units/config.mk`` lists as driven straight from a flop (``flops_``),
+and to a figure of its own at the ports named in a ``port_budget`` line.
+The budget check reads the same SDC and config, and it checks every port
+bit of the blocks that are laid out on their own:
+
+- The figure of the port's own side must fit its share of the period: the
+  input figure must not exceed the period less the delay outside, and the
+  output figure plus the 25 ps clock uncertainty must not either.
+- A connection with a budget of its own on either side must compose. The
+  shares of both sides (the period less the delay outside each port) and
+  the wire allowance must add up to no more than one period. A side that
+  is not laid out (tic_top itself, the reset synchronizers and the clock
+  gate) counts with its synthesis figure.
+- A path that runs through a unit without a flop counts, at the output of
+  that unit, the delay outside the input it enters by plus its path through
+  the unit. Such an output must have a budget of its own, or the check
+  fails.
+- A budget line that matches no port fails.
+
+With the default on both sides, a connection allows 1,458 ps on each side,
+so two layouts that pass can still miss the period together. Those
+connections rely on the synthesis figures of the check above. A path that
+runs through a unit without a flop crosses two wires in one period, and
+there the default leaves the three blocks no common bound, so its ports get
+budgets of their own:
+
+.. list-table:: Budgets of their own in ``syn/units/constraint.sdc``, ps outside the port
+   :header-rows: 1
+
+   * - Path
+     - Start
+     - Unit crossed
+     - Receivers
+   * - Divider request, which tic_lms passes on while it yields
+     - tic_skew_est, ``div_*`` outputs 1,883
+     - tic_lms, ``skew_req_i`` 520, ``div_*`` outputs 1,323
+     - tic_div, ``req_*`` inputs 1,210
+   * - Hold, abort and cause, gated by the calibration state
+     - tic_core_ctrl, ``cal_state_o`` 1,853
+     - tic_qual, ``cal_state_i`` 550, ``hold_o`` 900, ``abort_o`` 1,000,
+       ``cause_o`` 1,050
+     - ``hold_i`` of tic_ingest, tic_core_cfg, tic_batch_align and
+       tic_core_ctrl 1,500, ``abort_i`` of tic_ingest and tic_core_ctrl
+       and the abort trigger of tic_capture 1,400, the abort and cause
+       bits of ``events_i`` of tic_reg_file 1,400 and 1,340
+   * - Batch settings, passed on from the register file until its isolation
+       flag rises
+     - ``batch_cfg_o`` of tic_reg_file 1,903, the isolation flag from its
+       synchronizer flop
+     - tic_core_cfg, ``regs_iso_i`` and ``batch_cfg_i`` 500,
+       ``batch_cfg_o`` 1,340
+     - tic_ingest, ``batch_cfg_i`` 1,060
+   * - Applied settings, passed on from the register file while core
+       control boots, the coefficient flag and the status
+     - ``req_o`` of tic_reg_file 1,903, ``bank_sel_o`` and ``epoch_o`` of
+       tic_coef 1,783, the isolation flag
+     - tic_core_ctrl, ``regs_iso_i`` 420, ``req_i`` 500, ``bank_sel_i``
+       and ``epoch_i`` 620, ``applied_o`` 1,283, ``coef_ok_o`` 1,340,
+       ``status_o`` 1,203
+     - ``applied_i`` of tic_coef 700, the enables, mode and stage
+       settings of tic_ingest, tic_core_cfg, tic_batch_align and tic_lms
+       1,120, ``coef_ok_i`` of
+       tic_gocorr 1,060, ``status_i`` of tic_reg_file 1,200
+
+The outputs that start such a path leave a flop, and their budgets leave
+the unit 180 to 300 ps, so their other receivers keep the default. The
+shares of a connection with budgets add up to 2,076 ps at most, and the
+rest of the margin shows in the figure of each side against its share.
+
+The check covered 243 ports of laid-out blocks and 61 connections with a
+budget of its own. Every port fits its share, the tightest with 12 ps to
+spare (``applied_i`` of tic_coef and ``coef_ok_o`` of core control). One
+connection fails:
+
+.. list-table:: Failing connection of the port budget check, ``make synth``
+   :header-rows: 1
+
+   * - Connection
+     - Driver share
+     - Wire
+     - Receiver share
+     - Sum
+   * - ``u_core_ctrl/applied_o`` into ``u_coef/applied_i``
+     - 800
+     - 300
+     - 1,383
+     - 2,483
+
+While core control boots, ``applied_o`` is the request of the register
+file (``req_i``), selected by the isolation flag. The path therefore runs
+from the flag's synchronizer flop (or from ``req_o`` of tic_reg_file) over
+a wire into tic_core_ctrl, through its select (278 ps), and over a second
+wire into the store logic of tic_coef, which needs 1,371 ps from
+``applied_i`` to its flops. With the smallest shares that still hold both
+sides (106 ps for the flag, 709 ps for core control) the chain needs
+2,380 ps of the 2,083 ps period. It fits with one wire allowance (1,734 ps
+above) but not with two, so ``make synth`` fails. A flop on the applied
+settings at either end would end the path, at the cost of a clock of
+latency on every change of the applied settings. The budgets in the SDC
+give tic_coef the share its figure needs and core control 800 ps.
 
 Gate-level simulation
 ---------------------
 
-Both gate-level runs take the netlist of the last ``make synth`` with the
-ASAP7 RVT cell models of the platform (the five ``*_RVT_TT_*.v`` files and
+Both gate-level runs take the netlist of ``make synth`` with the ASAP7 RVT
+cell models of the platform (the five ``*_RVT_TT_*.v`` files and
 ``empty.v`` in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and a model of
 fakeram7_256x256 in ``dv/gate/fakeram7_256x256.v``. The RAM model writes
 whole words and returns the old word during a write, as tic_ram_sp does,
 and gives X while ``ce_in`` is low or when the address or write enable is
 unknown. The cell models have no delays in these runs, so they check the
-function of the netlist, not its timing. Neither target runs in CI, and each
-is held to 10 GB of address space.
+function of the netlist, not its timing. Neither target runs in CI.
 
-Neither simulator holds the whole netlist in 10 GB. On the netlist before
-the last RTL changes (2.14 million cells), Icarus reached 9.45 GB in
-elaboration after one minute and was still growing when we stopped it, and
-Verilator stopped with an allocation failure at the 10 GB limit after 79 s. ``dv/gate/netlist.sh`` therefore replaces the seven shared filter
-modules, which hold 66 % of the cells in their 128 instances and have no
-reset and no control, by word-level netlists of the same RTL that Yosys
-writes from lane 0 of tic_skewcorr (``dv/gate/filters.tcl``). Everything
-else, the stages, delay lines and windows of the corrector included, stays
-at cell level, about 0.71 million cells.
+Neither simulator holds the whole netlist. Icarus reached 9.45 GB in
+elaboration of an earlier netlist and was still growing, a flat Verilator
+build stopped at 10 GB, and Verilator's own hierarchical mode, which first
+elaborates the whole design, stopped with ``std::bad_alloc`` at the 6 GB
+limit of ``make gatesim``. Each target therefore runs a part of the
+netlist at cell level, as listed below, and takes the rest from the same RTL.
 
-``make gatesim`` builds ``dv/tb/tic_tb.sv`` with ``TIC_GATE_LEVEL`` defined and runs
-one top-level test (``GATE_TEST``, ``bypass`` with seed 41 by default)
-against the reference model of the RTL run. The RTL testbench reads the
-swap, bank select, epoch, store and banks of u_coef and the guard, hold,
-abort and last-beat events of u_ingest by hierarchical names, and binds
-cover modules into tic_reg_file, tic_core_ctrl and tic_capture. The gate
-testbench is the same top with the ports of tic_top only and no binds, and
-it clears the scoreboard's ``design_probes``. Each swap is then checked on
-the output stream alone (the epoch in TUSER and every beat against the
-model), without the comparison with the store of u_coef. The calibration
-model follows the guard starts of the framer, so only tests under host
-control run at gate level. Built against the RTL of tic_top, the same
-testbench passes ``bypass`` with 2,304 beats and 6 swaps checked.
+``make gatesim``
+~~~~~~~~~~~~~~~~
+
+``dv/gate/split_modules.py`` writes every module of the netlist to a file
+of its own, and ``dv/gate/gatesim.sh`` builds each of them into a library
+with ``verilator --lib-create``, children before parents. A parent is built
+against the wrappers of its children only, so a shared skew filter is built
+once for its 16 lanes and no process holds more than one module. Each
+process is held to 6 GB of address space. The cells turn into much C++
+(the 52,652 cells of tic_coef gave 69 MB in 499 files), so the libraries
+are compiled at ``-O0``. ``GATE_RTL`` names units that are taken from
+``rtl/`` instead, each inside a wrapper with the ports of its netlist
+module.
+
+The testbench is ``dv/tb/tic_tb.sv`` with ``TIC_GATE_LEVEL`` defined,
+linked to the library of tic_top, and it runs one top-level test
+(``GATE_TEST``, ``bypass`` with seed 41 by default) against the reference
+model of the RTL run. The RTL testbench reads the swap, bank select, epoch,
+store and banks of u_coef and the guard, hold, abort and last-beat events
+of u_ingest by hierarchical names, and binds cover modules into
+tic_reg_file, tic_core_ctrl and tic_capture. The gate testbench is the same
+top with the ports of tic_top only and no binds, and it clears the
+scoreboard's ``design_probes``. Each swap is then checked on the output
+stream alone (the epoch in TUSER and every beat against the model), without
+the comparison with the store of u_coef. The calibration model follows the
+guard starts of the framer, so only tests under host control run at gate
+level. A run fails on a failing test and on any assertion of the design,
+as in ``dv/run_tests.sh``.
+
+``make gatesim-x``
+~~~~~~~~~~~~~~~~~~
 
 ``make gatesim-x`` builds ``dv/gate/tic_gate_x_tb.v`` with Icarus, which
-starts every net and flop at X. The converter sends a known ramp from the
-start and APB is idle between reads. The testbench applies four resets,
-each four clocks long, the shortest pulse that "Resets" in
-``doc/interface.rst`` allows:
+starts every net and flop at X. ``dv/gate/netlist.sh`` replaces the shared
+modules named in ``GATE_WORD`` by word-level netlists of the same RTL that
+Yosys writes from lane 0 of tic_skewcorr (``dv/gate/filters.tcl``). By
+default these are the seven filter modules (66 % of the cells, no reset and
+no control) and the three stage modules (16 %). The delay lines, windows
+and output of the corrector and every other unit stay at cell level, about
+0.38 million cells. The converter sends a known ramp from the start and
+APB is idle between reads. The testbench applies four resets, each four
+clocks long, the shortest pulse that "Resets" in ``doc/interface.rst``
+allows:
 
 .. list-table::
    :header-rows: 1
@@ -539,29 +653,61 @@ the reads and so past the 53 clocks of latency, ``m_axis_tvalid_o``,
 ``m_axis_tuser_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are sampled
 50 ps before every rising edge, and ``prdata_o`` in the clock in which a
 read completes. The target fails on any unknown bit, on a read that is not
-answered within 16 clocks, or when fewer than eight reads complete.
+answered within 16 clocks, or when fewer than eight reads complete. It is
+held to 10 GB of address space.
 
 Results
 ~~~~~~~
 
-.. list-table:: Gate-level runs on the netlist of ``make synth``
+The netlist of ``make synth`` is of commit 7d3a496. ``make gatesim-x`` also
+ran on the netlist of commit 4256932, which differs in tic_core_ctrl,
+tic_lms, tic_capture and the logic of tic_top itself. The build time of
+``make gatesim`` is given for the libraries and then the testbench, with
+the libraries of unchanged modules kept from the run before.
+
+.. list-table:: Gate-level runs
    :header-rows: 1
 
-   * - Target
+   * - Target and part at cell level
+     - Netlist
      - Outcome
      - Build
      - Run
-     - Peak memory
-   * - ``make gatesim-x``
+   * - ``make gatesim-x``, all but the skew filters and stages
+     - 4256932
      - PASS, 524 clocks, 8 reads, no unknown bit on a control output
-     - 310 s
-     - 554 s
-     - 8.5 GB
-   * - ``make gatesim``
-     - not finished, stopped after about an hour in Verilator's elaboration
-     - \-
-     - \-
-     - 5.3 GB
+     - 603 s
+     - 724 s
+   * - ``make gatesim-x``, all but the skew filters and stages
+     - 7d3a496
+     - PASS, the same reads and values
+     - 391 s
+     - 583 s
+   * - ``make gatesim``, tic_reg_file, tic_core_ctrl, tic_core_cfg,
+       tic_ingest, tic_batch_align, tic_capture, tic_lms, the reset
+       synchronizers, the clock gate and tic_top itself (48,710 cells)
+     - 7d3a496
+     - FAIL ``bypass``, see below
+     - 422 s and 156 s
+     - 11 s
+   * - Same part
+     - 4256932
+     - FAIL ``bypass``, the same errors
+     - 520 s and 223 s
+     - not timed
+   * - ``make gatesim``, tic_top itself, the reset synchronizers and the
+       clock gate only, every unit from RTL
+     - 7d3a496
+     - FAIL ``bypass``: the stream matches the model (2,304 beats, 6
+       swaps), but 49 assertions of the RTL units fire
+     - 106 s and 244 s
+     - 3 s
+   * - The RTL of tic_top built as one library, no netlist
+     - none (RTL of 4256932)
+     - FAIL ``bypass``: the stream matches the model, but 5 assertions fire
+       at the first two clock edges
+     - 266 s and 377 s
+     - 0.5 s
 
 In ``make gatesim-x`` every read was answered, and ``CTRL`` read its reset
 value of 1 after each register file reset. The read of ``LIVE_GAIN[0]`` in
@@ -572,12 +718,30 @@ read waited for the register file and returned the neutral gain without
 PSLVERR. The target checks only that these values are known, not the
 values themselves.
 
-``make gatesim`` has no result on the present netlist. The first build with
-the filters at word level, on the earlier netlist, was stopped by the
-kernel's out-of-memory handler at 5.9 GB while other jobs held the machine.
-The second, on the present netlist, was still in Verilator's elaboration
-at 5.3 GB after about an hour, on a machine loaded with other jobs, and was
-stopped.
+``make gatesim`` with seven units at cell level fails ``bypass``. At the
+first clock edge (1,042 ps) three assertions of tic_coef, which runs from
+RTL, fire together (``select_holds_otherwise``, ``active_bank_stable`` and
+``epoch_holds_otherwise``), the scoreboard finds one output beat (output
+cycle 170, lane 0) at 0 where the model expects -17,824, and it counts
+2,305 beats where the RTL run has 2,304. The six swaps and their epochs
+come at the same output cycles as in the RTL run.
+
+This failure cannot yet be laid on the netlist. The same build with every
+unit from RTL also fires assertions of the design (49, from time 0 on, in
+tic_reg_file, tic_lms, tic_batch_align, tic_coef and tic_core_ctrl), and so
+does the RTL of tic_top built as a single library (5, in tic_ram_sp,
+tic_coef and tic_core_cfg, at 1,042 and 3,126 ps), while the normal RTL run
+of ``bypass`` fires none. The libraries themselves therefore disturb at
+least the first clocks. A likely cause is that Verilator evaluates each
+library on its own, so that a flop in one can see the new value of a flop
+in another on the same edge, and the estimator clock, gated in one library,
+reaches the flops of another after their data. This has not been
+confirmed. ``make gatesim`` has no valid result on the netlist.
+
+Not run at all: the 128 skew filters and 48 stages at cell level in either
+simulator, tic_qual, tic_coef, tic_gocorr, tic_div and the three
+estimators at cell level in Verilator, and any test other than ``bypass``
+on the netlist.
 
 Layout
 ------
@@ -865,8 +1029,8 @@ estimate in ``5_global_route.rpt``, not a figure after extraction.
   takes one more clock. ``make synth-unit-tic_div`` then gives 21,015 cells
   and a worst setup slack of 696.3 ps, from ``req_num_q`` through the
   negation into ``num_mag_q[47]``. The worst input path has 1,238.7 ps. The
-  layout has not been run again, and the tic_div figures of ``make synth``
-  above are from the RTL before the request register.
+  layout has not been run again. The netlist of ``make synth`` above has the
+  request register, and its worst path in tic_div leaves 644 ps.
 - tic_off_est (13,178 cells), ``skew_window_s`` and tic_batch_align were
   stopped in the final report, in detailed routing and in pin placement,
   when their processes were ended with the shell that started them. After
@@ -908,8 +1072,8 @@ tic_gain_est used to form the highpass and the sample squares of every lane
 itself, which tic_qual also forms. It now takes the highpass squares of
 tic_qual, and its broadband sums and impulse mask are gone. We ran both units
 before and after that change with the targets named in the table, each run
-with ``JOBS=1``. The figures of ``make synth`` above were taken before the
-change and have not been repeated.
+with ``JOBS=1``. The netlist of ``make synth`` above is of the RTL after the
+change.
 
 .. list-table:: Shared highpass squares, ``make synth-unit-tic_gain_est`` and ``make synth-unit-tic_qual``
    :header-rows: 1

@@ -96,9 +96,9 @@ uninitialized variables start from random values drawn from the test's seed.
 | `make converge` | the convergence sweep from reset, every tone and skew pattern in both modes (not run in CI, about 40 s a run) |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, bounded ones with their depth |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
-| `make synth` | the OpenROAD flow's synthesis step on tic_top, then slow-corner timing of the netlist block by block with OpenSTA and the budget check of every connection between blocks (not run in CI, about 85 minutes) |
-| `make gatesim` | one top-level test (`bypass` by default) on the netlist of `make synth` with Verilator and the ASAP7 cell models, through the ports of tic_top only (not run in CI) |
-| `make gatesim-x` | the netlist of `make synth` from X in Icarus through power-up, core and register file resets, checking every control output (not run in CI, about 15 minutes) |
+| `make synth` | the OpenROAD flow's synthesis step on tic_top, then slow-corner timing of the netlist block by block with OpenSTA, the reset tree check and the budget check of every connection between blocks and of every port against the unit SDC (not run in CI, 75 to 95 minutes) |
+| `make gatesim` | one top-level test (`bypass` by default) on the netlist of `make synth` with Verilator and the ASAP7 cell models, through the ports of tic_top only, units named in `GATE_RTL` from RTL (not run in CI) |
+| `make gatesim-x` | the netlist of `make synth`, skew filters and stages at word level, from X in Icarus through power-up, core and register file resets, checking every control output (not run in CI, about 25 minutes) |
 | `make pnr` | the OpenROAD flow from synthesis to routing on every unit of `PNR_UNITS`, one at a time, with timing at WC and BC (not run in CI, `make pnr-unit-<unit>` for one unit) |
 
 ## Measured results
@@ -121,11 +121,13 @@ uninitialized variables start from random values drawn from the test's seed.
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
 | Update path, last accumulated beat to the swap, worst case stated and asserted | 178 clocks, asserted in every top-level run | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
-| Cells and cell area of tic_top after synthesis | 2,077,906 cells, 292,236 um2 (1,743,819 cells in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
-| Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included | +195 ps (tic_qual), +458 ps in the skew corrector (D filter on s3), +510 ps from a reset synchronizer | not negative | `make synth` |
-| Connections between blocks, output and input figure of each side plus 300 ps of wire, worst | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 192 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
-| Gate-level `bypass` test, netlist with the skew filters at word level | not finished: stopped after about an hour in Verilator's elaboration | passes | `make gatesim` |
-| Control outputs from X through four resets, netlist with the skew filters at word level | PASS, no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
+| Cells and cell area of tic_top after synthesis, commit 7d3a496 | 2,088,530 cells, 293,444 um2 (1,755,403 cells in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
+| Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included, commit 7d3a496 | +195 ps (tic_qual), +505 ps in the skew corrector (filters D2, D and E3), +349 ps from a reset synchronizer, no data pin on a reset tree root | not negative | `make synth` |
+| Connections between blocks, output and input figure of each side plus 300 ps of wire, worst, commit 7d3a496 | 1,734 ps (`u_core_ctrl/applied_o` into tic_coef), 187 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
+| Port budgets of the unit SDC, own side of every port of a laid-out block and composition of every connection with a budget of its own, commit 7d3a496 | 243 ports within their share; 61 connections, 1 failing: `applied_o` of core control into tic_coef needs 2,483 ps with the set budgets, 2,380 ps at the least | every port within its share, every connection at most one period | `make synth` (budget check) |
+| Gate-level `bypass` test, tic_reg_file, tic_core_ctrl, tic_core_cfg, tic_ingest, tic_batch_align, tic_capture and tic_lms at cell level, the other units from RTL, commit 7d3a496 | FAIL: three assertions of tic_coef at the first clock edge, one output beat 0 instead of -17,824 | passes | `make gatesim GATE_RTL="..."` |
+| Same, every unit from RTL, the logic of tic_top, the reset synchronizers and the clock gate at cell level | FAIL: the stream matches the model, but 49 assertions of the RTL units fire, so the build method itself disturbs the design and the result above is not laid on the netlist | passes | `make gatesim GATE_RTL="..."` |
+| Control outputs from X through four resets, netlist with the skew filters and stages at word level | PASS on commit 7d3a496 and on 4256932: no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, on the RTL before tic_lms ran the divisions of a dropped update | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +413 and +71.2 ps at WC, +630 and +18.1 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
@@ -151,14 +153,15 @@ stage. What it has passed, and where:
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions, on the RTL before tic_lms ran the divisions of a dropped update | `make coverage` |
 | Mutants | 77 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
-| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg, tic_reg_file, tic_div, tic_rst_sync, tic_lms and tic_top | `make synth` |
-| Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
-| One top-level test on the netlist | no result | `make gatesim` |
+| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path and no connection over one period on the synthesis figures, commit 7d3a496. The port budget check fails on one path through core control into tic_coef | `make synth` |
+| Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
+| One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
 | Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass, on the RTL before the request register of tic_div, figures in "Measured results" | `make converge` |
 
-The release is therefore not signed off. Layout covers a few blocks only
-and the gate-level test has no result. These and the other known issues are
+The release is therefore not signed off. Layout covers a few blocks only,
+one path fails its port budgets and the gate-level test has no valid
+result. These and the other known issues are
 listed below. No known issue is a data corruption or a hang that a test
 shows.
 
@@ -187,25 +190,32 @@ shows.
   into `num_mag_q[47]`. tic_div now registers its request, and
   `make synth-unit-tic_div` leaves 696.3 ps of setup slack on that
   negation, but the layout of tic_div has not been run again.
-- Seventeen connections between units run through a unit without a flop
-  (the divider request through tic_lms, and the hold, abort and cause of
-  tic_qual, see "Budgets between blocks" in `doc/timing.rst`). They fit one
-  period after synthesis, but the 625 ps that the unit SDC gives the far
-  side of every port does not bound them in a layout by units, and no
-  budgets of their own are set yet.
-- Neither Icarus nor Verilator loads the whole netlist within 10 GB, so
-  `make gatesim` and `make gatesim-x` run it with the 128 skew filters
-  (66 % of the cells, no reset or control) replaced by word-level netlists
-  of their RTL. The filters themselves are not simulated at cell level.
-- `make gatesim` has no result on the present netlist. Its Verilator build
-  was stopped after about an hour in elaboration at 5.3 GB, and an earlier
-  build was stopped by the kernel's out-of-memory handler at 5.9 GB while
-  other jobs held the machine. The gate-level testbench passes `bypass` on
-  the RTL.
-- The netlist of `make synth` and its figures predate the last changes to
-  tic_core_ctrl, tic_core_cfg and tic_reg_file (a core released inside a
-  register-file reset), the request register of tic_div and the removal of
-  the data copy of the reset in tic_rst_sync.
+- The paths that run through a unit without a flop have port budgets of
+  their own in `syn/units/constraint.sdc` ("Port budgets" in
+  `doc/timing.rst`). One does not fit: while core control boots it passes
+  the register file's request to `applied_o`, and the path from the
+  isolation flag over two wires through core control into the store logic
+  of tic_coef needs at least 2,380 ps of the 2,083 ps period at the
+  synthesis figures. `make synth` fails its budget check on it. A flop on
+  the applied settings at either end would end the path.
+- Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
+  runs it with the skew filters and stages (82 % of the cells) at word
+  level, and `make gatesim` builds each module as a library of its own and
+  takes the larger units from RTL (`GATE_RTL`). The skew filters and stages
+  are not simulated at cell level, and tic_qual, tic_coef, tic_gocorr,
+  tic_div and the estimators only in `make gatesim-x`.
+- `make gatesim` fails `bypass` with tic_reg_file, tic_core_ctrl,
+  tic_core_cfg, tic_ingest, tic_batch_align, tic_capture and tic_lms at cell
+  level. Stimulus: `bypass`, seed 41, the other units from RTL. Expected: the
+  RTL run's 2,304 beats matching the model and no assertion. Seen: three
+  assertions of tic_coef at the first clock edge (`select_holds_otherwise`,
+  `active_bank_stable`, `epoch_holds_otherwise`), output cycle 170 lane 0 at
+  0 instead of -17,824, and 2,305 beats. The same build with every unit
+  from RTL matches the stream but fires 49 assertions, and the RTL of
+  tic_top built as one library fires 5 at the first two clock edges, where
+  the normal RTL run fires none. The libraries of the build disturb the
+  design themselves, so the failure is not yet laid on the netlist and
+  there is no valid gate-level test result.
 - `make converge` ran on the RTL before the request register of tic_div,
   which delays every division by one clock inside the guard and changes no
   update value. It was not repeated after that change.
