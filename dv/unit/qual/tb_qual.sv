@@ -787,14 +787,25 @@ module tb_qual;
   int impulses_seen = 0;
   logic hold_prev = 1'b0;
 
+  // CLOCK PROCESS
+  // step() hands its clocks to this one process and waits for them, because Verilator inlines
+  // a task at every call, and the per-clock model inlined at all 33 calls made 29 MB of C++.
+  int steps_left = 0;
+
   task automatic step(int clocks);
-    repeat (clocks) begin
+    steps_left = clocks;
+    wait (steps_left == 0);
+  endtask
+
+  initial begin
+    forever begin
       logic exp_abort;
       logic exp_hold;
       cause_mask_t exp_cause;
       logic exp_qual;
       int exp_impulses;
 
+      wait (steps_left > 0);
       @(posedge clk);
       #0.25;
 
@@ -832,7 +843,7 @@ module tb_qual;
         if (batches.size() == 0) begin
           check(1'b0, $sformatf("clock %0d: reject without a batch", clock));
         end else begin
-          batch_t done = batches.pop_front();
+          automatic batch_t done = batches.pop_front();
           // the tight limit follows the state with which the last beat left the event stage
           if (done.has_offset && offset_spread_rejects(done.offsets, done.batch_mode,
                                                        cal_log[done.last_clock+4] == CAL_TRACK)) begin
@@ -875,7 +886,7 @@ module tb_qual;
       slip = (gen_slip[clock+1] && !gen_slip_early[clock+1]) ||
           (gen_slip[clock+2] && gen_slip_early[clock+2]);
       if (beat.side.valid && beat.side.batch_last) begin
-        int channels = (beat.side.mode == MODE_8WAY) ? 8 : 16;
+        automatic int channels = (beat.side.mode == MODE_8WAY) ? 8 : 16;
         stat_offset_at = clock + 4;
         stat_gain_at = clock + 6;
         stat_skew_at = clock + 3 + channels;
@@ -888,8 +899,9 @@ module tb_qual;
       model_arrival(clock);
       note_statistics(clock);
       clock++;
+      steps_left--;
     end
-  endtask
+  end
 
   // wait until the hold ends and a batch completes, at most a few batch periods
   task automatic settle(string label);
