@@ -499,11 +499,34 @@ module tb_skew_est;
   phase_t nominal_low;  // NOMINAL fields, driven with the next vector
   phase_t nominal_high;
 
+  // CLOCK PROCESS
+  // drive_clock() hands its clock to this one process and waits for it, because Verilator
+  // inlines a task at every call, and the model inlined at all 9 calls made 14 MB of C++.
+  bit clock_wanted = 0;
+  bit wanted_accum;
+  bit wanted_last;
+  bit wanted_abort;
+
   task automatic drive_clock(bit accum_now, bit last_now, bit abort_now);
+    wanted_accum = accum_now;
+    wanted_last = last_now;
+    wanted_abort = abort_now;
+    clock_wanted = 1;
+    wait (!clock_wanted);
+  endtask
+
+  initial forever begin
     phase_vec_t vec;
+    bit accum_now;
+    bit last_now;
+    bit abort_now;
     bit clear_now;
     bit glitch;
 
+    wait (clock_wanted);
+    accum_now = wanted_accum;
+    last_now = wanted_last;
+    abort_now = wanted_abort;
     @(posedge clk);
     #1;
     vec.mode  = mode;
@@ -550,7 +573,8 @@ module tb_skew_est;
       first_pending = 0;
     end
     base_phase = wrap_phase(base_phase + real'(NUM_CHANNELS) * interval);
-  endtask
+    clock_wanted = 0;
+  end
 
   task automatic idle_clocks(int clocks);
     repeat (clocks) drive_clock(0, 0, 0);
