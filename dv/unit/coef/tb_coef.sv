@@ -462,10 +462,20 @@ module tb_coef #(
   endtask
 
   // One clock with the checks of the random phase. The requests driven before it are
-  // modelled first, and every pulse ends after the edge.
+  // modelled first, and every pulse ends after the edge. dir_clock() hands the clock to one
+  // process and waits for it, because Verilator inlines a task at every call, and the model
+  // and bank checks inlined at all 12 calls made most of the 11.5 MB of C++.
+  bit dir_wanted = 1'b0;
+
   task automatic dir_clock();
+    dir_wanted = 1'b1;
+    wait (!dir_wanted);
+  endtask
+
+  initial forever begin
     int   count;
     logic start;
+    wait (dir_wanted);
     model_write(applied, ovr, load, rollback, snapshot, accept, dir_cand_valid, dir_cand_chan,
                 dir_cand, dir_cand_en, count);
     dir_counts[dir_counts.size()-1] = count;
@@ -510,7 +520,8 @@ module tb_coef #(
     end
     check_bank(dir_sel ? bank_b : bank_a, dir_active, "active bank");
     check_bank(dir_sel ? bank_a : bank_b, dir_shadow, "shadow bank");
-  endtask
+    dir_wanted = 1'b0;
+  end
 
   // Load negative skews and request a build at the next edge.
   task automatic dir_start(mode_e mode);
