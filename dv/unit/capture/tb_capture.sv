@@ -419,7 +419,18 @@ module tb_capture;
     if (read_req && valid_now) reads_in_valid_clock++;
   endfunction
 
+  // CLOCK PROCESS
+  // step() hands its clock to this one process and waits for it, because Verilator inlines a
+  // task at every call, and the checks and model inlined at each call made 6.8 MB of C++.
+  bit step_wanted = 0;
+
   task automatic step();
+    step_wanted = 1;
+    wait (!step_wanted);
+  endtask
+
+  initial forever begin
+    wait (step_wanted);
     @(posedge clk);
     #1;
     cycle++;
@@ -427,7 +438,8 @@ module tb_capture;
     drive();
     if (read_req) rd_host = 0;
     model_step();
-  endtask
+    step_wanted = 0;
+  end
 
   task automatic run(int clocks);
     repeat (clocks) step();
