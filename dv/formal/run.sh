@@ -20,6 +20,17 @@ else
   done
 fi
 
+# The longest proofs start first, in this order, so that on two cores the last ones to finish
+# are short. coef_build runs its two lanes at once and takes the longest single solver run.
+LONG_PROOFS=(coef_build builder_bounds coef_store coef_bank ingest_gearbox coef_whole)
+ordered=()
+for proof in "${LONG_PROOFS[@]}"; do
+  [[ " ${proofs[*]} " == *" ${proof} "* ]] && ordered+=("${proof}")
+done
+for proof in "${proofs[@]}"; do
+  [[ " ${LONG_PROOFS[*]} " == *" ${proof} "* ]] || ordered+=("${proof}")
+done
+
 # Each proof runs in its own folders, one per task, and leaves its result and time in a file of
 # its own. A proof fails when any task times out, errors or ends undecided.
 run_proof() {
@@ -37,7 +48,7 @@ run_proof() {
   echo "${status} ${proof} ($(($(date +%s) - start)) s)" > "${build}/${proof}.result"
 }
 
-for proof in "${proofs[@]}"; do
+for proof in "${ordered[@]}"; do
   rm -f "${build}/${proof}.result"
   while [[ $(jobs -rp | wc -l) -ge ${jobs} ]]; do
     wait -n
