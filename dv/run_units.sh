@@ -53,7 +53,7 @@ export -f run_one
 export LOGS
 
 # The longest checks start first, in this order, so that the last ones to finish are short.
-LONG_CHECKS=(qual coef skew_est skewcorr loop_model regs ref_model capture ref_cal_model)
+LONG_CHECKS=(coef skewcorr loop_model ref_cal_model regs ref_model lib skew_est gain_est capture qual)
 for entry in "${CHECKS[@]}"; do
   rank=${#LONG_CHECKS[@]}
   for index in "${!LONG_CHECKS[@]}"; do
