@@ -286,16 +286,17 @@ D filter on s3 alone is 21 % of the corrector.
 No path ends with negative slack. The worst output path has 1,233 ps and the
 worst input path 763 ps. Hold slack is at least 22.7 ps.
 
-The last stage of tic_rst_sync is three flops loaded from the same stage.
-``rst_q`` drives only the reset pins of its domain, ``rst_data_q`` gives
-the reset to the logic that reads it (the enable of the estimator clock
-gate), and ``iso_q`` is the isolation flag. No data path starts at the root
-of a reset tree. The reset group holds the paths from ``rst_data_q`` and
-``iso_q``, and none of them fails. The worst, 510 ps, runs from
-``u_regs_rst_sync/iso_o`` through the isolation of core control into the
-store of tic_coef. The earlier netlist, in which the last synchronizer flop
-drove the reset net as well, failed by up to 17,875 ps at 2,267 endpoints
-on these paths.
+The last stage of tic_rst_sync is two flops. ``rst_q`` drives only the
+reset pins of its domain, and ``iso_q`` is the isolation flag, which also
+holds the estimator clock gate open through a core reset. No data path
+starts at the root of a reset tree. The netlist of ``make synth`` still has
+a third flop, ``rst_data_q``, a copy of ``rst_q`` that fed the clock gate
+and has since been removed. The reset group holds the paths from
+``rst_data_q`` and ``iso_q``, and none of them fails. The worst, 510 ps,
+runs from ``u_regs_rst_sync/iso_o`` through the isolation of core control
+into the store of tic_coef. The earlier netlist, in which the last
+synchronizer flop drove the reset net as well, failed by up to 17,875 ps at
+2,267 endpoints on these paths.
 
 .. list-table:: Skew corrector blocks, worst setup slack in ps, ``make synth``
    :header-rows: 1
@@ -857,10 +858,15 @@ estimate in ``5_global_route.rpt``, not a figure after extraction.
   from ``taps_i`` into ``pair_q``, and no path failed.
 - tic_div (20,246 cells) was stopped in the pin access of detailed routing
   for the same reason. After global routing its worst setup slack was
-  27.7 ps, from ``req_num_i`` through the negation into ``num_mag_q[47]``.
-  This path may fail after extraction. It spends the 625 ps input budget
-  before a 48-bit negation, and a registered request in tic_div would give
-  it the whole period.
+  27.7 ps, from ``req_num_i`` through the negation into ``num_mag_q[47]``,
+  because that path spent the 625 ps input budget before a 48-bit negation.
+  tic_div now registers the request (valid, operands, channel and kind)
+  before the magnitude stage, so every input ends at a flop and the divider
+  takes one more clock. ``make synth-unit-tic_div`` then gives 21,015 cells
+  and a worst setup slack of 696.3 ps, from ``req_num_q`` through the
+  negation into ``num_mag_q[47]``. The worst input path has 1,238.7 ps. The
+  layout has not been run again, and the tic_div figures of ``make synth``
+  above are from the RTL before the request register.
 - tic_off_est (13,178 cells), ``skew_window_s`` and tic_batch_align were
   stopped in the final report, in detailed routing and in pin placement,
   when their processes were ended with the shell that started them. After

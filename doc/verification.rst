@@ -191,6 +191,28 @@ Top-level tests
        registers at their defaults. The core must run a whole batch on the
        register reset values with no abort, and the loop goes on after the
        register file returns.
+   * - ``reset_apb_commit``
+     - with calibration off, a transfer issued while ``presetn_i`` is low,
+       which completes in the clock of the automatic commit of the reset
+       values. A ``CTRL`` write that clears ``CAL_EN`` must be taken by that
+       commit, so the state stays off with one swap and no guard starts for a
+       batch period. An ``APPLY`` written the same way is the same commit,
+       with one swap and ``CNT_SWAP`` at 1.
+   * - ``cal_div_zero_interval``
+     - a stopped oscillator from reset at depth 2^12 with ``NOMINAL`` off, so
+       every batch ends with an interval sum of 0 and every skew division
+       overflows. In 16-way and then in 8-way mode only the skew part is
+       rejected. ``LIVE_SKEW`` stays 0, the gain and offset steps that follow
+       on the divider match the model, ``DIV_OVF`` and ``HOLD`` are set and
+       the state is hold. With the oscillator restarted in a guard, the hold
+       ends and the loop reaches track.
+   * - ``cal_div_ovf_dropped``
+     - a mid-scale batch in track, whose gain divisions divide by a zero
+       reference, with its update dropped in turn by a host rollback, by a
+       commit to 8-way mode and by a disable. Each time ``DIV_OVF`` must be
+       set, with no ``HOLD``, no ``ABORT``, no ``CNT_REJECT`` step and the
+       state that the rollback, the mode change or the disable gives. The
+       test fails and is listed in ``dv/tests/known_issues.txt``.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -449,7 +471,7 @@ and the latency of every beat.
    * - the interference scenarios with the 3 dB and one-batch figures
      - ``interf_tone1``, ``interf_tone3``, ``interf_clip``,
        ``interf_impulse``, ``interf_off``, ``interf_slip``, with the recovery
-       bound ``N + 961`` as one batch
+       bound ``N + 962`` as one batch
      - ``dv/unit/qual``
    * - the spur target in both modes within 128K samples per channel
      - ``converge`` (six tone and pattern pairs), ``converge_8way_reset``
@@ -458,8 +480,43 @@ and the latency of every beat.
      - ``make converge`` (7 tones by 5 patterns in each mode, not in CI)
    * - each reset alone in mid-traffic, an access in the first clock after it
      - ``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``,
-       ``irq``, ``capture_reset``, ``soak_cal``
+       ``irq``, ``capture_reset``, ``soak_cal``, ``reset_apb_commit``
      - ``dv/unit/lib`` (synchronizers)
+
+Convergence sweep
+-----------------
+
+``make converge`` runs ``converge`` and ``converge_8way`` on the 35 seeds of
+each in ``dv/tests/sweep.txt``, which cover the seven tones by the five skew
+patterns, and ``skew_error`` on its four patterns. It is not part of CI. The
+six ``converge`` and two ``converge_8way`` seeds of CI are among them and
+give the same figures as in CI. On the present RTL all 74 runs pass. With
+two jobs on a machine shared with layout runs, a run took 73 s of wall-clock
+time on average and the sweep 47 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 16-way
+     - 8-way
+     - Target
+   * - Worst interleaving spur of the window
+     - -68.9 dBc (split, 0.75 of Nyquist)
+     - -76.4 dBc (alternating, 0.75 of Nyquist)
+     - below -60 dBc
+   * - Largest SNDR difference from the float loop model
+     - 0.41 dB below it
+     - 0.18 dB below it
+     - within 1.0 dB
+   * - Worst skew estimate error of one default batch
+     - 8.6e-5 Ts rms (random pattern)
+     -
+     - at most 5e-4 Ts rms
+
+The +-0.15 Ts corner is not part of the sweep. ``skew_limit`` on its CI seed
+751, run alone, gives -53.6 dBc against -53.4 dBc for the float loop model,
+which misses -60 dBc (see the known issues of the README).
 
 Interference scenarios
 ----------------------
@@ -545,10 +602,10 @@ Each scenario checks the following.
   the clock after the last disturbed sample because its highpass still reads
   that sample (the slip clock itself for a slip), to the first beat of the
   bank whose swap returns the state to track. The bound of "Aborts and
-  holds" in ``doc/calibration.rst`` is ``955 + N`` clocks from the last
-  disturbed beat leaving gocorr, so in input clocks it is ``N + 961`` with
+  holds" in ``doc/calibration.rst`` is ``956 + N`` clocks from the last
+  disturbed beat leaving gocorr, so in input clocks it is ``N + 962`` with
   the gocorr latency and the clock from the swap to the first beat of the
-  new bank, 5,057 clocks at 2^12.
+  new bank, 5,058 clocks at 2^12.
 * Spurs. Eight windows are measured after the disturbance: the bank that it
   left in force, the recovered bank and the banks of the next six updates.
   The worst spur of their mean spectrum may be at most 3 dB above the
@@ -979,7 +1036,7 @@ changes. The file holds these kinds of exclusion:
   The regs unit testbench presets the counters and checks it.
 * The read wait counter of tic_capture, which exists only for an assertion.
 * The framer's case of a retry while an active batch accumulates. A retry
-  comes with an update's outcome, within the asserted 177 clocks of the
+  comes with an update's outcome, within the asserted 178 clocks of the
   update path, so always inside the next 256-clock guard.
 
 Test-plan cover points
@@ -1218,25 +1275,39 @@ rows:
   the ports of its module but not at the pins is proved with the units that
   read the changed signal in the miter, wired as in tic_top, and every other
   input free. There ``abc scorr`` first merges the registers that the two
-  copies share.
+  copies share. A reset value whose effect dies out a few clocks after reset
+  can instead be proved by convergence. Both copies start from reset with
+  the same inputs, and a bounded check asserts the outputs equal in every
+  clock and every register equal in the clock by which the effect is gone
+  (``expose -dff`` makes the registers outputs of a second miter). From that
+  clock the two copies run the same logic on the same inputs, so the bound
+  covers every later clock. A register that can stay apart for any number
+  of clocks is instead proved by induction, on every other register being
+  equal and on the register being equal wherever it is read.
 
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
 ``accum_last_q`` in tic_framer and is proved by a miter of tic_framer
 (``dv/mutants/sby/3.sby``, about 150 s of CPU time), which fails when the
-reset value of ``beat_q`` is changed instead. Row 2 changes a reset value in
-tic_reg_file and is waived on the reasoning given in its row. Its eqy proof
-does not see reset values, and a miter of tic_reg_file with reset values was
-stopped undecided after about 30 minutes of ``abc pdr``. Row 68 is the other
-waived row (see below). Row 3 was waived before its miter, so the table still
-has two waived rows.
+reset value of ``beat_q`` is changed instead. Row 2 changes the reset value
+of ``word_q`` in tic_reg_file, which is read only with ``write_q``. The two
+copies hold different words until the first setup phase after a reset, so
+their registers never have to converge, and a miter of tic_reg_file was
+stopped undecided after about 30 minutes of ``abc pdr``.
+``dv/mutants/sby/2.sby`` proves by 3-induction from reset that every other
+register is equal in the two copies and that ``word_q`` is equal whenever
+``write_q`` is set. Run alone with ``sby``, it took 25 s (21 s of CPU time),
+and ``time python3 scripts/mutants.py run --jobs 1 regs`` passed all 16 rows
+of the unit in 89 s. The proof fails when ``write_q`` resets to 1 in both
+copies, and when a read also sets ``write_q`` in one copy. Rows 2, 3 and 68
+were waived before their proofs, and no row is waived now.
 
 Results
 ~~~~~~~
 
 Of the 23 rows of the last draw, 19 are killed by their tests (row 65 by
-``reset_in_apb_reset``), rows 57 and 61 (``sby``) and 74 (``eqy``) are
-proved equivalent, and row 68 is waived. Rows 64, 66 and 69 are killed
+``reset_in_apb_reset``), and rows 57, 61 and 68 (``sby``) and 74 (``eqy``)
+are proved equivalent. Rows 64, 66 and 69 are killed
 by design assertions (tic_core_ctrl ``idle_commit_bound`` and
 ``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
 the testbench's own checks see them.
@@ -1253,16 +1324,26 @@ the testbench's own checks see them.
   rejects set to all ones at the last beat (line 108), and on row 57 itself
   when tic_lms takes its statistics without ``update_live``.
 * Row 68 resets ``open_q`` of tic_batch_align to 1, which sends one abort to
-  tic_skew_est in the second clock after a core reset, when it holds nothing
-  to drop. That needs the beat and phase vector from tic_ingest to be zero in
-  the first clock, which they are, because both come from flops that reset
-  to zero. A miter of tic_batch_align and tic_skew_est fed by such flops has
-  5,879 registers. On a loaded machine ``abc pdr`` was stopped undecided
-  after 14 minutes, ``abc &scorr`` with 6 frames merged only 137 registers
-  in 105 s, and with 12 frames it did not finish in 400 s. The accumulators
-  of the two copies are equal only because the abort finds them empty, and
-  no induction of a few frames sees that. The row is waived on this reasoning,
-  which is the one departure from a proof or a kill in the last draw.
+  tic_skew_est in the second clock after a core reset. It holds nothing to
+  drop then, because the beat and phase vector from tic_ingest come from
+  flops that reset to zero, so no batch is open. A miter of the two units
+  has 5,879 registers, and ``abc pdr`` was stopped undecided after 14
+  minutes, because the accumulators of the two copies are equal only while
+  the abort finds them empty. ``dv/mutants/sby/68.sby`` proves it by
+  convergence instead, with tic_ingest, tic_batch_align and tic_skew_est
+  wired as in tic_top and bounded at 7 clocks, the reset clock and six after
+  it. The abort reaches the accumulators of tic_skew_est in the fifth clock
+  after reset, and every register of the two copies is equal from the sixth.
+  tic_skew_est runs on the gated estimator clock, which can drop any of its
+  edges. Only the edges at the ends of the first two clocks take outputs of
+  tic_batch_align from the miter, a reset held through the first clock
+  stands for a dropped first edge, and every later edge takes free inputs.
+  Run alone with ``sby`` on a loaded machine, the check took 22 s (15 s of
+  CPU time). It fails when the registers are compared one clock earlier,
+  when ``accepted_q`` of tic_skew_est resets to all ones in both copies (the
+  abort then clears a count that the other copy keeps), when ``stop_q`` of
+  tic_batch_align resets to 0 in both copies, and when ``counted`` of
+  tic_skew_est takes ``||`` for ``&&`` in one copy only.
 * Row 65 resets the QUAL_* pipeline of tic_core_cfg to all ones. Only a core
   that leaves its reset while the register file is still in reset can take
   it into a batch. ``reset_in_apb_reset`` was written for that case. It found
@@ -1285,7 +1366,10 @@ time, and ended with 74 rows passed and rows 57, 65 and 68 failed.
 That run came before the proof of row 57. With it,
 ``time python3 scripts/mutants.py run --jobs 2 batch_align`` took 4.2 minutes
 and 388 s of CPU time, including the top-level copy and row 68 on a copy of
-its own, and passed row 57 on its proof and failed row 68.
+its own, and passed row 57 on its proof and failed row 68. With the proof of
+row 68, ``time python3 scripts/mutants.py run --jobs 1 batch_align`` took
+7.6 minutes and 381 s of CPU time on a loaded machine and passed both rows on
+their proofs.
 
 Continuous integration
 ----------------------

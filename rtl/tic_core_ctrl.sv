@@ -58,7 +58,7 @@ module tic_core_ctrl
   // Worst case of one update, in clocks after the batch's last beat leaves the framer.
   localparam int SKEW_REQUEST_CLOCKS = 41;  // phase alignment and the skew sequencer
   localparam int GAIN_REQUEST_CLOCKS = NUM_CHANNELS;
-  localparam int DIV_CLOCKS = 27;
+  localparam int DIV_CLOCKS = 28;
   localparam int LMS_DONE_CLOCKS = 28;
   localparam int UPDATE_CLOCKS_MAX = SKEW_REQUEST_CLOCKS + GAIN_REQUEST_CLOCKS + DIV_CLOCKS +
       LMS_DONE_CLOCKS + 1 + BUILD_CLOCKS_MAX;
@@ -66,23 +66,6 @@ module tic_core_ctrl
 
   typedef logic [RUN_W-1:0] run_t;
   typedef logic [DRAIN_COUNT_W-1:0] drain_count_t;
-
-  // Register file reset values, for a core that leaves its reset while that file is in reset.
-  localparam applied_t APPLIED_RESET = '{
-      cal_en: 1'b1,
-      mode: MODE_16WAY,
-      stages: '{skew: STAGE_AUTO, offset: STAGE_AUTO, gain: STAGE_AUTO},
-      bounds: '{
-          gain_min: GAIN_MIN_DEFAULT,
-          gain_max: GAIN_MAX_DEFAULT,
-          offset_min: OFFSET_MIN_DEFAULT,
-          offset_max: OFFSET_MAX_DEFAULT,
-          skew_min: SKEW_MIN_DEFAULT,
-          skew_max: SKEW_MAX_DEFAULT
-      },
-      slew: '{gain: SLEW_GAIN_DEFAULT, offset: SLEW_OFFSET_DEFAULT, skew: SLEW_SKEW_DEFAULT},
-      rollback_auto: 1'b0
-  };
 
   // STATE
   logic         boot_q;  // first clock after reset

@@ -106,19 +106,20 @@ uninitialized variables start from random values drawn from the test's seed.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Worst interleaving spur from reset with default registers, window ending at sample 131,072 per channel, 16-way, 6 tone and pattern pairs | -73.0 dBc | below -60 dBc | `make test` (converge) |
-| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc | below -60 dBc | `make converge` |
-| Same in 8-way mode, 7 tones by 5 patterns | -76.4 dBc | below -60 dBc | `make converge` |
-| RTL SNDR against the float loop model on the same draw, largest difference | 0.24 dB (0.41 dB over the sweep of `make converge`) | within 1.0 dB | `make test` (converge, converge_8way) |
-| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error) |
+| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (split pattern, 0.75 of Nyquist) | below -60 dBc | `make converge` |
+| Same in 8-way mode, 7 tones by 5 patterns | -76.4 dBc (alternating pattern, 0.75 of Nyquist) | below -60 dBc | `make converge` |
+| RTL SNDR against the float loop model on the same draw, largest difference | 0.24 dB | within 1.0 dB | `make test` (converge, converge_8way) |
+| Same over the 70 spur runs of the sweep | 0.41 dB in 16-way mode, 0.18 dB in 8-way mode, the RTL below the model in both | within 1.0 dB | `make converge` |
+| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms, also the worst of the four patterns of the sweep | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` |
 | Worst spur at the +-0.15 Ts corner, 0.9 of Nyquist, RTL from reset | -53.6 dBc | stated only, float model -53.4 dBc | `make test` (skew_limit) |
 | Interference scenarios in track (tone at fs/16 and 3 fs/16, 5 % clip bursts, impulse trains, input off, oscillator phase slip), largest rise of the worst spur of the mean spectrum over the converged state | 1.5 dB (input off) | at most 3 dB | `make test` (interf_*) |
-| Same, clocks from the last disturbed clock to the next accepted update's swap at depth 2^12, worst scenario | 4,960 (phase slip) | at most `N + 961` = 5,057, one batch | `make test` (interf_*) |
+| Same, clocks from the last disturbed clock to the next accepted update's swap at depth 2^12, worst scenario | 4,960 (phase slip) | at most `N + 962` = 5,058, one batch | `make test` (interf_*) |
 | Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) |
 | 16-to-8 and 8-to-16 switches while tracking, worst spur after reconvergence in each mode, latency on both sides of both drains | -83.2 dBc (8-way), -90.9 dBc (16-way), 53 clocks | below -60 dBc, identical latency | `make test` (mode_switch) |
 | Worst interleaving spur of the cascade alone, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
-| Update path, last accumulated beat to the swap, worst case stated and asserted | 177 clocks (158 seen in 16-way, 126 in 8-way) | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
+| Update path, last accumulated beat to the swap, worst case stated and asserted | 178 clocks, asserted in every top-level run | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells and cell area of tic_top after synthesis | 2,077,906 cells, 292,236 um2 (1,743,819 cells in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
 | Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included | +195 ps (tic_qual), +458 ps in the skew corrector (D filter on s3), +510 ps from a reset synchronizer | not negative | `make synth` |
@@ -149,25 +150,32 @@ stage. What it has passed, and where:
 | Same, pinned to 2 cores | not met, see the known issues | `taskset -c 0,1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
-| Mutants | 77 rows: killed, proved equivalent (eqy or sby miter) or one of two waived | `make mutants` |
-| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg and tic_reg_file | `make synth` |
+| Mutants | 77 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
+| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg, tic_reg_file, tic_div and tic_rst_sync | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
 | One top-level test on the netlist | no result | `make gatesim` |
 | Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
-| Convergence sweep over every tone and skew pattern in both modes | not repeated on this RTL, the figures above are from an earlier one | `make converge` |
+| Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass, on the RTL before the request register of tic_div, figures in "Measured results" | `make converge` |
 
-The release is therefore not signed off. Layout covers a few blocks only,
-the gate-level test has no result, and one mutant is waived where a proof
-was asked for. These and the other known issues are listed below. No known
-issue is a data corruption or a hang that a test shows.
+The release is therefore not signed off. Layout covers a few blocks only
+and the gate-level test has no result. These and the other known issues are
+listed below. No known issue is a data corruption or a hang that a test
+shows.
 
 ## Known issues
 
-- The +-0.15 Ts corner near 0.9 of Nyquist reaches about -53.5 dBc, not
-  -60 dBc, in the float model and in the RTL. With the slip window at half an
+- The +-0.15 Ts corner near 0.9 of Nyquist reaches -53.6 dBc in the RTL
+  and -53.4 dBc in the float model, not -60 dBc (`skew_limit`, seed 751,
+  which `make converge` does not run). With the slip window at half an
   interval the split pattern at +-0.15 Ts no longer slips, and the spur did
   not change (-53.3 dBc in the float model with either window), so the limit
   is the cascade's.
+- `DIV_OVF` is not raised when the gain divisions of an update overflow and
+  a host rollback, a mode change or a disable drops that update, although
+  the specification asks for it whether the update is used or dropped.
+  `cal_div_ovf_dropped` fails on this and is listed in
+  `dv/tests/known_issues.txt`. The state, the counters and the banks are
+  right in that case.
 - tic_top is synthesized whole but timed in blocks (`make synth`, see
   `doc/timing.rst`), because a flat timing run of its 2.1 million cells ran
   out of memory on a shared machine. The skew corrector and its filters and
@@ -182,7 +190,9 @@ issue is a data corruption or a hang that a test shows.
   `skew_window_s3` failed pin placement twice on a die too small for its
   pins, and the other blocks have not been run, so `make pnr` fails. After
   global routing tic_div had only 27.7 ps of setup slack from `req_num_i`
-  into `num_mag_q[47]`, which may need a registered request.
+  into `num_mag_q[47]`. tic_div now registers its request, and
+  `make synth-unit-tic_div` leaves 696.3 ps of setup slack on that
+  negation, but the layout of tic_div has not been run again.
 - Seventeen connections between units run through a unit without a flop
   (the divider request through tic_lms, and the hold, abort and cause of
   tic_qual, see "Budgets between blocks" in `doc/timing.rst`). They fit one
@@ -198,16 +208,13 @@ issue is a data corruption or a hang that a test shows.
   build was stopped by the kernel's out-of-memory handler at 5.9 GB while
   other jobs held the machine. The gate-level testbench passes `bypass` on
   the RTL.
-- Mutant 68 of `dv/mutants/mutants.tsv` (the reset value of `open_q` in
-  tic_batch_align) is waived on its reasoning, not proved. Its miter with
-  tic_skew_est (5,879 registers) was undecided after 14 minutes. Mutant 3
-  is proved by a miter of tic_framer instead of its earlier waiver, so the
-  table keeps two waived rows.
 - The netlist of `make synth` and its figures predate the last changes to
   tic_core_ctrl, tic_core_cfg and tic_reg_file (a core released inside a
-  register-file reset). `make converge` was not repeated on this RTL.
-- The data copy of the register-file reset synchronizer has no reader, so
-  tic_top keeps one `UNUSEDSIGNAL` waiver for it.
+  register-file reset), the request register of tic_div and the removal of
+  the data copy of the reset in tic_rst_sync.
+- `make converge` ran on the RTL before the request register of tic_div,
+  which delays every division by one clock inside the guard and changes no
+  update value. It was not repeated after that change.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
