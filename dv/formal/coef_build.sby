@@ -1,7 +1,3 @@
-[tasks]
-lane0
-lane15
-
 [options]
 mode bmc
 depth 60
@@ -10,8 +6,7 @@ depth 60
 smtbmc bitwuzla
 
 [script]
-lane0: read_slang -G LANE=0 -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_coef_build.sv --top tic_formal_coef_build
-lane15: read_slang -G LANE=15 -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_coef_build.sv --top tic_formal_coef_build
+read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_coef_build.sv --top tic_formal_coef_build
 hierarchy -top tic_formal_coef_build
 cutpoint w:u_unit.u_coef.good_q w:u_unit.u_coef.u_builder.prod_q
 prep -top tic_formal_coef_build

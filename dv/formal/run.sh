@@ -21,7 +21,7 @@ else
 fi
 
 # The longest proofs start first, in this order, so that on two cores the last ones to finish
-# are short. coef_build runs its two lanes at once and takes the longest single solver run.
+# are short. coef_build is the longest single solver run.
 LONG_PROOFS=(coef_build builder_bounds coef_store coef_bank ingest_gearbox coef_whole)
 ordered=()
 for proof in "${LONG_PROOFS[@]}"; do

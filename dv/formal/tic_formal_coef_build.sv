@@ -3,7 +3,8 @@ module tic_formal_coef_build
   import tic_pkg::*;
   import tic_formal_coef_pkg::*;
 #(
-    parameter int LANE = 0  // lane compared at a swap
+    parameter int FIRST_LANE = 0,  // lanes compared at a swap
+    parameter int LAST_LANE  = 15
 ) (
     input logic         clk_i,
     input logic         rst_ni,
@@ -48,51 +49,63 @@ module tic_formal_coef_build
     prev_applied_q <= inputs_i.applied;
   end
 
-  // EXPECTED LANE
-  // A swap shows the bank built from the store and settings of the clock before it. Only one
-  // lane is compared, and q and c are left out.
-  lane_coef_t active;
-  chan_param_t source;
-  gain_t gain;
-  offset_t offset;
-  skew_t skew;
-  skew_t r;
-  logic signed [SKEW_W:0] skew_plus_one;
-  logic lane_built;
-  logic lane_inside;
+  // EXPECTED LANES
+  // A swap shows the bank built from the store and settings of the clock before it. Two lanes
+  // are compared, and q and c are left out. Both lanes are checked in one model, so that the
+  // solver unrolls the unit once for the two.
+  for (genvar index = 0; index < 2; index++) begin : g_lane
+    localparam int LANE = (index == 0) ? FIRST_LANE : LAST_LANE;
 
-  assign active = bank_sel ? bank_b[LANE] : bank_a[LANE];
-  assign source = prev_store_q[lane_channel(prev_applied_q.mode, LANE)];
+    lane_coef_t active;
+    chan_param_t source;
+    gain_t gain;
+    offset_t offset;
+    skew_t skew;
+    skew_t r;
+    logic signed [SKEW_W:0] skew_plus_one;
+    logic lane_built;
+    logic lane_inside;
 
-  always_comb begin
-    gain = source.gain;
-    if (gain < prev_applied_q.bounds.gain_min) gain = prev_applied_q.bounds.gain_min;
-    if (gain > prev_applied_q.bounds.gain_max) gain = prev_applied_q.bounds.gain_max;
-    if (prev_applied_q.stages.gain == STAGE_BYPASS) gain = GAIN_ONE;
+    assign active = bank_sel ? bank_b[LANE] : bank_a[LANE];
+    assign source = prev_store_q[lane_channel(prev_applied_q.mode, LANE)];
 
-    offset = source.offset;
-    if (offset < prev_applied_q.bounds.offset_min) offset = prev_applied_q.bounds.offset_min;
-    if (offset > prev_applied_q.bounds.offset_max) offset = prev_applied_q.bounds.offset_max;
-    if (prev_applied_q.stages.offset == STAGE_BYPASS) offset = OFFSET_ZERO;
+    always_comb begin
+      gain = source.gain;
+      if (gain < prev_applied_q.bounds.gain_min) gain = prev_applied_q.bounds.gain_min;
+      if (gain > prev_applied_q.bounds.gain_max) gain = prev_applied_q.bounds.gain_max;
+      if (prev_applied_q.stages.gain == STAGE_BYPASS) gain = GAIN_ONE;
 
-    skew = source.skew;
-    if (skew < prev_applied_q.bounds.skew_min) skew = prev_applied_q.bounds.skew_min;
-    if (skew > prev_applied_q.bounds.skew_max) skew = prev_applied_q.bounds.skew_max;
-    if (prev_applied_q.stages.skew == STAGE_BYPASS) skew = SKEW_ZERO;
+      offset = source.offset;
+      if (offset < prev_applied_q.bounds.offset_min) offset = prev_applied_q.bounds.offset_min;
+      if (offset > prev_applied_q.bounds.offset_max) offset = prev_applied_q.bounds.offset_max;
+      if (prev_applied_q.stages.offset == STAGE_BYPASS) offset = OFFSET_ZERO;
 
-    skew_plus_one = (SKEW_W + 1)'(skew) + (SKEW_W + 1)'(1);
-    r = (prev_applied_q.mode == MODE_8WAY) ? skew_t'(skew_plus_one >>> 1) : skew;
+      skew = source.skew;
+      if (skew < prev_applied_q.bounds.skew_min) skew = prev_applied_q.bounds.skew_min;
+      if (skew > prev_applied_q.bounds.skew_max) skew = prev_applied_q.bounds.skew_max;
+      if (prev_applied_q.stages.skew == STAGE_BYPASS) skew = SKEW_ZERO;
+
+      skew_plus_one = (SKEW_W + 1)'(skew) + (SKEW_W + 1)'(1);
+      r = (prev_applied_q.mode == MODE_8WAY) ? skew_t'(skew_plus_one >>> 1) : skew;
+    end
+
+    assign lane_built = active.gain == gain && active.offset == offset && active.r == r;
+    assign lane_inside = active.gain >= prev_applied_q.bounds.gain_min &&
+        active.gain <= prev_applied_q.bounds.gain_max &&
+        active.offset >= prev_applied_q.bounds.offset_min &&
+        active.offset <= prev_applied_q.bounds.offset_max &&
+        active.r >= prev_applied_q.bounds.skew_min && active.r <= prev_applied_q.bounds.skew_max;
+
+    always_comb begin
+      if (rst_ni && prev_valid_q && swap) begin
+        swap_lane_built : assert (lane_built);
+        swap_lane_within_bounds : assert (lane_inside);
+      end
+    end
   end
 
-  assign lane_built = active.gain == gain && active.offset == offset && active.r == r;
-  assign lane_inside = active.gain >= prev_applied_q.bounds.gain_min &&
-      active.gain <= prev_applied_q.bounds.gain_max &&
-      active.offset >= prev_applied_q.bounds.offset_min &&
-      active.offset <= prev_applied_q.bounds.offset_max &&
-      active.r >= prev_applied_q.bounds.skew_min && active.r <= prev_applied_q.bounds.skew_max;
-
-  // PROPERTIES
-  // The first assertion ties the rules' copy of the build state to the unit's own, which the
+  // BUILD STATE
+  // This assertion ties the rules' copy of the build state to the unit's own, which the
   // induction needs because it starts from states that no reset reaches.
   logic unit_building;
 
@@ -100,10 +113,6 @@ module tic_formal_coef_build
 
   always_comb begin
     if (rst_ni) build_state_mirrored : assert (u_unit.u_rules.building_now == unit_building);
-    if (rst_ni && prev_valid_q && swap) begin
-      swap_lane_built : assert (lane_built);
-      swap_lane_within_bounds : assert (lane_inside);
-    end
   end
 
 endmodule
