@@ -33,11 +33,11 @@ if unit_step lint; then
   echo "lint clean"
 fi
 
-# The generated C++ is large, so it is compiled in parallel pieces, and loops are left rolled.
+# Loops are left rolled. The C++ is compiled as one file like the other units, which takes 79 s
+# of CPU time against 98 s in parallel pieces.
 unit_build "$out" tb_skewcorr \
   -fno-inline \
   --unroll-count 4 \
-  -MAKEFLAGS VM_PARALLEL_BUILDS=1 \
   -Irtl \
   "${rtl[@]}" \
   dv/unit/skewcorr/tb_skewcorr.sv
