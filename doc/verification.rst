@@ -810,7 +810,7 @@ only adds behaviour, or the comparison was narrowed:
 * ``coef_whole`` and ``coef_build`` cut the last-good store and the
   builder's multiplier product. ``coef_whole`` watches the builder's write
   strobes through hierarchical references.
-* ``coef_build`` compares two lanes, 0 and 15, one per task, and leaves out
+* ``coef_build`` compares two lanes, 0 and 15, in one model, and leaves out
   ``q`` and ``c``. The comparison of all 16 lanes did not pass the first
   possible swap of its base case in ten minutes. ``coef_whole`` covers every
   lane, and the concurrent form in ``tic_coef_checks`` compares all 16 lanes
@@ -1410,6 +1410,60 @@ measured and kept:
        side on six loaded cores
      - 229.1 s of CPU time
      - 212.3 s (7 % less)
+   * - the per-clock work of tb_qual in one process that ``step()`` hands
+       its clocks to
+     - 29.3 MB of C++, 290 s of CPU time for the qual check
+     - 1.2 MB, 39 s
+   * - the same for ``drive_clock()`` of tb_skew_est
+     - 13.9 MB, 195 s
+     - 1.3 MB, 47 s
+   * - the same for ``dir_clock()`` of tb_coef, both builds
+     - 2 x 11.5 MB, 232 s
+     - 2 x 3.1 MB, 120 s
+   * - the same for ``step()`` of tb_capture
+     - 6.8 MB, 61 s
+     - 0.8 MB, 42 s
+   * - lanes 0 and 15 of ``coef_build`` in one model, 60 clocks, started
+       on the same loaded machine
+     - 652 s of CPU time for lane 0 in a task of its own, the same again
+       for lane 15
+     - 798 s for both
+
+Verilator inlines a task at every call, so a testbench whose per-clock model
+sits in a task called from many places compiles the model many times over.
+In the four testbenches above the task now hands its clock to one process
+and waits for it, with the same statements in the same order. Each prints
+the same lines as before on its seed (925,519 checks of tb_qual), and
+``scripts/mutants.py run --jobs 1 qual coef skew_est capture`` still
+kills the same 19 rows and proves rows 29 and 35, in 548 s of CPU time. The
+mutant copies of these units are built from the same testbenches, so
+``make mutants`` saves about as much as ``make test``. The process costs a
+little run time (7.9 s against 7.1 s of CPU time for tb_qual, both run side
+by side). The unit figures are for one check built and run with ``JOBS=1``
+and ccache off. Each of the four testbenches was also run once on a copy
+with a fault planted in the model of its clock process, and each failed:
+
+* tb_qual with the expected qualification taken one clock late (``qual``
+  mismatches from clock 69),
+* tb_skew_est with the last-beat and abort flags swapped in the call of its
+  model (reference mismatches from cycle 4386),
+* tb_coef with the bank select of its model left unflipped at a swap
+  (``bank select`` and active bank errors at the first swap),
+* tb_capture with the done pulse of its model held high (``done_o``
+  mismatches from cycle 2).
+
+``coef_build`` keeps its assertions, assumptions, cut points and depth, and
+checks both lanes in every step of one unrolling instead of unrolling the
+unit once per lane. Each lane keeps its own ``swap_lane_built`` and
+``swap_lane_within_bounds``, and ``build_state_mirrored`` is asserted once
+instead of once per task. On a copy of tic_coef_builder whose gain bypass
+skips lane 15 the merged proof fails at step 47 in
+``g_lane[1].swap_lane_built``. ``dv/formal/run.sh`` starts
+``coef_build`` first, then ``builder_bounds`` (243 s) and the shorter
+proofs. ``dv/run_units.sh`` and ``dv/run_tests.sh`` also start their
+longest checks first, now with the coef builds, skewcorr and the float loop
+model ahead among the units, and the interference tests and ``duty`` with
+the convergence runs among the top-level tests.
 
 The following were measured and not taken:
 
@@ -1424,8 +1478,27 @@ The following were measured and not taken:
   reached step 45 in 35 s of CPU time after a two-minute conversion to an
   AIG, then spent 144 s of CPU time and 25 minutes in step 46 without
   finishing it.
-* Splitting ``coef_build`` into more tasks saves no CPU time, and its two
-  lanes already run as two tasks beside the other proofs.
+* Splitting ``coef_build`` into more tasks saves no CPU time.
+* ``smtbmc --stbv bitwuzla`` for lane 0 of ``coef_build`` took 74 s of CPU
+  time to 35 clocks, against 62 s without it. ``abc pdr`` on lane 0 in prove
+  mode, which would have been unbounded, was still in frame 46 after 360 s
+  with obligations timing out and was stopped.
+* Builds at -O0. The two coef builds took 28 s of CPU time each instead of
+  50 s, but a run took 83 s instead of 9 s, and every mutant row of the unit
+  runs it again. The fast files of the top-level copy of ``make mutants``
+  compiled in 260 s instead of 322 s, which its slower test runs would take
+  back.
+* One eqy partition for all of tic_coef_builder (``merge *``) in place of
+  the 2,400 of row 29 was still unfinished after 3.5 minutes and was stopped.
+* ``smtbmc yices`` for ``builder_bounds`` was slower than bitwuzla in both
+  its base case and its induction, and k-induction (smtbmc bitwuzla) for the
+  miter of mutant 26 fails its induction step at 20 clocks, so that miter
+  keeps abc pdr.
+* The transfer of tb_regs in one process shrinks its C++ only from 5.7 MB to
+  4.2 MB, because its checks are inlined at every call as well.
+* Verilator with four threads took no more CPU time than with one for the
+  regs unit (18 s against 22 s to verilate), and one BLAS thread left the
+  float loop model at 97 s of CPU time.
 
 ccache already serves the Verilator run-time library to every unit and
 mutant build of a run. The cache starts empty when the run gets a fresh
@@ -1445,8 +1518,8 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - formal
      - coverage
      - total
-   * - before the changes above, cores 0 and 1, the other six running a
-       layout and a test run
+   * - before the first three changes above, cores 0 and 1, the other six
+       running a layout and a test run
      - 27
      - 44
      - 1641
@@ -1454,8 +1527,8 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - 910
      - 1
      - 3534
-   * - with them, cores 6 and 7, which other jobs also used (load average
-       11 to 29 on the eight cores)
+   * - with those three, cores 6 and 7, which other jobs also used (load
+       average 11 to 29 on the eight cores)
      - 71
      - 114
      - 2219
