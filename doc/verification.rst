@@ -1375,16 +1375,16 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` is the test command of the project. It installs NumPy, SciPy and
-ccache when they are missing and then runs the six targets of CI. Lint and
-elaboration are single-threaded, so they run side by side. ``make test``,
-``make mutants`` and ``make formal`` do not depend on each other, so they
-then run at the same time, which keeps both cores of a two-core machine
-busy while the longest proof or build of one of them finishes alone.
-``make coverage`` follows, because it reads the data of ``make test``. Each
-target prints its wall-clock time and the run ends with one
-``N passed, N failed`` line over the summary lines of every target. A target
-that prints no summary line counts as failed, and so does one that exits
-with an error that its summary does not show.
+ccache when they are missing and then runs the six targets of CI.
+``make lint``, ``make elab``, ``make test``, ``make mutants`` and
+``make formal`` do not depend on each other, so they run at the same time,
+which keeps both cores of a two-core machine busy while the longest proof or
+build of one of them finishes alone. ``make coverage`` follows, because it
+reads the data of ``make test``. Each target prints its wall-clock and CPU
+time, and the run ends with one ``N passed, N failed`` line over the summary
+lines of every target. A target that prints no summary line counts as
+failed, and so does one that exits with an error that its summary does not
+show. Lint and elaboration print no summary and count by their exit status.
 
 The run must finish within 60 minutes on two cores, which leaves little
 margin, so we looked for CPU time that no check needs. These changes were

@@ -76,10 +76,10 @@ in `doc/timing.rst`, and the design review in `doc/design_review.rst`.
 ## Building and testing
 
 The test command is `make lint elab test mutants formal coverage`. `.ci/run`
-installs the Python packages and runs these six targets: lint and elab side
-by side, then test, mutants and formal at the same time, then coverage. It
-prints the time of each and ends with one `N passed, N failed` line over all
-of them. The tools are
+installs the Python packages and ccache and runs these six targets: lint,
+elab, test, mutants and formal at the same time, then coverage. It prints
+the wall-clock and CPU time of each and ends with one `N passed, N failed`
+line over all of them. The tools are
 Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11 with
 NumPy and SciPy. Every testbench is built so that flops without a reset and
 uninitialized variables start from random values drawn from the test's seed.
