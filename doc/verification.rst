@@ -1457,8 +1457,9 @@ checks both lanes in every step of one unrolling instead of unrolling the
 unit once per lane. Each lane keeps its own ``swap_lane_built`` and
 ``swap_lane_within_bounds``, and ``build_state_mirrored`` is asserted once
 instead of once per task. On a copy of tic_coef_builder whose gain bypass
-skips lane 15 the merged proof fails at step 47 in
-``g_lane[1].swap_lane_built``. ``dv/formal/run.sh`` starts
+skips lane 0 the merged proof fails at step 47 in
+``g_lane[0].swap_lane_built``, and with lane 15 skipped instead it fails at
+step 47 in ``g_lane[1].swap_lane_built``. ``dv/formal/run.sh`` starts
 ``coef_build`` first, then ``builder_bounds`` (243 s) and the shorter
 proofs. ``dv/run_units.sh`` and ``dv/run_tests.sh`` also start their
 longest checks first, now with the coef builds, skewcorr and the float loop
