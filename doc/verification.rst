@@ -887,11 +887,16 @@ Running
 ~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.sh``, which runs every proof, up to
-four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
-``N passed, N failed`` line. ``JOBS``, ``FORMAL_TIMEOUT`` (seconds) and
-``FORMAL_BUILD`` (the log folder, ``build/formal`` by default) override
-these. A proof fails when any of its tasks errors, times out or ends
-undecided. The target is part of CI, where ``coef_build`` takes most of its
+four at a time, and prints PASS or FAIL per proof and one
+``N passed, N failed`` line. Every process of a proof may use 60 minutes of
+CPU time, and a proof may take three hours of wall-clock time. The limit is
+on CPU time because in CI on two cores the longest solver run shares its
+core with the builds and runs of the other targets, and a wall-clock limit
+of 60 minutes stopped ``coef_build`` at step 50 of 60 in such a run.
+``JOBS``, ``FORMAL_TIMEOUT`` (CPU seconds), ``FORMAL_WALL_TIMEOUT``
+(seconds) and ``FORMAL_BUILD`` (the log folder, ``build/formal`` by
+default) override these. A proof fails when any of its tasks errors, times
+out or ends undecided. The target is part of CI, where ``coef_build`` takes most of its
 time (see "Continuous integration" below).
 
 Coverage

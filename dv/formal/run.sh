@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Runs the SymbiYosys proofs of dv/formal. Usage: run.sh [proof ...], all proofs by default.
-# FORMAL_BUILD, JOBS and FORMAL_TIMEOUT (seconds per proof) override the defaults.
+# FORMAL_BUILD, JOBS, FORMAL_TIMEOUT (CPU seconds per process of a proof) and FORMAL_WALL_TIMEOUT
+# (wall-clock seconds per proof) override the defaults.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${FORMAL_BUILD:-build/formal}"
 jobs="${JOBS:-4}"
 limit="${FORMAL_TIMEOUT:-3600}"
+wall_limit="${FORMAL_WALL_TIMEOUT:-10800}"
 
 cd "${root}"
 mkdir -p "${build}"
@@ -39,8 +41,12 @@ run_proof() {
   if [[ ! -f "dv/formal/${proof}.sby" ]]; then
     echo "missing dv/formal/${proof}.sby" > "${build}/${proof}.log"
     status=FAIL
-  elif timeout "${limit}" sby -f --prefix "${build}/${proof}" "dv/formal/${proof}.sby" \
-      > "${build}/${proof}.log" 2>&1; then
+  elif (
+    # The limit is on CPU time, so that a proof that shares two cores with the rest of CI is not
+    # stopped for the load alone. A solver past it is killed, and its proof fails.
+    ulimit -t "${limit}"
+    exec timeout "${wall_limit}" sby -f --prefix "${build}/${proof}" "dv/formal/${proof}.sby"
+  ) > "${build}/${proof}.log" 2>&1; then
     status=PASS
   else
     status=FAIL
