@@ -1542,9 +1542,88 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - 805
      - 3
      - 4119
+   * - with every change above but the CPU-time limit of the proofs, lint and
+       elab started with the other targets, cores 0 and 1, which other jobs
+       also used (load average 14 to 36 on the eight cores)
+     - 614
+     - 941
+     - 4616
+     - 3898
+     - 3817
+     - 4
+     - 4643
 
 The run with the changes passed all 166 checks and used 6012 s of CPU time
 against 6667 s before, but it took 4119 s because the other jobs left it
 about three quarters of its two cores (6012 s of CPU time in 4119 s). It
 therefore does not show that the 60 minutes are met. Its proofs took 805 s,
 of which ``coef_build`` took 714 s.
+
+The last run got 5207 s of CPU time in 4643 s, a little more than one of
+its two cores, and ended with 196 passed and 1 failed. The failure was
+``coef_build``, which the wall-clock limit of 60 minutes stopped at step 50
+of 60, so the proofs now have a limit on CPU time instead. The top-level
+build finished only after 3190 s, because it shared the two cores with
+about ten other jobs, and the top-level runs (1063 s of CPU time) came after
+it. The 60 minutes are not met, and no run on two otherwise idle cores has
+been made.
+
+The CPU time of each target, before the changes above (the branch before
+the merged ``coef_build``, the single-file skewcorr build and the new order
+of CI) and after them, was as follows. The figures before are from
+``/usr/bin/time -v make <target>`` with ``JOBS=2`` on a clean clone with a
+fresh ``HOME``, with test, mutants and formal started together as in CI but
+not pinned, at a load average of 20 to 35. The figures after are those
+that the pinned run above printed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Before
+     - After
+   * - ``make lint``
+     - 26 s
+     - 27 s
+   * - ``make elab``
+     - 49 s
+     - 51 s
+   * - ``make test``
+     - 2277 s
+     - 2320 s
+   * - ``make mutants``
+     - 2973 s
+     - 2253 s
+   * - ``make formal``, without ``coef_build``
+     - 478 s
+     - 547 s
+   * - ``coef_build`` alone
+     - 652 s for each of two lanes, from the run noted above
+     - 773 s for both lanes in one model, 60 clocks, passed in 834 s at a
+       load average of about 14
+   * - ``make coverage``
+     - 3 s
+     - 3 s
+
+Both runs of ``make formal`` lost ``coef_build`` to the wall-clock limit,
+and the CPU time of the stopped solvers is not in their figures. The
+difference in ``make mutants`` comes mostly from the ``abc pdr`` miter of
+row 3, whose run time varies from run to run. It had used 798 s of CPU time
+and was still running after 98 minutes in the run before. The test figures
+differ by 2 %, and the only change to them is the skewcorr build. So the
+changes saved about
+500 s of CPU time, almost all of it in ``coef_build``, and CI as a whole
+uses about 6,000 s of CPU time. Two idle cores would need at least 50
+minutes for that, which leaves little margin.
+
+The largest consumers in the run after were the top-level runs (1063 s),
+the ``coef_build`` proof, the two ``abc pdr`` miters of rows 3 and 26 in
+``make mutants`` (each several hundred seconds), the top-level build of
+``make test`` and its switched copy in ``make mutants``, and the skewcorr
+builds (three per run, with the copy of row 78). Every top-level mutant
+row changes the RTL of the top-level build, so that build cannot be shared
+with ``make test``. ccache served 70 of 155 compilations in the run
+before, the Verilator run-time library of each build. The model of a mutant
+copy differs from that of ``make test`` at least in its symbol table
+header, which every model file includes, so no model file comes from the
+cache.

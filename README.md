@@ -134,6 +134,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of tic_ingest at 2083 ps, same figures | 0, 0, +823 and +62.4 ps at WC, +1101 and +16.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
 | `.ci/run` on a clean clone on 8 cores, the commit before the last | lint 21 s beside elab 40 s, then test 812 s, mutants 789 s and formal 1090 s side by side, coverage 3 s, 1136 s in all | about half an hour | `.ci/run` |
 | `.ci/run` of an earlier commit with 23 fewer mutant rows on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
+| `.ci/run` on a clean clone of the commit before the CPU-time limit of the proofs, pinned to cores 0 and 1, which other jobs also used (load average 14 to 36 on the 8 cores), 197 checks | 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit at step 50 of 60). Lint 614 s, elab 941 s, test 4616 s, mutants 3898 s and formal 3817 s side by side, coverage 4 s, 5207 s CPU (test 2320 s, mutants 2253 s, formal 547 s without the stopped solver) | under 60 minutes | `taskset -c 0-1 .ci/run` |
 
 ## Release 1.0
 
@@ -147,7 +148,7 @@ stage. What it has passed, and where:
 | Check | Outcome | Run by |
 |---|---|---|
 | Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | 194 passed, 1 failed on the commit before the last, in 1136 s on 8 cores (test 812 s, mutants 789 s and formal 1090 s side by side, 6950 s CPU). The failure was mutant 67, whose row pointed at the wrong one of two equal lines after a change above it. The rows of tic_core_ctrl now name their lines, and `scripts/mutants.py run regs` gives 16 passed, 0 failed. The whole run was not repeated | `.ci/run` |
-| Same, pinned to 2 cores | not met, see the known issues | `taskset -c 0,1 .ci/run` |
+| Same, pinned to 2 cores | not met: 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit, which is now a CPU-time limit), see the known issues | `taskset -c 0-1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
 | Mutants | 77 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
@@ -219,8 +220,11 @@ shows.
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
   4119 s (6012 s of CPU time) on an earlier commit with 23 fewer mutant rows,
-  while other jobs took about a quarter of its two cores. A pinned run of the
-  commit before the last two changes was stopped unfinished after 61 minutes,
-  with its tests, mutants and proofs still running, while another CI run held
-  the other six cores. The top-level tests, the mutant builds and the
-  bank-equals-store proof (714 s) are the largest steps.
+  while other jobs took about a quarter of its two cores. The last pinned
+  run took 4643 s with 5207 s of CPU time, while other jobs took almost half
+  of its two cores, and failed `coef_build` on the 60-minute wall-clock
+  limit that the proofs had then. CI needs about 6,000 s of CPU time, so two
+  idle cores would need at least 50 minutes. The top-level runs, the
+  top-level builds of `make test` and `make mutants`, the bank-equals-store
+  proof and the `abc pdr` miters of mutant rows 3 and 26 are the largest
+  steps.
