@@ -53,6 +53,8 @@ TESTS=(
   "cal_rollback_abort 379"
   "cal_offset_track 383"
   "cal_commit_held 389"
+  "cal_commit_held_guard 977"
+  "cal_commit_enable_guard 983"
   "cal_collide 499"
   "cal_collide_abort 487"
   "cal_collide_off 463"

@@ -105,6 +105,7 @@ package tic_tests_pkg;
   `include "test_cal_rollback_abort.svh"
   `include "test_cal_offset_track.svh"
   `include "test_cal_commit_held.svh"
+  `include "test_cal_commit_guard.svh"
   `include "test_cal_collide.svh"
   `include "test_converge.svh"
   `include "test_converge_8way_reset.svh"
@@ -175,6 +176,8 @@ package tic_tests_pkg;
       "cal_rollback_abort": test_cal_rollback_abort(env);
       "cal_offset_track": test_cal_offset_track(env);
       "cal_commit_held": test_cal_commit_held(env);
+      "cal_commit_held_guard": test_cal_commit_held_guard(env);
+      "cal_commit_enable_guard": test_cal_commit_enable_guard(env);
       "cal_collide": test_cal_collide(env);
       "cal_collide_abort", "cal_collide_off", "cal_collide_mode", "cal_collide_merge":
       test_cal_collide_abort(env, name);
