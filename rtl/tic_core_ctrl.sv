@@ -63,6 +63,9 @@ module tic_core_ctrl
   localparam int UPDATE_CLOCKS_MAX = SKEW_REQUEST_CLOCKS + GAIN_REQUEST_CLOCKS + DIV_CLOCKS +
       LMS_DONE_CLOCKS + 1 + BUILD_CLOCKS_MAX;
   localparam int FIRST_ACCUM_CLOCKS = GUARD_CLOCKS + 1;  // last beat to the next first beat
+  // Longest wait of a guard's commit for an earlier commit's swap, which is one build and the
+  // build and swap registers.
+  localparam int GUARD_WAIT_CLOCKS_MAX = BUILD_CLOCKS_MAX + 3;
 
   typedef logic [RUN_W-1:0] run_t;
   typedef logic [DRAIN_COUNT_W-1:0] drain_count_t;
@@ -80,6 +83,8 @@ module tic_core_ctrl
   logic         abort_request_d;
   logic         active_q;  // past its commit point, waiting for the swap
   logic         active_d;
+  logic         guard_wait_q;  // guard started while an earlier commit was still swapping
+  logic         guard_wait_d;
   logic         apply_active_q;  // the same, for a commit that applies settings
   logic         apply_active_d;
   logic         drain_q;
@@ -140,10 +145,15 @@ module tic_core_ctrl
   // drops the update in flight, whose statistics were measured against the store it replaces.
   // While qualification holds the framer off and no update runs, no batch can start before
   // the swap, so the commit point is taken at once as with calibration off.
+  // A guard can start while a commit taken with the framer held or calibration off is still
+  // building. The commit pending then keeps that guard and takes its commit point in the clock
+  // after the earlier swap, which leaves a build's time before the first accumulated beat.
   logic host_apply;
   logic host_rollback;
   logic host_pending;
+  logic commit_busy;
   logic commit_ready;
+  logic guard_open;
   logic commit_point;
   logic apply_point;
   logic rollback_point;
@@ -164,8 +174,10 @@ module tic_core_ctrl
   // clock too.
   assign held           = hold_i && !batch_last_i && !update_live_q && !update_swap_q;
   assign host_pending   = request_q || rollback_request_q || abort_request_q;
-  assign commit_ready   = host_pending && !active_q && !drain_q && !build_busy_i && regs_ready;
-  assign commit_point   = commit_ready && (!applied_o.cal_en || guard_start_i || held);
+  assign commit_busy    = active_q || build_busy_i;
+  assign commit_ready   = host_pending && !commit_busy && !drain_q && regs_ready;
+  assign guard_open     = guard_start_i || guard_wait_q;
+  assign commit_point   = commit_ready && (!applied_o.cal_en || guard_open || held);
   assign apply_point    = commit_point && request_q;
   assign rollback_point = commit_point && (rollback_request_q || abort_request_q);
   assign mode_change    = apply_point && (req.mode != applied_o.mode);
@@ -200,6 +212,10 @@ module tic_core_ctrl
       applied_d.mode = mode_next_q;
     end
   end
+
+  // A register-file reset or a drain sends the commit to the next guard, as at a guard start.
+  assign guard_wait_d = (guard_start_i || guard_wait_q) && host_pending && !commit_point &&
+      !drain_q && regs_ready && !batch_first_i;
 
   assign request_d = (request_q && !commit_point) || host_apply;
   assign rollback_request_d = (rollback_request_q && !commit_point) || host_rollback;
@@ -319,6 +335,7 @@ module tic_core_ctrl
       rollback_request_q  <= 1'b0;
       abort_request_q     <= 1'b0;
       active_q            <= 1'b0;
+      guard_wait_q        <= 1'b0;
       apply_active_q      <= 1'b0;
       drain_q             <= 1'b0;
       drain_count_q       <= '0;
@@ -356,6 +373,7 @@ module tic_core_ctrl
       rollback_request_q <= rollback_request_d;
       abort_request_q    <= abort_request_d;
       active_q           <= active_d;
+      guard_wait_q       <= guard_wait_d;
       apply_active_q     <= apply_active_d;
       drain_q            <= drain_d;
       drain_count_q      <= drain_count_d;
@@ -442,6 +460,11 @@ module tic_core_ctrl
   `TIC_ASSERT(no_swap_before_switch, clk_i, rst_ni, switch_wait_q |-> !swap_i)
   `TIC_ASSERT(switch_finds_coef_idle, clk_i, rst_ni, mode_switch |-> !build_busy_i)
   `TIC_ASSERT(commit_one_at_a_time, clk_i, rst_ni, commit_point |-> !active_q && !drain_q)
+  `TIC_ASSERT_INIT(guard_wait_fits, GUARD_WAIT_CLOCKS_MAX + BUILD_CLOCKS_MAX + 3 < GUARD_CLOCKS)
+  `TIC_ASSERT(
+      guard_start_keeps_commit, clk_i, rst_ni,
+      guard_start_i && host_pending && regs_ready && !drain_q |-> commit_point || commit_busy)
+  `TIC_ASSERT(guard_wait_ends_in_guard, clk_i, rst_ni, batch_first_i |-> !guard_wait_q)
   `TIC_ASSERT(rollback_has_build, clk_i, rst_ni, rollback_q |-> build_q)
   `TIC_ASSERT(rollback_one_per_swap, clk_i, rst_ni, rollback_q |-> !rollback_open_q)
   `TIC_ASSERT(rollback_drops_update, clk_i, rst_ni, rollback_point |=> !update_live_q)
@@ -473,19 +496,39 @@ module tic_core_ctrl
   int   drain_run_q;
   int   idle_wait_q;
   logic no_batch;
+  logic no_batch_held;
+  logic chain;  // commit requested or swapping
+  logic chain_new;  // request that takes a later commit point than the one pending
+  logic held_carry_q;  // commits counted under a hold that has fallen since
+  logic guard_since_hold_q;
+  logic guard_since_hold;
 
-  assign no_batch = !applied_o.cal_en || (hold_i && !batch_last_i && !update_live_q && !update_swap_q);
+  assign no_batch_held = applied_o.cal_en && hold_i && !batch_last_i && !update_live_q &&
+      !update_swap_q;
+  assign no_batch = !applied_o.cal_en || no_batch_held;
+  assign chain = host_pending || active_q;
+  assign chain_new = (host_apply || host_rollback) && (!host_pending || commit_point);
+  assign guard_since_hold = guard_since_hold_q || guard_start_i;
 
+  // Commits counted under a hold keep their bound after the hold falls, without the clocks up
+  // to the guard start, which waits for the next beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_run_q <= 0;
       idle_wait_q <= 0;
+      held_carry_q <= 1'b0;
+      guard_since_hold_q <= 1'b0;
     end else begin
       drain_run_q <= drain_o ? drain_run_q + 1 : 0;
-      if (!(host_pending || active_q) || !no_batch || drain_q || regs_iso_i) begin
+      held_carry_q <= chain && !drain_q && !regs_iso_i &&
+          (no_batch_held || (held_carry_q && !chain_new && !batch_first_i));
+      guard_since_hold_q <= !hold_i && guard_since_hold;
+      if (!chain || drain_q || regs_iso_i) begin
         idle_wait_q <= 0;
-      end else begin
+      end else if (no_batch || (held_carry_q && !hold_i && guard_since_hold)) begin
         idle_wait_q <= idle_wait_q + 1;
+      end else if (!held_carry_q || hold_i) begin
+        idle_wait_q <= 0;
       end
     end
   end
@@ -522,6 +565,34 @@ module tic_core_ctrl
   end
 
   `TIC_ASSERT(reset_commit_before_batch, clk_i, rst_ni, batch_first_i |-> swapped_q || swap_i)
+
+  // a commit pending at a guard start swaps before the batch's first accumulated beat
+  logic guard_point_due_q;  // pending at the guard start, commit point not yet taken
+  logic guard_swap_due_q;  // its commit point taken, swap not yet seen
+  logic guard_point_due;
+  int   guard_wait_clocks_q;
+
+  assign guard_point_due = (guard_point_due_q || guard_start_i) && host_pending && !regs_iso_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_point_due_q <= 1'b0;
+      guard_swap_due_q <= 1'b0;
+      guard_wait_clocks_q <= 0;
+    end else begin
+      guard_point_due_q <= guard_point_due && !commit_point;
+      if (guard_point_due && commit_point) begin
+        guard_swap_due_q <= 1'b1;
+      end else if ((active_q && swap_i && !switch_wait_q) || regs_iso_i) begin
+        guard_swap_due_q <= 1'b0;
+      end
+      guard_wait_clocks_q <= guard_wait_q ? guard_wait_clocks_q + 1 : 0;
+    end
+  end
+
+  `TIC_ASSERT(guard_commit_before_batch, clk_i, rst_ni,
+              batch_first_i |-> !guard_point_due_q && !guard_swap_due_q)
+  `TIC_ASSERT(guard_wait_bound, clk_i, rst_ni, guard_wait_clocks_q <= GUARD_WAIT_CLOCKS_MAX)
 `endif
 
 endmodule

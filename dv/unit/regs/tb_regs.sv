@@ -1783,6 +1783,47 @@ module tb_regs;
     check(n_swap == swaps + 1 && !status.commit_pending, {what, ": not one swap"});
   endtask
 
+  // Two commits back to back from calibration off, or while held, so that a guard starts while
+  // the first one builds. The second commit takes that guard once the first has swapped.
+  task automatic guard_after_build(input string what);
+    int swaps;
+    int first_swap;
+    swaps = n_swap;
+    write_reg(12'h00C, 32'h1);
+    write_reg(12'h00C, 32'h1);
+    check(build_busy && status.commit_pending, {what, ": second commit not behind a build"});
+    qual_hold = 1'b0;
+    pulse_guard();
+    check(n_swap == swaps && status.commit_pending, {what, ": first commit swapped at the guard"});
+    wait_swap_count(swaps + 1);
+    first_swap = last_swap;
+    wait_swap_count(swaps + 2);
+    idle(3);
+    check(last_load > first_swap && last_load <= first_swap + 3,
+          $sformatf("%s: second load in clock %0d, first swap in clock %0d", what, last_load,
+                    first_swap));
+    check(last_build == last_load && n_swap == swaps + 2 && !status.commit_pending,
+          {what, ": second commit not one build and one swap"});
+  endtask
+
+  task automatic test_commit_guard_wait();
+    $display("commit behind an earlier swap at a guard start");
+    build_delay = 40;
+    commit_now(32'h0);
+    write_reg(12'h004, 32'h1);
+    guard_after_build("enable");
+    check(applied.cal_en && cal_state == CAL_ACQUIRE, "enable: not acquiring");
+
+    abort_now();
+    check(cal_state == CAL_HOLD, "abort did not hold");
+    guard_after_build("hold");
+    check(cal_state == CAL_HOLD, "commits while held left hold");
+
+    commit_now(32'h0);
+    commit_now(32'h1);
+    build_delay = 8;
+  endtask
+
   task automatic test_aborts();
     data_t rdata;
     int rollbacks;
@@ -2065,6 +2106,7 @@ module tb_regs;
     test_capture_regs();
     test_commit_idle();
     test_commit_guard();
+    test_commit_guard_wait();
     test_updates();
     test_rollback();
     test_aborts();
