@@ -144,7 +144,9 @@ only by one of these, the row says so.
      - ``test_cal_commit``, ``dv/unit/regs``, ``test_soak_cal`` (commits and
        merged commits at random offsets from guard starts and swaps),
        ``test_cal_collide`` (commits, rollbacks and override and stage writes
-       around the commit point, each with the outcome of its own clock)
+       around the commit point, each with the outcome of its own clock),
+       ``test_cal_commit_enable_guard`` (a commit pending at the first guard
+       while the enabling commit still builds)
    * - 12
      - An impulse spreads through the cascade into neighbours sent as
        qualified.
@@ -249,7 +251,8 @@ only by one of these, the row says so.
        ``test_cal_commit_held`` (a commit and a rollback during a held-off
        framer), ``test_soak_cal`` (random commits and rollbacks during
        random disturbances), ``test_cal_collide_merge`` (an abort's rollback
-       merged with a pending host rollback)
+       merged with a pending host rollback), ``test_cal_commit_held_guard``
+       (a commit pending when the hold falls during an earlier commit's build)
    * - 23
      - Duty cycling gates the impulse detector, so impulses in idle periods
        leave as qualified.

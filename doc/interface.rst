@@ -266,6 +266,17 @@ an update that is still running at the write (see "Commits while held" in
 ``doc/calibration.rst``). Every commit ends in exactly one swap, raises
 ``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
 
+Commits are taken one at a time, so a commit waits for the swap of the one
+before it. A guard can start while a commit taken with calibration off or
+while held is still building, for example when an enabling commit is followed
+by a second ``APPLY`` or when a hold falls during a build. A commit pending at
+that guard start keeps the guard. Its commit point is the clock after the
+earlier commit's swap, and its own swap still lands before the batch's first
+accumulated beat. A commit written while held whose hold falls before its
+commit point is taken in the same way at the guard that follows the hold, and
+its swap still comes within the 128 clocks of a commit while held, not
+counting the clocks from the end of the hold to the first beat of that guard.
+
 While calibrating, the update of the batch that has just ended is still
 running at the commit point. The core then loads the store at the commit
 point and holds the build back until the update's candidates are in the
@@ -845,6 +856,10 @@ Where requests meet
   leaves a new commit pending.
 * ``OVR_*`` and settings written while a commit is pending take effect in
   that commit.
+* A commit that is pending at a guard start behind an earlier commit's swap
+  has its commit point in the clock after that swap. ``APPLY``, ``ROLLBACK``,
+  ``OVR_*`` and settings written up to the clock before it act in that
+  commit, as at any other commit point.
 * ``COMMIT.ROLLBACK`` written while a rollback is pending merges with it. A
   write in the clock of the commit point, or later, leaves a new rollback
   pending.

@@ -368,6 +368,10 @@ built in the clock after ``update_done_i``. The state machine follows
 "States" in ``doc/calibration.rst`` and takes an update's outcome at its
 swap and an abort in the clock after ``abort_i``. While ``hold_i`` is high and
 no update is running, a pending commit takes its commit point without a guard.
+A commit pending at ``guard_start_i`` while an earlier commit is still
+building or waiting for its swap (``build_busy_i`` or its own active flag)
+keeps that guard in ``guard_wait_q`` and takes its commit point in the clock
+after the swap.
 A core that leaves its reset inside a register-file reset takes its pending
 commit with the register file's reset values, while a commit requested before
 the register file entered its reset waits for that reset to end.
@@ -376,8 +380,12 @@ commit point like a host rollback, unless the rollback of a rejected update
 serves it first. The RTL asserts that the swap of an update comes at most
 178 clocks after the batch's last beat and before the next
 ``batch_first_i``, that a commit with calibration off or while held swaps
-within 128 clocks, and that no ``batch_first_i`` comes before the first swap
-after a core reset.
+within 128 clocks, also when the hold falls before its commit point, and that
+no ``batch_first_i`` comes before the first swap after a core reset. It also
+asserts that a guard start with a commit pending is kept unless an earlier
+commit is still in flight, that such a commit waits at most 67 clocks for the
+earlier swap, and that every commit pending at a guard start swaps before the
+next ``batch_first_i``.
 
 tic_qual
 --------

@@ -146,6 +146,17 @@ Top-level tests
      - a commit and a rollback while an interference train holds the framer
        off for three batch periods each swap within 128 clocks, and the loop
        resumes after the train
+   * - ``cal_commit_held_guard``
+     - two ``APPLY`` writes while held, placed from the measured hold length
+       so that the hold falls and the guard starts while the first commit is
+       still building. The second commit must take that guard and swap within
+       128 clocks of its write, with the epoch two steps on, and the store and
+       the first update after the hold match the model.
+   * - ``cal_commit_enable_guard``
+     - an enabling commit followed by a second ``APPLY`` two clocks later, so
+       that the first guard starts before the enabling commit swaps. The
+       second commit must swap in that guard, before its first accumulated
+       beat, and the store and the next two updates match the model.
    * - ``cal_collide``
      - commit and rollback collisions of "Where requests meet" in
        ``doc/interface.rst`` at depth 2^12, each write placed on its clock
