@@ -222,8 +222,10 @@ Top-level tests
        reference, with its update dropped in turn by a host rollback, by a
        commit to 8-way mode and by a disable. Each time ``DIV_OVF`` must be
        set, with no ``HOLD``, no ``ABORT``, no ``CNT_REJECT`` step and the
-       state that the rollback, the mode change or the disable gives. The
-       test fails and is listed in ``dv/tests/known_issues.txt``.
+       state that the rollback, the mode change or the disable gives. After
+       an enable the next two batches must give their updates. The
+       scoreboard expects ``DIV_OVF`` for every dropped update whose gain or
+       skew divisions overflow in the model, in the mode of its own batch.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -1325,15 +1327,16 @@ the testbench's own checks see them.
 
 * Row 57 resets the rejects of tic_batch_align to all ones. They reach
   ``update_reject_o`` at once, but tic_lms reads them only as the candidate
-  stream of an update starts. An update opens only on statistics gated by
-  ``update_live`` of tic_core_ctrl, which is set by a batch's last beat, and
-  that beat also clears the rejects. ``dv/mutants/sby/57.sby`` proves this
-  with tic_batch_align, tic_lms and tic_core_ctrl in the miter in about 3 s
-  of CPU time. The results of tic_lms that tic_core_ctrl reads are free
-  inputs there, because they depend on the rejects only through the
-  candidate enables, which the miter compares. The same miter fails on the
+  stream of an update starts, and it starts the stream only while
+  ``update_live`` of tic_core_ctrl is high. ``update_live`` is set by a
+  batch's last beat, and that beat also clears the rejects.
+  ``dv/mutants/sby/57.sby`` proves this with tic_batch_align, tic_lms and
+  tic_core_ctrl in the miter in about 3 s of CPU time. The results of
+  tic_lms that tic_core_ctrl reads are free inputs there, because they
+  depend on the rejects only through the candidate enables, which the miter
+  compares. The same miter fails on the
   rejects set to all ones at the last beat (line 108), and on row 57 itself
-  when tic_lms takes its statistics without ``update_live``.
+  when ``live_i`` of tic_lms is tied high.
 * Row 68 resets ``open_q`` of tic_batch_align to 1, which sends one abort to
   tic_skew_est in the second clock after a core reset. It holds nothing to
   drop then, because the beat and phase vector from tic_ingest come from
