@@ -666,16 +666,20 @@ cause is compared with u_coef and the output stream like any other.
 Host requests are modelled to the clock. The commit point of a guard is the
 clock in which its first beat leaves the framer (``INGEST_LATENCY`` after the
 beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
-``ROLLBACK`` written before it as one rollback and one load, with the
-register image of that clock. An update's outcome is placed in the clock
-after the swap that u_coef shows, because the specification bounds that swap
-but does not fix it. An abort whose clock is not later than that swap comes
-first, so the state the hold returns to is the one before the update. An
+``ROLLBACK`` written before it as one rollback and one load, with the register
+image of that clock. The model keeps this clock also for a commit that waits
+behind an earlier commit's swap, whose commit point is later (see "Commits" in
+``doc/interface.rst``). The two agree only while no request or setting is
+written between the guard start and that swap, which ``cal_commit_held_guard``
+and ``cal_commit_enable_guard`` keep to. An update's outcome is placed in the
+clock after the swap that u_coef shows, because the specification bounds that
+swap but does not fix it. An abort whose clock is not later than that swap
+comes first, so the state the hold returns to is the one before the update. An
 abort in the clock of a commit point that disables calibration or changes the
 mode leaves the state to the commit, and no abort may follow a disabling
 commit point. The rollback that an abort requests under ``ROLLBACK_AUTO``
-merges with a pending host rollback, while a pending commit without one
-swaps first and the rollback then swaps on its own.
+merges with a pending host rollback, while a pending commit without one swaps
+first and the rollback then swaps on its own.
 
 The duty cycle is predicted from the rules of "Duty cycle" in
 ``doc/calibration.rst``. The model decides at every guard start whether the
