@@ -1285,6 +1285,10 @@ rows:
   of clocks is instead proved by induction, on every other register being
   equal and on the register being equal wherever it is read.
 
+Every build, run and proof of a row has the same wall-clock limit
+(``--timeout``, 3600 s by default). A proof that reaches it is stopped and
+fails its row.
+
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
 ``accum_last_q`` in tic_framer and is proved by a miter of tic_framer

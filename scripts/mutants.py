@@ -554,16 +554,19 @@ def mutant_copy(row):
 PROOFS = ("eqy ", "sby ")
 
 
-def prove(row, jobs):
-    """Runs the row's equivalence proof against its own mutated copy."""
+def prove(row, jobs, timeout):
+    """Runs the row's equivalence proof against its own mutated copy. Returns "passed",
+    "failed" or "timed out"; only a proof that ends with status 0 within timeout passes."""
     if not mutant_copy(row):
-        return False
+        return "failed"
     tool, script = row["waiver"].split(":", 1)[0].split()
     folder = str(WORK / f"{tool}-{row['id']}")
     command = ["eqy", "-f", "-j", str(jobs), "-d", folder, script] if tool == "eqy" else \
         ["sby", "-f", "-d", folder, script]
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    return result.returncode == 0
+    status = watched(command, ROOT, None, timeout)[0]
+    if status is None:
+        return "timed out"
+    return "passed" if status == 0 else "failed"
 
 
 def outcomes(rows, args):
@@ -629,14 +632,15 @@ def run(args):
               if results[row["id"]].startswith("survived") and row["waiver"].startswith(PROOFS)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(proofs))) as pool:
         proved = dict(zip([row["id"] for row in proofs],
-                          pool.map(lambda row: prove(row, args.jobs), proofs)))
+                          pool.map(lambda row: prove(row, args.jobs, args.timeout), proofs)))
     for row in rows:
         outcome = results[row["id"]]
         note = ""
         good = outcome == "killed"
         if row["id"] in proved:
-            good = proved[row["id"]]
-            note = " (equivalent, proof passed)" if good else " (equivalence proof failed)"
+            good = proved[row["id"]] == "passed"
+            note = " (equivalent, proof passed)" if good else \
+                f" (equivalence proof {proved[row['id']]})"
         elif outcome.startswith("survived") and row["waiver"].startswith("waived:"):
             good = True
             note = f" ({row['waiver']})"
@@ -661,7 +665,7 @@ def main():
     run_parser.add_argument("--jobs", type=int,
                             default=int(os.environ.get("JOBS") or len(os.sched_getaffinity(0))))
     # A time-out fails the row, so the limit is set for a loaded machine with two cores, on which
-    # a separate copy of tic_qual takes about 25 minutes to build.
+    # a separate copy of tic_qual takes about 25 minutes to build. An equivalence proof is a step.
     run_parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per step")
     run_parser.add_argument("--separate", action="store_true",
                             help="build every mutant on a copy of its own")
