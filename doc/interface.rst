@@ -787,7 +787,7 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - accumulation clocks that the skew estimator marks as slips
    * - 10
      - ``CNT_CLIP``
-     - clipped input samples
+     - clipped samples of the beats that carry data, so a bubble counts none
    * - 11
      - ``CNT_IMPULSE``
      - impulse samples, with calibration on or off
@@ -805,6 +805,13 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - clamped values
 
 A batch whose update is dropped by a commit still counts in ``CNT_BATCH``.
+
+``CNT_CLIP`` counts the samples of a beat when the beat is complete, which in
+8-way mode is the second clock of its pair. The odd channels in 8-way mode and
+the clocks of a drain count no clips. Neither does the first clock of an 8-way
+pair whose second clock is the first clock of a drain, because the drain turns
+that pair into a bubble.
+
 ``NOMINAL`` is read by the skew estimator as it is, without a commit. Its
 maximum of 0 (the reset value) turns the nominal window off.
 

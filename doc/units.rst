@@ -108,7 +108,7 @@ Correction path
    * - ``clip_count_o``
      - out
      - 5 bits
-     - clipped samples captured this clock
+     - clipped samples of the beat on ``beat_o``, zero for a bubble
 
 The framer frames idle periods of the duty cycle like active ones but leaves
 out their ``batch_first`` and ``batch_last``. A batch left in its accumulation

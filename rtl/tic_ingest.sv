@@ -58,8 +58,6 @@ module tic_ingest
   logic mid_drain_q;
   phase_vec_t mid_phase_q;
   phase_vec_t mid_phase_d;
-  chan_mask_t mid_clip_q;
-  chan_mask_t mid_clip_d;
 
   // OUTPUT STAGE
   phase_vec_t out_phase_q;
@@ -152,9 +150,8 @@ module tic_ingest
     mid_d.side.batch_last = 1'b0;
   end
 
-  // PHASE VECTOR AND CLIP FLAGS
-  // Odd channels read as zero in 8-way mode. Clips are counted only for
-  // clocks that reach the stream, so a drain counts none.
+  // PHASE VECTOR
+  // Odd channels read as zero in 8-way mode.
   always_comb begin
     mid_phase_d.valid = in_valid_q;
     mid_phase_d.mode  = in_mode_q;
@@ -162,7 +159,6 @@ module tic_ingest
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
       mid_phase_d.phase[chan] = chan_used[chan] ? in_phase_q[chan] : phase_t'(0);
     end
-    mid_clip_d = (in_live_q && !in_drain_q) ? (chan_clip & chan_used) : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,12 +166,10 @@ module tic_ingest
       mid_q <= '0;
       mid_drain_q <= 1'b0;
       mid_phase_q <= '0;
-      mid_clip_q <= '0;
     end else begin
       mid_q <= mid_d;
       mid_drain_q <= in_live_q && in_drain_q;
       mid_phase_q <= mid_phase_d;
-      mid_clip_q <= mid_clip_d;
     end
   end
 
@@ -197,12 +191,14 @@ module tic_ingest
   );
 
   // CLIP COUNT
-  // The phase vector and the clip count are delayed to match beat_o, so both
-  // describe the clock whose samples complete the beat shown with them.
+  // Clips are counted on the beat, so a bubble counts none, and an 8-way pair
+  // counts both its clocks when it completes. A pair that a drain cuts short
+  // is dropped with its clips. The phase vector and the clip count are delayed
+  // to match beat_o.
   always_comb begin
     clip_count_d = '0;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      clip_count_d = clip_count_d + COUNT_W'(mid_clip_q[chan]);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      clip_count_d = clip_count_d + COUNT_W'(mid_q.side.valid && mid_q.side.clip[lane]);
     end
   end
 
@@ -226,8 +222,8 @@ module tic_ingest
   logic mid_live_q;
   logic out_live_q;  // beat_o carries a captured clock
   logic bubble_clear;
+  logic [COUNT_W-1:0] beat_clips;
   logic invalid_lanes_zero;
-  logic [COUNT_W-1:0] clip_count_max;
   logic completes;  // captured clock completes a beat that reaches the stream
   logic opens_pair;
   lane_mask_t captured_invalid;
@@ -271,8 +267,8 @@ module tic_ingest
 
   assign bubble_clear = (beat_o.data == '0) && (beat_o.side.clip == '0) &&
       (beat_o.side.invalid == '0) && (beat_o.side.interf == '0);
-  assign clip_count_max = (phase_o.mode == MODE_8WAY) ?
-      COUNT_W'(NUM_CHANNELS / 2) : COUNT_W'(NUM_CHANNELS);
+
+  assign beat_clips = COUNT_W'($countones(beat_o.side.clip));
 
   always_comb begin
     invalid_lanes_zero = 1'b1;
@@ -307,7 +303,7 @@ module tic_ingest
   `TIC_ASSERT(invalid_lane_zero, clk_i, rst_ni, beat_o.side.valid |-> invalid_lanes_zero)
   `TIC_ASSERT(no_stamp, clk_i, rst_ni,
               !(beat_o.side.bank_sel || beat_o.side.coef_ok) && beat_o.side.epoch == '0)
-  `TIC_ASSERT(clip_count_range, clk_i, rst_ni, clip_count_o <= clip_count_max)
+  `TIC_ASSERT(clip_count_beat, clk_i, rst_ni, clip_count_o == beat_clips)
   `TIC_ASSERT(first_clock_pairs, clk_i, rst_ni, in_first_q |-> !in_second_q)
 
   // GEARBOX CONSERVATION

@@ -110,6 +110,7 @@ module tb_ingest;
   lane_mask_t stash_clip;
   lane_mask_t stash_invalid;
   lane_mask_t stash_interf;
+  bit stash_drain;
 
   int frame_pos;  // slot beats since the batch started, -1 when idle
   batch_cfg_t frame_cfg;
@@ -130,6 +131,7 @@ module tb_ingest;
   int cover_interf_beats;
   int cover_invalid_beats;
   int cover_clip_samples;
+  int cover_cut_pair_clips;  // clips of a first pair clock that a drain drops
   int cover_continuity[2];
   int cover_latch_change;
   int cover_active_periods;
@@ -249,7 +251,6 @@ module tb_ingest;
     bit interf;
     sample_t [NUM_CHANNELS-1:0] value;
     lane_mask_t clip;
-    int count;
 
     r = rec[slot_of(at)];
     e = empty_stage();
@@ -273,15 +274,12 @@ module tb_ingest;
     interf = (at >= 2) && rec[slot_of(at-2)].interf && rec[slot_of(at-2)].rst_n &&
         rec[slot_of(at-1)].rst_n;
 
-    count = 0;
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
       value[chan] = r.adc_valid ? convert(r.code[chan]) : sample_t'(0);
       clip[chan]  = r.adc_valid && (r.ovr[chan] || r.code[chan] == 0 || r.code[chan] == 4095);
-      if (clip[chan] && !r.drain && (!is_8way || chan % 2 == 0)) count++;
     end
 
     e.drain = r.drain;
-    e.clip_count = COUNT_W'(count);
     e.phase.valid = r.adc_valid;
     e.phase.mode = r.mode;
     e.phase.first = restart;
@@ -308,6 +306,7 @@ module tb_ingest;
         stash_invalid[lane] = !r.adc_valid;
         stash_interf[lane] = interf;
       end
+      stash_drain = r.drain;
     end else begin
       e.beat.side.slot  = 1'b1;
       e.beat.side.valid = !r.drain;
@@ -322,8 +321,13 @@ module tb_ingest;
           e.beat.side.invalid[lane+8] = !r.adc_valid;
           e.beat.side.interf[lane+8] = interf;
         end
+      end else if (!stash_drain && stash_clip[NUM_LANES/2-1:0] != '0) begin
+        cover_cut_pair_clips++;
       end
     end
+
+    // CNT_CLIP counts the clip flags of the beats that carry data
+    e.clip_count = COUNT_W'($countones(e.beat.side.clip));
 
     stage_exp[slot_of(at)] = e;
   endfunction
@@ -694,7 +698,12 @@ module tb_ingest;
     run(401);
     knob_hold = 1'b0;
     run(2000);
+    // Both clocks before each drain clip on every channel, so the drains that start on the
+    // second clock of a pair drop clips.
     for (int length = 1; length <= 6; length++) begin
+      knob_ovr_permille = 1000;
+      run(2);
+      knob_ovr_permille = 2;
       knob_drain = 1'b1;
       run(length);
       knob_drain = 1'b0;
@@ -797,7 +806,7 @@ module tb_ingest;
       end
     end
     if (cover_interf_beats == 0 || cover_invalid_beats == 0 || cover_clip_samples == 0 ||
-        cover_latch_change == 0) begin
+        cover_cut_pair_clips == 0 || cover_latch_change == 0) begin
       report("coverage", "flags or latch not exercised");
     end
     if (cover_active_periods == 0 || cover_idle_periods == 0 || cover_retry_guard == 0 ||
@@ -816,6 +825,7 @@ module tb_ingest;
     $display("continuous beats %0d/%0d, interfered beats %0d, invalid beats %0d, clips %0d",
              cover_continuity[0], cover_continuity[1], cover_interf_beats, cover_invalid_beats,
              cover_clip_samples);
+    $display("pairs cut by a drain with clips in the first clock %0d", cover_cut_pair_clips);
     $display("periods active %0d, idle %0d, retries in guard %0d, retries due %0d",
              cover_active_periods, cover_idle_periods, cover_retry_guard, cover_retry_due);
     $display("abandoned active %0d, gate closings %0d, idle runs of 15 %0d",
