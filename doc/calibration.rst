@@ -487,12 +487,15 @@ Clock gating
 
 tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms run on one
 clock from a tic_clock_gate in tic_top. The framer's enable opens in the
-clock in which the guard of an active period starts, or in which a retry
-turns an idle guard active. It stays open while the period runs and for 256
-clocks after it ends, whether by its last beat, an abort or a stop. That tail
-covers the update, which is done at most 113 clocks after the last beat, and
-lets every estimator see the ``batch_stop`` mark that closes the window of an
-abandoned batch, so no valid pulse is left high while the clock stands. The
+clock in which the framer shows the first guard beat of an active period, or
+in the clock after a retry turns an idle guard active. It stays open while
+the period runs and for 255 clocks after it ends, whether by its last beat,
+an abort or a stop. These start with the clock in which the framer shows the
+period's last beat, or with the clock after the one in which an abort or a
+stop abandons the period. That tail covers the update, which is done at most
+113 clocks after the last beat, and lets every estimator see the
+``batch_stop`` mark that closes the window of an abandoned batch, so no valid
+pulse is left high while the clock stands. The
 gate also opens in any clock with a reference clear or an update clear from
 core control, and from one clock before a core reset to its end.
 ``test_mode_i`` forces it open.

@@ -116,8 +116,9 @@ by an abort or a stop gets ``batch_stop`` on the beat of that clock, which
 carries no other batch marker. ``guard_start_o`` pulses for
 every period. ``est_en_o`` is registered with ``beat_o`` and is high from the
 first guard beat of an active period (or from the clock after a ``retry_i``
-that turned its guard active) until 255 clocks after the clock that shows the
-period's last beat or in which the period was abandoned. The rules are in
+that turned its guard active). After the period it stays high for 255 clocks,
+starting with the clock that shows the period's last beat, or with the clock
+after the one in which the period was abandoned. The rules are in
 "Duty cycle" of ``doc/calibration.rst``.
 
 .. list-table:: tic_gocorr
