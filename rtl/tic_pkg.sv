@@ -68,6 +68,11 @@ package tic_pkg;
   localparam int COMMIT_IDLE_CLOCKS = 128;  // bound on a commit while no batch accumulates
   localparam int QUAL_REACH_BEATS = 6;
 
+  // DIVIDER REQUEST KINDS (tag bits above the channel)
+  localparam int DIV_KIND_W = 2;
+  localparam logic [DIV_KIND_W-1:0] DIV_KIND_SKEW = DIV_KIND_W'(1);
+  localparam logic [DIV_KIND_W-1:0] DIV_KIND_GAIN = DIV_KIND_W'(2);
+
   // MODES AND CONTROLS
   typedef enum logic {
     MODE_16WAY = 1'b0,

@@ -2,6 +2,7 @@
 package tic_qual_pkg;
 
   import tic_pkg::*;
+  import tic_reg_pkg::*;
 
   // FIELD WIDTHS
   localparam int QUAL_COUNT_W = 16;
@@ -9,7 +10,6 @@ package tic_qual_pkg;
   localparam int TONE_SHIFT_W = 4;
   localparam int POWER_FLOOR_W = 24;
   localparam int SPREAD_W = 8;
-  localparam int REG_W = 32;
 
   // SUB-BLOCKS
   localparam int SUBBLOCK_SAMPLES = 256;  // per channel, one guard long in both modes
@@ -54,20 +54,20 @@ package tic_qual_pkg;
 
   // register words to fields
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bits are ignored
-  function automatic qual_cfg_t qual_cfg_from_words(
-      logic [REG_W-1:0] clip_word, logic [REG_W-1:0] impulse_word, logic [REG_W-1:0] tone_word,
-      logic [REG_W-1:0] floor_word, logic [REG_W-1:0] spread_word);
+  function automatic qual_cfg_t qual_cfg_from_words(data_t clip_word, data_t impulse_word,
+                                                    data_t tone_word, data_t floor_word,
+                                                    data_t spread_word);
     qual_cfg_t cfg;
-    cfg.clip_limit = clip_word[15:0];
-    cfg.impulse_thresh = impulse_word[15:0];
-    cfg.impulse_limit = impulse_word[31:16];
-    cfg.tone_fraction = tone_word[3:0];
-    cfg.tone_shift = tone_word[11:8];
-    cfg.power_floor = floor_word[23:0];
-    cfg.spread_gain = spread_word[7:0];
-    cfg.spread_offset = spread_word[15:8];
-    cfg.spread_skew = spread_word[23:16];
-    cfg.spread_offset_track = spread_word[31:24];
+    cfg.clip_limit = clip_word[QUAL_CLIP_LIMIT_SHIFT+:QUAL_COUNT_W];
+    cfg.impulse_thresh = impulse_word[QUAL_IMPULSE_THRESH_SHIFT+:SAMPLE_W];
+    cfg.impulse_limit = impulse_word[QUAL_IMPULSE_LIMIT_SHIFT+:QUAL_COUNT_W];
+    cfg.tone_fraction = tone_word[QUAL_TONE_FRACTION_SHIFT+:TONE_FRACTION_W];
+    cfg.tone_shift = tone_word[QUAL_TONE_SHIFT_SHIFT+:TONE_SHIFT_W];
+    cfg.power_floor = floor_word[QUAL_FLOOR_SHIFT+:POWER_FLOOR_W];
+    cfg.spread_gain = spread_word[QUAL_SPREAD_GAIN_SHIFT+:SPREAD_W];
+    cfg.spread_offset = spread_word[QUAL_SPREAD_OFFSET_SHIFT+:SPREAD_W];
+    cfg.spread_skew = spread_word[QUAL_SPREAD_SKEW_SHIFT+:SPREAD_W];
+    cfg.spread_offset_track = spread_word[QUAL_SPREAD_OFFSET_TRACK_SHIFT+:SPREAD_W];
     return cfg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -102,20 +102,30 @@ module tic_reg_file
   localparam page_t PAGE_LIVE_SKEW = page_of(ADDR_LIVE_SKEW);
 
   // FIELDS
-  localparam data_t CTRL_MASK = 32'h0000_0007;
-  localparam data_t STAGE_MASK = 32'h0000_003F;
-  localparam data_t BATCH_MASK = 32'h0000_0F1F;
-  localparam data_t MU_MASK = 32'h0FFF_0FFF;
-  localparam data_t CONV_MASK = 32'h0000_FFFF;
-  localparam data_t IRQ_MASK = data_t'((1 << NUM_IRQ) - 1);
-  localparam data_t CAP_CTRL_MASK = data_t'((1 << $bits(tic_capture_pkg::cap_ctrl_t)) - 1);
-  localparam data_t CAP_ADDR_MASK = data_t'((1 << $bits(tic_capture_pkg::cap_sel_t)) - 1);
+  function automatic data_t ones(int width);
+    return data_t'((longint'(1) << width) - 1);
+  endfunction
 
-  localparam int STATUS_MODE = 2;
-  localparam int STATUS_COMMIT_PENDING = 3;
-  localparam int STATUS_BANK = 4;
-  localparam int STATUS_EPOCH_LSB = 8;
-  localparam int STATUS_CORE_RESET = 16;
+  localparam data_t STAGE_FIELD = ones(STAGE_FIELD_W);
+  localparam data_t DEPTH_FIELD = ones(DEPTH_LOG2_W);
+  localparam data_t CODE_FIELD = ones(SHIFT_CODE_W);
+
+  localparam data_t CTRL_MASK =
+      (data_t'(1) << CTRL_CAL_EN) | (data_t'(1) << CTRL_MODE) |
+      (data_t'(1) << CTRL_ROLLBACK_AUTO);
+  localparam data_t STAGE_MASK =
+      (STAGE_FIELD << STAGE_GAIN_SHIFT) | (STAGE_FIELD << STAGE_OFFSET_SHIFT) |
+      (STAGE_FIELD << STAGE_SKEW_SHIFT);
+  localparam data_t BATCH_MASK =
+      (DEPTH_FIELD << BATCH_DEPTH_SHIFT) | (CODE_FIELD << BATCH_DUTY_SHIFT);
+  localparam data_t MU_MASK =
+      (CODE_FIELD << MU_GAIN_SHIFT) | (CODE_FIELD << MU_OFFSET_SHIFT) |
+      (CODE_FIELD << MU_SKEW_SHIFT) | (CODE_FIELD << MU_LEAK_GAIN_SHIFT) |
+      (CODE_FIELD << MU_LEAK_OFFSET_SHIFT) | (CODE_FIELD << MU_LEAK_SKEW_SHIFT);
+  localparam data_t CONV_MASK = ones(CONV_THRESH_W) << CONV_THRESH_SHIFT;
+  localparam data_t IRQ_MASK = ones(NUM_IRQ);
+  localparam data_t CAP_CTRL_MASK = ones($bits(tic_capture_pkg::cap_ctrl_t));
+  localparam data_t CAP_ADDR_MASK = ones($bits(tic_capture_pkg::cap_sel_t));
 
   // HELPERS
   function automatic data_t strobe_mask(logic [STRB_W-1:0] strb);
@@ -192,13 +202,13 @@ module tic_reg_file
   always_comb begin
     status_word = '0;
     if (core_iso_i) begin
-      status_word[STATUS_CORE_RESET] = 1'b1;
+      status_word[STATUS_CORE_RESET_SHIFT] = 1'b1;
     end else begin
-      status_word[1:0] = status_i.cal_state;
-      status_word[STATUS_MODE] = status_i.mode;
-      status_word[STATUS_COMMIT_PENDING] = status_i.commit_pending;
-      status_word[STATUS_BANK] = status_i.bank_sel;
-      status_word[STATUS_EPOCH_LSB+:EPOCH_W] = status_i.epoch;
+      status_word[STATUS_CAL_STATE_SHIFT+:$bits(cal_state_e)] = status_i.cal_state;
+      status_word[STATUS_MODE_SHIFT] = status_i.mode;
+      status_word[STATUS_COMMIT_PENDING_SHIFT] = status_i.commit_pending;
+      status_word[STATUS_BANK_SHIFT] = status_i.bank_sel;
+      status_word[STATUS_EPOCH_SHIFT+:EPOCH_W] = status_i.epoch;
     end
   end
 
@@ -629,6 +639,9 @@ module tic_reg_file
   assign cap_sel_o  = tic_capture_pkg::cap_sel_t'(cap_addr_q[$bits(cap_sel_o)-1:0]);
 
   // ASSERTIONS
+  `TIC_ASSERT_INIT(stage_field_fits, STAGE_FIELD_W == $bits(stage_ctrl_e))
+  `TIC_ASSERT_INIT(depth_field_lowest, BATCH_DEPTH_SHIFT == 0)  // depth checks take the low bits
+
   // disable iff reads the asynchronous reset as a plain signal
   /* verilator lint_off SYNCASYNCNET */
   `TIC_ASSERT(access_follows_setup, clk_i, rst_ni, access_q |-> psel_i && penable_i)

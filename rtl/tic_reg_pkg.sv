@@ -138,12 +138,14 @@ package tic_reg_pkg;
       skew: SLEW_SKEW_DEFAULT
   };
 
-  // STAGE FIELDS, two bits each
+  // STAGE FIELDS
+  localparam int STAGE_FIELD_W = 2;  // a stage_ctrl_e
   localparam int STAGE_GAIN_SHIFT = 0;
   localparam int STAGE_OFFSET_SHIFT = 2;
   localparam int STAGE_SKEW_SHIFT = 4;
 
-  // BATCH SETTINGS
+  // BATCH SETTINGS (DEPTH_LOG2_W, SHIFT_CODE_W and CONV_THRESH_W bits)
+  localparam int BATCH_DEPTH_SHIFT = 0;
   localparam int BATCH_DUTY_SHIFT = 8;
   localparam int MU_GAIN_SHIFT = 0;
   localparam int MU_OFFSET_SHIFT = 4;
@@ -151,13 +153,34 @@ package tic_reg_pkg;
   localparam int MU_LEAK_GAIN_SHIFT = 16;
   localparam int MU_LEAK_OFFSET_SHIFT = 20;
   localparam int MU_LEAK_SKEW_SHIFT = 24;
+  localparam int CONV_THRESH_SHIFT = 0;
+
+  // QUALIFICATION FIELDS (widths in tic_qual_pkg)
+  localparam int QUAL_CLIP_LIMIT_SHIFT = 0;
+  localparam int QUAL_IMPULSE_THRESH_SHIFT = 0;
+  localparam int QUAL_IMPULSE_LIMIT_SHIFT = 16;
+  localparam int QUAL_TONE_FRACTION_SHIFT = 0;
+  localparam int QUAL_TONE_SHIFT_SHIFT = 8;
+  localparam int QUAL_FLOOR_SHIFT = 0;
+  localparam int QUAL_SPREAD_GAIN_SHIFT = 0;
+  localparam int QUAL_SPREAD_OFFSET_SHIFT = 8;
+  localparam int QUAL_SPREAD_SKEW_SHIFT = 16;
+  localparam int QUAL_SPREAD_OFFSET_TRACK_SHIFT = 24;
+
+  // STATUS FIELDS
+  localparam int STATUS_CAL_STATE_SHIFT = 0;
+  localparam int STATUS_MODE_SHIFT = 2;
+  localparam int STATUS_COMMIT_PENDING_SHIFT = 3;
+  localparam int STATUS_BANK_SHIFT = 4;
+  localparam int STATUS_EPOCH_SHIFT = 8;
+  localparam int STATUS_CORE_RESET_SHIFT = 16;
 
   // BATCH, MU and CONV words to the settings that a batch latches
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bits are ignored
   function automatic batch_cfg_t batch_cfg_from_words(data_t batch_word, data_t mu_word,
                                                       data_t conv_word);
     batch_cfg_t cfg;
-    cfg.depth_log2 = batch_word[DEPTH_LOG2_W-1:0];
+    cfg.depth_log2 = batch_word[BATCH_DEPTH_SHIFT+:DEPTH_LOG2_W];
     cfg.duty = batch_word[BATCH_DUTY_SHIFT+:SHIFT_CODE_W];
     cfg.mu_gain = mu_word[MU_GAIN_SHIFT+:SHIFT_CODE_W];
     cfg.mu_offset = mu_word[MU_OFFSET_SHIFT+:SHIFT_CODE_W];
@@ -165,7 +188,7 @@ package tic_reg_pkg;
     cfg.leak_gain = mu_word[MU_LEAK_GAIN_SHIFT+:SHIFT_CODE_W];
     cfg.leak_offset = mu_word[MU_LEAK_OFFSET_SHIFT+:SHIFT_CODE_W];
     cfg.leak_skew = mu_word[MU_LEAK_SKEW_SHIFT+:SHIFT_CODE_W];
-    cfg.conv_thresh = conv_word[CONV_THRESH_W-1:0];
+    cfg.conv_thresh = conv_word[CONV_THRESH_SHIFT+:CONV_THRESH_W];
     return cfg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -179,9 +202,9 @@ package tic_reg_pkg;
     applied_t applied;
     applied.cal_en = ctrl_word[CTRL_CAL_EN];
     applied.mode = mode_e'(ctrl_word[CTRL_MODE]);
-    applied.stages.gain = stage_ctrl_e'(stage_word[STAGE_GAIN_SHIFT+:2]);
-    applied.stages.offset = stage_ctrl_e'(stage_word[STAGE_OFFSET_SHIFT+:2]);
-    applied.stages.skew = stage_ctrl_e'(stage_word[STAGE_SKEW_SHIFT+:2]);
+    applied.stages.gain = stage_ctrl_e'(stage_word[STAGE_GAIN_SHIFT+:STAGE_FIELD_W]);
+    applied.stages.offset = stage_ctrl_e'(stage_word[STAGE_OFFSET_SHIFT+:STAGE_FIELD_W]);
+    applied.stages.skew = stage_ctrl_e'(stage_word[STAGE_SKEW_SHIFT+:STAGE_FIELD_W]);
     applied.bounds = bounds;
     applied.slew = slew;
     applied.rollback_auto = ctrl_word[CTRL_ROLLBACK_AUTO];

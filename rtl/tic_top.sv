@@ -48,8 +48,8 @@ module tic_top
   beat_t skewcorr_beat;
   lane_mask_t qual;
   logic guard_start;
-  logic [4:0] clip_count;
-  logic [4:0] sat_count;
+  logic [LANE_COUNT_W-1:0] clip_count;
+  logic [LANE_COUNT_W-1:0] sat_count;
 
   // COEFFICIENTS
   logic build_busy;
@@ -59,7 +59,7 @@ module tic_top
   bank_t bank_a;
   bank_t bank_b;
   store_t store;
-  logic [5:0] clamp_count;
+  logic [CLAMP_COUNT_W-1:0] clamp_count;
 
   // CONTROL
   applied_t requested;
@@ -91,11 +91,8 @@ module tic_top
   localparam int OFFSET_SUM_W = 34;
   localparam int DIV_W = 49;
   localparam int QUOT_W = 18;
-  localparam int KIND_W = 2;
-  localparam int DIV_TAG_W = LANE_IDX_W + KIND_W;
+  localparam int DIV_TAG_W = LANE_IDX_W + DIV_KIND_W;
   localparam int SKEW_SUM_W = 48;
-  localparam logic [KIND_W-1:0] SKEW_KIND = 2'd1;
-  localparam logic [KIND_W-1:0] GAIN_KIND = 2'd2;
 
   phase_vec_t phase;
   batch_cfg_t batch_cfg_framed;
@@ -134,26 +131,26 @@ module tic_top
   logic signed [DIV_W-1:0] lms_req_num;
   logic [DIV_W-1:0] lms_req_den;
   logic [LANE_IDX_W-1:0] lms_req_chan;
-  logic [KIND_W-1:0] lms_req_kind;
+  logic [DIV_KIND_W-1:0] lms_req_kind;
 
   logic div_req_valid;
   logic signed [DIV_W-1:0] div_req_num;
   logic [DIV_W-1:0] div_req_den;
   logic [LANE_IDX_W-1:0] div_req_chan;
-  logic [KIND_W-1:0] div_req_kind;
+  logic [DIV_KIND_W-1:0] div_req_kind;
   logic div_res_valid;
   logic signed [QUOT_W-1:0] div_res_quot;
   logic div_res_ovf;
   logic [LANE_IDX_W-1:0] div_res_chan;
-  logic [KIND_W-1:0] div_res_kind;
+  logic [DIV_KIND_W-1:0] div_res_kind;
 
   logic cand_valid;
   logic [LANE_IDX_W-1:0] cand_chan;
   chan_param_t cand;
-  logic [2:0] cand_en;
+  logic [NUM_PARAMS-1:0] cand_en;
   logic update_done;
   logic update_converged;
-  logic [2:0] update_rejected;
+  tic_qual_pkg::part_mask_t update_rejected;
 
   // QUALIFICATION
   tic_qual_pkg::qual_cfg_t qual_cfg_req;
@@ -161,7 +158,7 @@ module tic_top
   logic qual_abort;
   logic qual_hold;
   tic_qual_pkg::cause_mask_t qual_cause;
-  logic [4:0] qual_impulse_count;
+  logic [LANE_COUNT_W-1:0] qual_impulse_count;
   logic qual_reject_valid;
   tic_qual_pkg::part_mask_t qual_reject;
 
@@ -327,7 +324,7 @@ module tic_top
   );
 
   tic_skew_est #(
-      .DIV_KIND(SKEW_KIND)
+      .DIV_KIND(DIV_KIND_SKEW)
   ) u_skew_est (
       .clk_i          (est_clk),
       .rst_ni         (core_rst_n),
@@ -379,8 +376,8 @@ module tic_top
   // Statistics reach tic_lms only while their batch's update is live, so the late sums of a
   // dropped update cannot open a new one.
   tic_lms #(
-      .SKEW_KIND(SKEW_KIND),
-      .GAIN_KIND(GAIN_KIND)
+      .SKEW_KIND(DIV_KIND_SKEW),
+      .GAIN_KIND(DIV_KIND_GAIN)
   ) u_lms (
       .clk_i          (est_clk),
       .rst_ni         (core_rst_n),
@@ -631,6 +628,6 @@ module tic_top
                                                                                 m_axis_tuser_o}))
   `TIC_ASSERT(divider_requests_apart, clk_i, core_rst_n, !(skew_req_valid && lms_req_valid))
   `TIC_ASSERT(skew_tag_kind, clk_i, core_rst_n,
-              skew_req_valid |-> skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] == SKEW_KIND)
+              skew_req_valid |-> skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] == DIV_KIND_SKEW)
 
 endmodule

@@ -19,13 +19,13 @@ depth 7
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS +incdir+rtl rtl/tic_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_sync2.sv rtl/tic_framer.sv rtl/tic_ingest.sv rtl/tic_skew_est_seq.sv rtl/tic_skew_est.sv gold/tic_batch_align.sv abort_path.sv --top abort_path
+read_slang -D SYNTHESIS +incdir+rtl rtl/tic_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_sync2.sv rtl/tic_framer.sv rtl/tic_ingest.sv rtl/tic_skew_est_seq.sv rtl/tic_skew_est.sv gold/tic_batch_align.sv abort_path.sv --top abort_path
 hierarchy -top abort_path
 proc
 flatten
 rename abort_path gold
 design -stash gold
-read_slang -D SYNTHESIS +incdir+rtl rtl/tic_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_sync2.sv rtl/tic_framer.sv rtl/tic_ingest.sv rtl/tic_skew_est_seq.sv rtl/tic_skew_est.sv gate/tic_batch_align.sv abort_path.sv --top abort_path
+read_slang -D SYNTHESIS +incdir+rtl rtl/tic_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_sync2.sv rtl/tic_framer.sv rtl/tic_ingest.sv rtl/tic_skew_est_seq.sv rtl/tic_skew_est.sv gate/tic_batch_align.sv abort_path.sv --top abort_path
 hierarchy -top abort_path
 proc
 flatten
@@ -75,6 +75,7 @@ endmodule
 
 [files]
 rtl/tic_pkg.sv rtl/tic_pkg.sv
+rtl/tic_reg_pkg.sv rtl/tic_reg_pkg.sv
 rtl/tic_qual_pkg.sv rtl/tic_qual_pkg.sv
 rtl/tic_sync2.sv rtl/lib/tic_sync2.sv
 rtl/tic_framer.sv rtl/tic_framer.sv

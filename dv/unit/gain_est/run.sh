@@ -14,8 +14,9 @@ unit_build "${build}" tb_gain_est \
   -Irtl \
   -Idv/unit/common \
   dv/unit/gain_est/lint.vlt \
-  rtl/tic_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_batch_window.sv rtl/tic_lane_fold.sv \
-  rtl/tic_qual_flags.sv rtl/tic_qual_power.sv rtl/tic_qual_spread.sv rtl/tic_qual_reject.sv \
+  rtl/tic_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_batch_window.sv \
+  rtl/tic_lane_fold.sv rtl/tic_qual_flags.sv rtl/tic_qual_power.sv rtl/tic_qual_spread.sv \
+  rtl/tic_qual_reject.sv \
   rtl/tic_qual.sv rtl/tic_gain_est.sv dv/unit/gain_est/tb_gain_est.sv
 
 if unit_step run; then

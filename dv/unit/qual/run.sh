@@ -15,8 +15,9 @@ unit_build "${build}" tb_qual \
   --unroll-count 4 \
   --timescale 1ns/1ps \
   -Irtl \
-  rtl/tic_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_batch_window.sv rtl/tic_lane_fold.sv \
-  rtl/tic_qual_flags.sv rtl/tic_qual_power.sv rtl/tic_qual_spread.sv rtl/tic_qual_reject.sv \
+  rtl/tic_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_batch_window.sv \
+  rtl/tic_lane_fold.sv rtl/tic_qual_flags.sv rtl/tic_qual_power.sv rtl/tic_qual_spread.sv \
+  rtl/tic_qual_reject.sv \
   rtl/tic_qual.sv dv/unit/qual/tb_qual.sv
 
 if unit_step run; then
