@@ -451,6 +451,12 @@ allowance).
      - 1,156
      - 1,321
 
+The second row was measured before tic_coef took its applied settings from
+``coef_applied_o``, a flop of core control, in place of ``applied_o``, whose
+first clock after reset passes the register file's request through. The
+connection now starts at that flop, and ``make synth`` has not been run again
+since, so the table shows the old figure.
+
 ``square_side_o`` starts at a flop of tic_qual and reaches the port after
 843 ps, which leaves 101 ps to the limit. The next state of core control
 now leaves tic_core_ctrl from a flop (165 ps), and the window mode select

@@ -182,7 +182,8 @@ Coefficients and control
    * - ``applied_i``
      - in
      - ``applied_t``
-     - mode, stage controls, bounds and slew in force
+     - mode, stage controls, bounds and slew in force, from the flop of core
+       control (``coef_applied_o``)
    * - ``ovr_i``
      - in
      - ``store_t``
@@ -311,6 +312,11 @@ that every value written into the store lies within the applied bounds.
      - out (core)
      - ``applied_t``
      - applied settings
+   * - ``coef_applied_o``
+     - out (core)
+     - ``applied_t``
+     - applied settings for tic_coef, equal to ``applied_o`` except in the
+       first clock after the core's reset, where it holds the reset values
    * - ``drain_o``, ``load_o``, ``build_o``
      - out (core)
      - logic
@@ -379,6 +385,13 @@ serves it first. The RTL asserts that the swap of an update comes at most
 ``batch_first_i``, that a commit with calibration off or while held swaps
 within 128 clocks, and that no ``batch_first_i`` comes before the first swap
 after a core reset.
+
+In the first clock after the core's reset ``applied_o`` passes ``req_o``
+straight through, so the first beats already run in the requested mode.
+tic_coef reads ``coef_applied_o`` instead, which comes from a flop and holds
+the reset values in that clock. Its store is neutral and no build runs then,
+so the banks and the store are the same as with ``applied_o``, and the
+register file's outputs stay out of the clamp paths of tic_coef.
 
 tic_qual
 --------

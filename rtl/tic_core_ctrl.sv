@@ -22,6 +22,7 @@ module tic_core_ctrl
     input  logic                       bank_sel_i,
     input  logic         [EPOCH_W-1:0] epoch_i,
     output applied_t                   applied_o,
+    output applied_t                   coef_applied_o,      // applied_o without the first clock
     output logic                       drain_o,
     output logic                       load_o,
     output logic                       rollback_o,
@@ -122,8 +123,10 @@ module tic_core_ctrl
 
   // APPLIED SETTINGS
   // In the first clock after reset the requested settings pass straight through, so the first
-  // beats already run in the requested mode.
+  // beats already run in the requested mode. tic_coef takes the flop alone, which keeps the
+  // register file out of its clamp paths. Its store is neutral and no build runs in that clock.
   assign applied_o = (boot_q && !regs_iso_i) ? req_i : applied_q;
+  assign coef_applied_o = applied_q;
 
   // REQUESTED SETTINGS
   // A core that leaves its reset inside a register-file reset takes its pending commit at the

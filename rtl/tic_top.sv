@@ -63,7 +63,10 @@ module tic_top
 
   // CONTROL
   applied_t requested;
+  /* verilator lint_off UNUSEDSIGNAL */  // tic_coef takes the bounds and slew from coef_applied
   applied_t applied;
+  /* verilator lint_on UNUSEDSIGNAL */
+  applied_t coef_applied;  // applied without the pass-through after reset
   batch_cfg_t batch_cfg_req;  // as in the register file
   batch_cfg_t batch_cfg;
   nominal_t nominal;
@@ -417,7 +420,7 @@ module tic_top
   tic_coef u_coef (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
-      .applied_i    (applied),
+      .applied_i    (coef_applied),
       .ovr_i        (overrides),
       .load_i       (load),
       .rollback_i   (rollback),
@@ -566,6 +569,7 @@ module tic_top
       .bank_sel_i        (bank_sel),
       .epoch_i           (epoch),
       .applied_o         (applied),
+      .coef_applied_o    (coef_applied),
       .drain_o           (drain),
       .load_o            (load),
       .rollback_o        (rollback),

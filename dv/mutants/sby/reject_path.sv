@@ -98,6 +98,7 @@ module reject_path
       .bank_sel_i        (bank_sel_i),
       .epoch_i           (epoch_i),
       .applied_o         (),
+      .coef_applied_o    (),
       .drain_o           (),
       .load_o            (),
       .rollback_o        (),
