@@ -102,5 +102,14 @@ task automatic test_cal_div_ovf_dropped(tic_env env);
   env.apb.read_check(12'(ADDR_CNT_BASE + 4 * CNT_REJECT), rejects, '1,
                      "CNT_REJECT after the disable");
   env.cal_checkpoint("update dropped by a disable");
+
+  // ENABLED AGAIN
+  // The dropped update has left the update engine, so the batches after the enable give their
+  // own updates.
+  env.set_ctrl(1'b1, MODE_8WAY);
+  env.commit("enable after the dropped update");
+  for (int k = 0; k < 2; k++) cal.wait_updates(1);
+  cal.check_store("after the enable");
+  env.cal_checkpoint("updates after the enable");
   env.vif.wait_cycles(300);
 endtask
