@@ -1245,7 +1245,9 @@ the table only when it does not build or its line is gone, and a later draw
 only adds rows. The last draw (seed 20261221, 12 rows per class) covered the
 17 files that had no row. Row 77 of it narrows a cast to ``IN_W - 1`` bits,
 which the tic_skewcorr unit build rejects as a width warning, so it left the
-table.
+table. Row 17 mutated the loop over channels that counted the clips of
+tic_ingest. That loop is gone since the count is taken from the clip flags of
+the beat, so the row left the table too.
 
 Running
 ~~~~~~~
