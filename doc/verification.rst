@@ -1260,7 +1260,9 @@ the table only when it does not build or its line is gone, and a later draw
 only adds rows. The last draw (seed 20261221, 12 rows per class) covered the
 17 files that had no row. Row 77 of it narrows a cast to ``IN_W - 1`` bits,
 which the tic_skewcorr unit build rejects as a width warning, so it left the
-table.
+table. Row 17 mutated the loop over channels that counted the clips of
+tic_ingest. That loop is gone since the count is taken from the clip flags of
+the beat, so the row left the table too.
 
 Running
 ~~~~~~~
@@ -1301,6 +1303,10 @@ rows:
   covers every later clock. A register that can stay apart for any number
   of clocks is instead proved by induction, on every other register being
   equal and on the register being equal wherever it is read.
+
+Every build, run and proof of a row has the same wall-clock limit
+(``--timeout``, 3600 s by default). A proof that reaches it is stopped and
+fails its row.
 
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
