@@ -415,6 +415,30 @@ Top-level tests
        trigger captures with ``SOURCE`` abort. After the hold, phase steps in
        two batches in a row each abort by slip, the second dropping the skew
        estimator's reference, and calibration is then turned off in hold.
+   * - ``mode_drain``
+     - a commit to 8-way mode and one back, each at a guard start while
+       tracking at depth 2^12. With C the commit point, the input gives
+       bubbles in clocks C to C + 127, so ``m_axis_tvalid_o`` is checked in
+       every clock from 20 before the last old beat (C + 52) to 20 after the
+       first new one (C + 182 in 8-way mode, C + 181 in 16-way mode). With
+       only ``MODE_DONE`` enabled, ``irq_o`` must rise two clocks after the
+       first input clock of the new mode, which is one clock for the event to
+       reach ``IRQ_STATUS`` and one for ``irq_o``. The test fails and is
+       listed in ``dv/tests/known_issues.txt``.
+   * - ``commit_mode_ovr``
+     - every stage in override while calibrating, and four commits that
+       alternate the mode at guard starts. Each has ``OVR_GAIN`` writes whose
+       access clocks are C - 2 or C - 1, C or C + 1, and C + 40 or C + 60 in
+       the drain. Only the writes before C are taken, checked in the model,
+       in ``LIVE_GAIN`` and in the store and bank of the swap. The test fails
+       and is listed in ``dv/tests/known_issues.txt``.
+   * - ``drain_clip_8way``
+     - calibration from reset in 8-way mode and a commit to 16-way mode at a
+       guard start, with full-scale codes on clocks from C - 4 to C + 140.
+       ``CNT_CLIP`` counts the even channels of the last 8-way pair and the
+       codes after the input resumes, and nothing of the pair that starts at
+       C or of the drain. The test fails and is listed in
+       ``dv/tests/known_issues.txt``.
 
 Corner cases and invariants
 ---------------------------

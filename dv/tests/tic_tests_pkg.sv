@@ -136,6 +136,9 @@ package tic_tests_pkg;
   `include "test_reset_apb_commit.svh"
   `include "test_cal_div_zero_interval.svh"
   `include "test_cal_div_ovf_dropped.svh"
+  `include "test_mode_drain.svh"
+  `include "test_commit_mode_ovr.svh"
+  `include "test_drain_clip_8way.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -220,6 +223,9 @@ package tic_tests_pkg;
       "reset_apb_commit": test_reset_apb_commit(env);
       "cal_div_zero_interval": test_cal_div_zero_interval(env);
       "cal_div_ovf_dropped": test_cal_div_ovf_dropped(env);
+      "mode_drain": test_mode_drain(env);
+      "commit_mode_ovr": test_commit_mode_ovr(env);
+      "drain_clip_8way": test_drain_clip_8way(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
