@@ -439,6 +439,16 @@ Top-level tests
        codes after the input resumes, and nothing of the pair that starts at
        C or of the drain. The test fails and is listed in
        ``dv/tests/known_issues.txt``.
+   * - ``counter_strobe``
+     - ``CNT_CLIP`` and ``CNT_SWAP`` cleared by a write with one PSTRB bit
+       set, for each byte, and with two, whatever the data. A write without
+       strobes leaves them as they are.
+   * - ``clamp_count``
+     - one channel held by ``SLEW_GAIN`` and then by ``GAIN_MAX`` in four
+       updates, and two commits that load an override value above
+       ``GAIN_MAX``. Each such value counts once in ``CNT_CLAMP``, also when
+       slew limit and bound both act and when the store already held the
+       bound.
 
 Corner cases and invariants
 ---------------------------

@@ -108,6 +108,8 @@ TESTS=(
   "mode_drain 971"
   "commit_mode_ovr 977"
   "drain_clip_8way 983"
+  "counter_strobe 991"
+  "clamp_count 997"
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"

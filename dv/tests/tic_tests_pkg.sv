@@ -139,6 +139,8 @@ package tic_tests_pkg;
   `include "test_mode_drain.svh"
   `include "test_commit_mode_ovr.svh"
   `include "test_drain_clip_8way.svh"
+  `include "test_counter_strobe.svh"
+  `include "test_clamp_count.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -226,6 +228,8 @@ package tic_tests_pkg;
       "mode_drain": test_mode_drain(env);
       "commit_mode_ovr": test_commit_mode_ovr(env);
       "drain_clip_8way": test_drain_clip_8way(env);
+      "counter_strobe": test_counter_strobe(env);
+      "clamp_count": test_clamp_count(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
