@@ -246,7 +246,8 @@ clamped to the new bounds, so the store always equals what the banks use. Any
 change of the applied bounds re-clamps the store in the clock after it, so
 ``LIVE_*`` never reads a value outside the applied bounds from that clock on.
 This holds for a commit that changes the mode as well, whose override load
-waits for the mode switch in the drain. The store can be read at ``LIVE_*``.
+waits for the mode switch in the drain (see "Mode drain" below). The store can
+be read at ``LIVE_*``.
 
 Commits
 ~~~~~~~
@@ -272,12 +273,46 @@ point and holds the build back until the update's candidates are in the
 store, so one build and one swap serve both (see "Updates" below). A commit
 that changes the mode or disables calibration drops that update instead.
 
-A mode change in a commit drains the pipeline. From the commit point the input
-produces only bubbles for 128 clocks, the new mode is applied after the last
-valid beat has left the output, the bank for the new mode is built and swapped
-while only bubbles are in flight, and then input beats resume in the new mode.
-``m_axis_tvalid_o`` is low during the drain. ``IRQ_STATUS.MODE_DONE`` is set
-when beats resume.
+Mode drain
+~~~~~~~~~~
+
+A mode change in a commit drains the pipeline. The input of the commit point's
+clock C is still taken in the old mode, and the 128 input clocks from C + 1 to
+C + 128 produce only bubbles. The new mode is applied in clock C + 53, when the
+last beat of the old mode leaves the output. The store load of the commit
+happens in that clock too, so it takes the ``OVR_*`` values as they are in
+clock C + 53 instead of C, and a write whose access clock is C + 52 or earlier
+is taken. The bank for the new mode is then built and swapped while only
+bubbles are in flight, and input beats resume in the new mode at C + 129.
+
+In 8-way mode a pair whose second clock falls in the drain becomes a bubble,
+so when C is the first clock of a pair its samples are dropped and the last
+beat of the old mode is that of the pair ending in C - 1. The output is
+therefore as follows.
+
+.. list-table:: Output around a mode drain with commit point C
+   :header-rows: 1
+
+   * - Switch
+     - Last beat of the old mode
+     - ``m_axis_tvalid_o`` low
+     - First beat of the new mode
+   * - 16-way to 8-way
+     - C + 53
+     - C + 54 to C + 182
+     - C + 183 (pair C + 129, C + 130)
+   * - 8-way to 16-way, C the second clock of a pair
+     - C + 53
+     - C + 54 to C + 181
+     - C + 182
+   * - 8-way to 16-way, C the first clock of a pair
+     - C + 52
+     - C + 53 to C + 181
+     - C + 182
+
+``IRQ_STATUS.MODE_DONE`` is set by the event of clock C + 129, the first input
+clock of the new mode, so it reads 1 from C + 130 and ``irq_o`` rises in
+C + 131 when enabled.
 
 Batches
 -------
@@ -844,7 +879,9 @@ Where requests meet
   both end in one swap. A write in the clock of the commit point, or later,
   leaves a new commit pending.
 * ``OVR_*`` and settings written while a commit is pending take effect in
-  that commit.
+  that commit when their access clock comes before its commit point. Later
+  writes wait for the next commit, except ``OVR_*`` written up to clock
+  C + 52 of a commit that changes the mode (see "Mode drain").
 * ``COMMIT.ROLLBACK`` written while a rollback is pending merges with it. A
   write in the clock of the commit point, or later, leaves a new rollback
   pending.
