@@ -233,6 +233,15 @@ class tic_scoreboard;
   int unsigned last_swapped_guard;  // guard of the last update seen on the output
   int unsigned last_update_swap;  // and the clock of its swap
 
+  // MODE DRAIN LOAD
+  // A commit that changes the mode takes its settings at the commit point and loads the store
+  // LATENCY clocks later, with the OVR_* values of that clock. Writes are logged once they have
+  // completed, so the load is taken two clocks after its own clock.
+  bit drain_load_due;
+  request_t drain_load;
+  int unsigned drain_load_clock;
+  int unsigned drain_load_seq;  // swap that carries it
+
   // ABORT AND HOLD TIMING
   // tic_qual's clocks equal the framer's, and its abort_o and hold_o are the framer's inputs.
   tic_ref_cal_pkg::tic_ref_hold hold_model;
@@ -589,6 +598,7 @@ class tic_scoreboard;
       phases.delete(cycle - 4096);
     end
     if (cycle >= 4096 && guard_probe.exists(cycle - 4096)) guard_probe.delete(cycle - 4096);
+    if (drain_load_due && cycle >= drain_load_clock + 2) take_drain_load();
 
     if (tvalid) begin
       take_beat(cycle, tdata, tuser);
@@ -938,6 +948,7 @@ class tic_scoreboard;
       end
     end
     core_reset_state();
+    drain_load_due = 1'b0;
     pending = after_reset;
     after_reset.delete();
     while (design_swaps.size() != 0 && design_swaps[0].cycle <= old_run)
@@ -1091,6 +1102,7 @@ class tic_scoreboard;
   endfunction
 
   protected function void take_one_request(request_t r);
+    if (drain_load_due) take_drain_load();
     begin
       commit_t c = blank_commit();
       bit was_enabled = applied.cal_en;
@@ -1182,7 +1194,9 @@ class tic_scoreboard;
   endfunction
 
   protected function void rollback_store(applied_t settings_in_force, int unsigned lo);
-    int clamps = tic_ref_cal_pkg::ref_rollback_clamp_count(store, last_good, settings_in_force);
+    int clamps;
+    if (drain_load_due) take_drain_load();
+    clamps = tic_ref_cal_pkg::ref_rollback_clamp_count(store, last_good, settings_in_force);
     store = tic_ref_cal_pkg::ref_rollback(store, last_good, settings_in_force);
     log_event(EV_CLAMP, lo, lo + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, clamps);
     rollbacks_modelled++;
@@ -1790,7 +1804,9 @@ class tic_scoreboard;
     // HOST COMMITS AND ROLLBACKS
     // The commit point is the clock in which the first guard beat leaves the framer. Every
     // request written before it merges into one rollback, then one load with the settings and
-    // OVR_* of that clock. A write in that clock or later waits for the next commit point.
+    // OVR_* of that clock. A write in that clock or later waits for the next commit point. A
+    // mode change moves the load and the rollback into the drain, LATENCY clocks on, where they
+    // take the OVR_* of that clock.
     while (requests.size() != 0 && (requests[0].write_cycle < point || requests[0].at_release))
     begin
       request_t r = requests.pop_front();
@@ -1818,7 +1834,12 @@ class tic_scoreboard;
       // a rollback that waits for a mode switch acts in the drain with the load, and its clamps
       // count from the commit point
       merged.write_cycle = c;
-      take_request(merged);
+      if (mode_change) begin
+        applied = merged.applied;
+        drain_load_due = 1'b1;
+        drain_load = merged;
+        drain_load_clock = point + LATENCY;
+      end else take_request(merged);
       rolled_back = merged.rollback;
       applied_commit = merged.apply;
       last_point = point;
@@ -1907,6 +1928,7 @@ class tic_scoreboard;
       entry.bank = ref_build_bank(store, applied);
       set_fitness(entry);
       push_swap(entry);
+      if (mode_change) drain_load_seq = swaps_expected;
     end
 
     if (disabled || mode_change) begin
@@ -1923,12 +1945,28 @@ class tic_scoreboard;
     end
   endfunction
 
+  // The load of a mode change with the OVR_* image of its own clock, and the swap that carries it
+  // built again from the loaded store.
+  protected function void take_drain_load();
+    request_t image = drain_load;
+    drain_load_due = 1'b0;
+    image_at(drain_load_clock, image);
+    drain_load.ovr = image.ovr;
+    take_request(drain_load);
+    foreach (pending[i])
+    if (pending[i].seq == drain_load_seq) begin
+      pending[i].store = store;
+      pending[i].bank  = ref_build_bank(store, applied);
+    end
+  endfunction
+
   // the update of the last batch, on the store after the host load
   protected function void cal_update(ref commit_t entry, input int unsigned c);
     tic_ref_cal_pkg::ref_update_t update;
     tic_ref_cal_pkg::ref_cal_events_t outcome;
     update_record_t record;
     int clamps;
+    if (drain_load_due) take_drain_load();
     record.batch = update_batch;
     record.guard = c;
     record.accum_first = update_accum_first;
