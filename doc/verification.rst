@@ -280,8 +280,8 @@ Top-level tests
    * - ``mode_switch``
      - the loop from reset at depth 2^12 to track in 16-way mode, a commit to
        8-way mode while tracking and one back, with the odd channels given
-       new errors while they are ignored. At each switch the drain gap and
-       ``MODE_DONE``, no slip, no qualified beat before the bank of the update
+       new errors while they are ignored. At each switch the last old beat
+       and a gap of exactly 129 clocks ("Mode drain"), ``MODE_DONE``, no slip, no qualified beat before the bank of the update
        that enters track (two converged updates in the new mode), a 16K-point
        window in track with every interleaving spur below -60 dBc, and the
        latency found by correlating output and input beats on both sides of
@@ -419,21 +419,29 @@ Top-level tests
        estimator's reference, and calibration is then turned off in hold.
    * - ``mode_drain``
      - a commit to 8-way mode and one back, each at a guard start while
-       tracking at depth 2^12. With C the commit point, the input gives
-       bubbles in clocks C to C + 127, so ``m_axis_tvalid_o`` is checked in
-       every clock from 20 before the last old beat (C + 52) to 20 after the
-       first new one (C + 182 in 8-way mode, C + 181 in 16-way mode). With
-       only ``MODE_DONE`` enabled, ``irq_o`` must rise two clocks after the
-       first input clock of the new mode, which is one clock for the event to
-       reach ``IRQ_STATUS`` and one for ``irq_o``. The test fails and is
-       listed in ``dv/tests/known_issues.txt``.
+       tracking at depth 2^12, then two more pairs of switches with
+       calibration off. ``m_axis_tvalid_o`` is checked in every clock from 20
+       before the last old beat to 20 after the first new one against the
+       row of the switch in the output table of "Mode drain", and ``irq_o``
+       (only ``MODE_DONE`` enabled) is low from C and rises in C + 131. At
+       the guard starts C is known, and in 8-way mode it is the first clock
+       of a pair. ``IRQ_STATUS.MODE_DONE`` is read with setup clocks C + 129
+       and C + 131 on the first switch and C + 128 and C + 130 on the second,
+       so it must read 0 up to C + 129 and 1 from C + 130. With calibration
+       off the specification bounds C only to within 128 clocks of the write,
+       so C is taken from the first new beat and the rest of the row must
+       agree with it. The two 8-to-16 writes are one clock apart relative to
+       the pairs, and the test fails unless C falls on the first clock of a
+       pair in one and on the second in the other, so all three rows are
+       checked.
    * - ``commit_mode_ovr``
      - every stage in override while calibrating, and four commits that
-       alternate the mode at guard starts. Each has ``OVR_GAIN`` writes whose
-       access clocks are C - 2 or C - 1, C or C + 1, and C + 40 or C + 60 in
-       the drain. Only the writes before C are taken, checked in the model,
-       in ``LIVE_GAIN`` and in the store and bank of the swap. The test fails
-       and is listed in ``dv/tests/known_issues.txt``.
+       alternate the mode at guard starts. Each has three ``OVR_GAIN`` writes
+       at fixed access clocks from C - 2 to C + 140, and in each direction
+       one commit has a write in C + 52 and another one in C + 53. A write up
+       to C + 52 must be taken and a later one must not, checked in the
+       model, in ``LIVE_GAIN``, and by the scoreboard in the store and bank
+       of the swap and in the output beats.
    * - ``drain_clip_8way``
      - calibration from reset in 8-way mode and a commit to 16-way mode at a
        guard start, with full-scale codes on clocks from C - 4 to C + 140.
@@ -690,7 +698,12 @@ Host requests are modelled to the clock. The commit point of a guard is the
 clock in which its first beat leaves the framer (``INGEST_LATENCY`` after the
 beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
 ``ROLLBACK`` written before it as one rollback and one load, with the
-register image of that clock. An update's outcome is placed in the clock
+register image of that clock. A commit that changes the mode takes its
+settings there too, but the model loads the store ``LATENCY`` clocks later,
+with the ``OVR_*`` values of that clock, and builds the bank of the swap
+from that store. With calibration off or while held, the commit point of a
+request is not modelled to the clock, and the model loads the ``OVR_*``
+values of the write. An update's outcome is placed in the clock
 after the swap that u_coef shows, because the specification bounds that swap
 but does not fix it. An abort whose clock is not later than that swap comes
 first, so the state the hold returns to is the one before the update. An

@@ -1,9 +1,10 @@
 // OVR_* AROUND THE COMMIT POINT OF A MODE CHANGE
 // Every stage is in override while calibrating, and four commits alternate the mode at guard
 // starts. Each has OVR_GAIN writes of three even channels placed on clocks around its commit
-// point C, one of them inside the drain. The commit takes the OVR_* values as they are in the
-// clock of C, so only a write whose access clock is before C is taken. Later writes stay in the
-// register file and are taken by the next commit.
+// point C. The store load of a mode change comes in the drain at C + 53 with the OVR_* values of
+// that clock, so a write whose access clock is C + 52 or earlier is taken and a later one stays
+// in the register file for the next commit. Each direction has a write in C + 52 and one in
+// C + 53, on separate commits because writes are two clocks apart.
 class tic_mode_ovr_case;
   mode_e mode;
   int offsets[3];  // access clocks of the writes, from C
@@ -18,13 +19,13 @@ task automatic test_commit_mode_ovr(tic_env env);
   tb_watchdog_cycles = 200000;
   foreach (cases[k]) cases[k] = new();
   cases[0].mode = MODE_8WAY;
-  cases[0].offsets = '{-1, 1, 40};
+  cases[0].offsets = '{-2, 0, DRAIN_LOAD_CLOCK - 1};
   cases[1].mode = MODE_16WAY;
-  cases[1].offsets = '{-2, 0, 60};
+  cases[1].offsets = '{1, DRAIN_LOAD_CLOCK, 100};
   cases[2].mode = MODE_8WAY;
-  cases[2].offsets = '{-2, 0, 60};
+  cases[2].offsets = '{40, DRAIN_LOAD_CLOCK, 140};
   cases[3].mode = MODE_16WAY;
-  cases[3].offsets = '{-1, 1, 40};
+  cases[3].offsets = '{-1, DRAIN_LOAD_CLOCK - 1, DRAIN_LOAD_CLOCK + 1};
 
   steps.start(MODE_16WAY);
   steps.cal.wait_updates(1);
@@ -62,7 +63,7 @@ task automatic test_commit_mode_ovr(tic_env env);
     model = env.sb.model_store();
     for (int i = 0; i < 3; i++) begin
       int m = channels[i];
-      bit taken = cases[k].offsets[i] < 0;
+      bit taken = cases[k].offsets[i] < DRAIN_LOAD_CLOCK;
       gain_t expected = ref_clamp_gain(taken ? written[i] : previous_gain[i], env.sb.applied.bounds);
       string label = $sformatf("%s, OVR_GAIN[%0d] at C %0d", what, m, cases[k].offsets[i]);
       collide.expect_model(model[m].gain == expected, 1'b1, {label, ", model store"});
@@ -72,8 +73,7 @@ task automatic test_commit_mode_ovr(tic_env env);
                label,
                int'(gain_t'(value)),
                int'(expected),
-               taken ? "written before the commit point, taken" :
-                       "written in or after the commit point, not taken"
+               taken ? "written up to C + 52, taken" : "written from C + 53 on, not taken"
                ));
     end
     steps.cal.check_store(what);

@@ -1,14 +1,33 @@
 // MODE DRAIN TO THE CLOCK
-// A mode change at a guard start while tracking, 16-to-8 and then 8-to-16. From the commit point
-// C the input gives 128 clocks of bubbles, so the last beat of the old mode is the input of
-// clock C - 1 and the first of the new mode the input of clock C + 128 (the first clock of a
-// pair in 8-way mode). m_axis_tvalid_o follows at the latency. MODE_DONE is an event of the
-// clock in which the input resumes, so like any register event it reads 1 from the next clock,
-// and irq_o with only MODE_DONE enabled rises one clock after that.
-localparam int DRAIN_LAST_INPUT = -1;  // last input clock of the old mode, from C
-localparam int DRAIN_RESUME_INPUT = MODE_DRAIN_CLOCKS;  // first input clock of the new mode
-localparam int DRAIN_IRQ_AFTER_RESUME = 2;  // irq_o after the input resumes
+// Mode changes at guard starts while tracking, 16-to-8 and 8-to-16, then with calibration off.
+// Every output clock around each drain is checked against its row of the output table in "Mode
+// drain" of doc/interface.rst, and MODE_DONE on irq_o and in IRQ_STATUS. At a guard start the
+// commit point C is known, and in 8-way mode it is the first clock of a pair. With calibration
+// off C is given only within 128 clocks of the write, so it is taken from the first beat of the
+// new mode and every other clock of the row must agree with it. Writes one clock apart reach
+// both 8-to-16 rows there.
+localparam int DRAIN_LOAD_CLOCK = 53;  // new mode and store load
+localparam int DRAIN_MODE_DONE_READ = 130;  // IRQ_STATUS.MODE_DONE reads 1 from here
+localparam int DRAIN_IRQ_RISE = 131;  // irq_o with only MODE_DONE enabled
 localparam int DRAIN_TRACK_UPDATES = 6;
+localparam int DRAIN_IDLE_PASSES = 2;
+
+// one row of the output table, in clocks from C
+typedef struct {
+  int last_old;
+  int low_first;
+  int low_last;
+  int first_new;
+} drain_row_t;
+
+// pair_cut: C is the first clock of an 8-way pair, whose samples the drain drops
+function automatic drain_row_t drain_row(mode_e old_mode, bit pair_cut);
+  drain_row_t row;
+  if (old_mode == MODE_16WAY) row = '{53, 54, 182, 183};
+  else if (pair_cut) row = '{52, 53, 181, 182};
+  else row = '{53, 54, 181, 182};
+  return row;
+endfunction
 
 class tic_drain_steps;
 
@@ -16,6 +35,7 @@ class tic_drain_steps;
   tic_cal_steps cal;
   tic_collide_steps collide;
   string name;
+  bit idle_rows[bit];  // 8-to-16 rows reached with calibration off, by pair_cut
 
   function new(tic_env env, string name);
     this.env = env;
@@ -32,13 +52,9 @@ class tic_drain_steps;
     return guard + INGEST_LATENCY + ((env.sb.seg_mode == MODE_8WAY) ? 1 : 0);
   endfunction
 
-  // output clock of the last old beat and of the first new one, as the drain rule gives them
-  function int unsigned last_old_out(int unsigned point);
-    return point + DRAIN_LAST_INPUT + LATENCY;
-  endfunction
-
-  function int unsigned first_new_out(int unsigned point, mode_e mode);
-    return point + DRAIN_RESUME_INPUT + LATENCY + ((mode == MODE_8WAY) ? 1 : 0);
+  // In 8-way mode the pairs start with the first input clock of the segment.
+  function bit pair_cut_at(int unsigned point, int unsigned origin);
+    return env.sb.seg_mode == MODE_8WAY && (point - origin) % 2 == 0;
   endfunction
 
   // mid-batch with nothing in flight, far from either guard start
@@ -96,19 +112,18 @@ class tic_drain_steps;
   endtask
 
   // TVALID AROUND THE DRAIN
-  // Every clock from 20 clocks before the last old beat to 20 after the first new one, each
-  // against the beat slots of its mode. Returns the beats seen on either side of the gap.
-  task automatic check_tvalid(int unsigned point, mode_e old_mode, mode_e mode, string what,
-                              output int unsigned last_seen, output int unsigned first_seen);
-    int unsigned last_old = last_old_out(point);
-    int unsigned first_new = first_new_out(point, mode);
-    int unsigned from = last_old - 20;
+  // Every clock from 20 clocks before the last old beat to 20 after the first new one, the old
+  // and the new beats each on the beat slots of their mode.
+  task automatic check_tvalid(int unsigned point, mode_e old_mode, mode_e mode, drain_row_t row,
+                              string what);
+    int unsigned last_old = point + row.last_old;
+    int unsigned first_new = point + row.first_new;
     int unsigned last_clock = first_new + 20;
+    int unsigned last_seen = 0;
+    int unsigned first_seen = 0;
     int errors = 0;
     while (env.vif.cycle < last_clock + 2) env.vif.wait_cycles(1);
-    last_seen  = 0;
-    first_seen = 0;
-    for (int unsigned t = from; t <= last_clock; t++) begin
+    for (int unsigned t = last_old - 20; t <= last_clock; t++) begin
       bit expected;
       bit seen;
       if (!env.mon.tvalid_at.exists(t)) begin
@@ -117,8 +132,13 @@ class tic_drain_steps;
       end
       seen = env.mon.tvalid_at[t];
       if (t <= last_old) expected = (old_mode == MODE_16WAY) || ((last_old - t) % 2 == 0);
-      else if (t < first_new) expected = 1'b0;
-      else expected = (mode == MODE_16WAY) || ((t - first_new) % 2 == 0);
+      else if (t >= first_new) expected = (mode == MODE_16WAY) || ((t - first_new) % 2 == 0);
+      else if (t >= point + row.low_first && t <= point + row.low_last) expected = 1'b0;
+      else begin
+        tb_fail($sformatf("%s: %s, clock C + %0d is in no column of the row", name, what,
+                          int'(t) - int'(point)));
+        return;
+      end
       if (seen && t <= point + MODE_DRAIN_CLOCKS) last_seen = t;
       if (seen && first_seen == 0 && t > point + MODE_DRAIN_CLOCKS) first_seen = t;
       if (seen != expected && errors < 4) begin
@@ -137,65 +157,137 @@ class tic_drain_steps;
     $display(
         "%s: %s, commit point C = %0d, last old beat C + %0d, tvalid low C + %0d to C + %0d, first new beat C + %0d (spec: C + %0d, C + %0d to C + %0d, C + %0d)",
         name, what, point, int'(last_seen) - int'(point), int'(last_seen) - int'(point) + 1,
-        int'(first_seen) - int'(point) - 1, int'(first_seen) - int'(point), int'(last_old) - int'(
-        point), int'(last_old) - int'(point) + 1, int'(first_new) - int'(point) - 1, int'(
-        first_new) - int'(point));
-    // the first slot after the last old beat holds the input of the clock after that beat's
-    $display("%s: %s, first bubble at input clock C + %0d, spec C + %0d", name, what,
-             int'(last_seen) + 1 - LATENCY - int'(point), DRAIN_LAST_INPUT + 1);
+        int'(first_seen) - int'(point) - 1, int'(first_seen) - int'(point), row.last_old,
+        row.low_first, row.low_last, row.first_new);
   endtask
 
   // MODE_DONE
-  // irq_o with only MODE_DONE enabled and the bit cleared before the commit rises two clocks
-  // after the first input clock of the new mode. That clock is taken from the first new beat
-  // seen, so the check holds whatever the drain's length.
-  function void check_mode_done(int unsigned point, mode_e mode, int unsigned first_seen,
-                                string what);
-    int unsigned resume = first_seen - LATENCY - ((mode == MODE_8WAY) ? 1 : 0);
-    int unsigned expected = resume + DRAIN_IRQ_AFTER_RESUME;
-    int unsigned rise = 0;
-    if (first_seen == 0) begin
-      tb_fail($sformatf("%s: %s, no beat after the drain", name, what));
-      return;
-    end
-    for (int unsigned t = point; t <= first_seen + 20; t++) begin
+  // With only MODE_DONE enabled and the bit cleared before the commit, irq_o is low from C and
+  // rises in C + 131.
+  function void check_irq(int unsigned point, string what);
+    for (int unsigned t = point; t <= point + DRAIN_IRQ_RISE; t++) begin
+      bit expected = (t == point + DRAIN_IRQ_RISE);
       if (!env.mon.irq_at.exists(t)) begin
         tb_fail($sformatf("%s: %s, irq_o of clock %0d no longer kept", name, what, t));
         return;
       end
-      if (env.mon.irq_at[t] === 1'b1) begin
-        rise = t;
-        break;
+      if (env.mon.irq_at[t] != expected) begin
+        tb_fail($sformatf(
+                "%s: %s, irq_o %0d in clock C + %0d, expected a rise in C + %0d",
+                name,
+                what,
+                env.mon.irq_at[t],
+                int'(t) - int'(point),
+                DRAIN_IRQ_RISE
+                ));
+        return;
       end
     end
-    $display("%s: %s, input resumes in clock C + %0d, irq_o rises in C + %0d, expected C + %0d",
-             name, what, int'(resume) - int'(point), int'(rise) - int'(point), int'(expected) - int'(
-             point));
-    tb_check(rise == expected, $sformatf(
-             "%s: %s, irq_o for MODE_DONE rises in clock C + %0d, expected C + %0d (input resumes in C + %0d)",
-             name,
-             what,
-             int'(rise) - int'(point),
-             int'(expected) - int'(point),
-             int'(resume) - int'(point)
-             ));
+    $display("%s: %s, irq_o rises in C + %0d", name, what, DRAIN_IRQ_RISE);
   endfunction
 
-  // One switch while tracking, with every clock of the gap and MODE_DONE checked.
-  task automatic switch_mode(mode_e mode, string what);
+  // IRQ_STATUS read with its setup phase in clock C + offset
+  task automatic read_mode_done(int unsigned point, int offset, string what);
+    logic [31:0] value;
+    bit expected = offset >= DRAIN_MODE_DONE_READ;
+    string label = $sformatf("%s: %s, IRQ_STATUS read set up in C + %0d", name, what, offset);
+    collide.idle_to(point + offset + 1, label);
+    env.apb.read(ADDR_IRQ_STATUS, value);
+    collide.check_clock(point + offset + 1, label);
+    tb_check(value[IRQ_MODE_DONE] == expected, $sformatf(
+             "%s, MODE_DONE %0d, expected %0d", label, value[IRQ_MODE_DONE], expected));
+  endtask
+
+  task automatic check_mode(mode_e mode, string what);
+    logic [31:0] status;
+    env.apb.read(ADDR_STATUS, status);
+    tb_check(status[2] == mode, $sformatf("%s: %s, STATUS applied mode %0d", name, what, status[2]
+             ));
+  endtask
+
+  // One switch at a guard start while tracking. The two IRQ_STATUS reads are set up one clock
+  // earlier when early is set, so two switches read on both sides of C + 130.
+  task automatic switch_mode(mode_e mode, bit early, string what);
     mode_e old_mode = (mode == MODE_8WAY) ? MODE_16WAY : MODE_8WAY;
     int unsigned point;
-    int unsigned last_seen;
-    int unsigned first_seen;
-    logic [31:0] status;
+    bit pair_cut;
     env.apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_MODE_DONE);
     commit_mode(mode, what, point);
+    pair_cut = pair_cut_at(point, env.sb.segment_first_clock);
+    tb_check(old_mode == MODE_16WAY || pair_cut, $sformatf(
+             "%s: %s, commit point %0d is not the first clock of a pair", name, what, point));
     check_point(point, what);
-    check_tvalid(point, old_mode, mode, what, last_seen, first_seen);
-    check_mode_done(point, mode, first_seen, what);
-    env.apb.read(ADDR_STATUS, status);
-    tb_check(status[2] == mode, $sformatf("%s: %s, STATUS applied mode %0d", name, what, status[2]));
+    read_mode_done(point, DRAIN_MODE_DONE_READ - 1 - int'(early), what);
+    read_mode_done(point, DRAIN_MODE_DONE_READ + 1 - int'(early), what);
+    check_tvalid(point, old_mode, mode, drain_row(old_mode, pair_cut), what);
+    check_irq(point, what);
+    check_mode(mode, what);
     env.wait_swaps_seen(4000);
+  endtask
+
+  // One switch with calibration off, its write completing in clock at. The commit point is
+  // taken from the first beat after a gap of more than one beat slot.
+  task automatic switch_idle(mode_e mode, int unsigned at, string what);
+    mode_e old_mode = (mode == MODE_8WAY) ? MODE_16WAY : MODE_8WAY;
+    int unsigned origin = env.sb.segment_first_clock;
+    int unsigned last_clock = at + COMMIT_IDLE_CLOCKS + MODE_DRAIN_CLOCKS + LATENCY + 8;
+    int unsigned first_seen = 0;
+    int unsigned point;
+    int gap = 0;
+    bit pair_cut;
+    drain_row_t row;
+    string clock_text = "";
+    env.apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_MODE_DONE);
+    collide.set_ctrl(1'b0, mode, 1'b0);
+    collide.apply(what, at);
+    while (env.vif.cycle < last_clock + 2) env.vif.wait_cycles(1);
+    for (int unsigned t = at; t <= last_clock; t++) begin
+      if (env.mon.tvalid_at[t] && gap > 2) begin
+        first_seen = t;
+        break;
+      end
+      gap = env.mon.tvalid_at[t] ? 0 : gap + 1;
+    end
+    if (first_seen == 0) begin
+      tb_fail($sformatf("%s: %s, no drain within %0d clocks of the write", name, what,
+                        last_clock - at));
+      return;
+    end
+    point = first_seen - drain_row(old_mode, 1'b0).first_new;
+    pair_cut = (old_mode == MODE_8WAY) && (point - origin) % 2 == 0;
+    row = drain_row(old_mode, pair_cut);
+    if (old_mode == MODE_8WAY) begin
+      idle_rows[pair_cut] = 1'b1;
+      clock_text = pair_cut ? ", the first clock of a pair" : ", the second clock of a pair";
+    end
+    $display("%s: %s, commit point C = write + %0d from the first new beat%s", name, what,
+             int'(point) - int'(at), clock_text);
+    tb_check(point > at && point <= at + COMMIT_IDLE_CLOCKS, $sformatf(
+             "%s: %s, commit point %0d clocks after the write", name, what, int'(point) - int'(at)
+             ));
+    check_tvalid(point, old_mode, mode, row, what);
+    check_irq(point, what);
+    check_mode(mode, what);
+    env.wait_swaps_seen(4000);
+  endtask
+
+  // The write of an 8-to-16 switch with calibration off, one clock later on every second pass,
+  // so that a commit point a fixed number of clocks after the write falls on both clocks of a
+  // pair.
+  task automatic idle_passes();
+    for (int pass = 0; pass < DRAIN_IDLE_PASSES; pass++) begin
+      int unsigned at;
+      switch_idle(MODE_8WAY, env.vif.cycle + 20, $sformatf("16 to 8 with calibration off, pass %0d",
+                                                           pass));
+      at = env.vif.cycle + 20;
+      if ((at - env.sb.segment_first_clock) % 2 != pass) at++;
+      switch_idle(MODE_16WAY, at, $sformatf("8 to 16 with calibration off, pass %0d", pass));
+    end
+    tb_check(idle_rows.exists(1'b0) && idle_rows.exists(1'b1), $sformatf(
+             "%s: with calibration off the 8-to-16 commit points fell on %s of a pair only",
+             name,
+             idle_rows.exists(1'b1) ? "the first clock" : "the second clock"
+             ));
   endtask
 
 endclass
@@ -208,9 +300,16 @@ task automatic test_mode_drain(tic_env env);
   steps.reach_track("16-way from reset");
   env.cal_checkpoint("track from reset");
 
-  steps.switch_mode(MODE_8WAY, "16 to 8 while tracking");
+  steps.switch_mode(MODE_8WAY, 1'b0, "16 to 8 while tracking");
   steps.reach_track("8-way");
-  steps.switch_mode(MODE_16WAY, "8 to 16 while tracking");
+  steps.switch_mode(MODE_16WAY, 1'b1, "8 to 16 while tracking");
   steps.reach_track("16-way after 8-way");
+  steps.collide.check_all("guard switches end");
+
+  // CALIBRATION OFF
+  steps.collide.set_ctrl(1'b0, MODE_16WAY, 1'b0);
+  steps.collide.apply("calibration off");
+  env.wait_swaps_seen(8000);
+  steps.idle_passes();
   steps.collide.check_all("mode drain end");
 endtask

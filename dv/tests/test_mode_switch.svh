@@ -289,8 +289,10 @@ class tic_mode_switch_steps;
 
     $display("%s: %s, gap of %0d clocks, first beat in cycle %0d with epoch %0d", name, what,
              env.sb.last_gap_length, segment_start, segment_epoch);
-    // The commit point is the clock in which the first guard beat leaves the framer, and the
-    // drain acts from the clock after it, so the input of that clock is the last one kept.
+    // The commit point C is the clock in which the first guard beat leaves the framer. In 16-way
+    // mode the input of C is the last one kept, and in 8-way mode C is the first clock of a pair,
+    // which the drain drops. Both give the last old beat at the guard plus INGEST_LATENCY and
+    // LATENCY.
     tb_check(previous_last == guard + INGEST_LATENCY + LATENCY, $sformatf(
              "%s: %s, last beat before the drain in cycle %0d, expected %0d for the guard of input cycle %0d",
              name,
@@ -299,9 +301,11 @@ class tic_mode_switch_steps;
              guard + INGEST_LATENCY + LATENCY,
              guard
              ));
-    tb_check(env.sb.last_gap_length >= MODE_DRAIN_CLOCKS &&
-                 env.sb.last_gap_length <= MODE_DRAIN_CLOCKS + 4, $sformatf(
-             "%s: %s, tvalid low for %0d clocks", name, what, env.sb.last_gap_length));
+    // tvalid is low from C + 54 to C + 182 after 16-way mode, and from C + 53 to C + 181 after a
+    // pair cut at C
+    tb_check(env.sb.last_gap_length == MODE_DRAIN_CLOCKS + 1, $sformatf(
+             "%s: %s, tvalid low for %0d clocks, expected %0d", name, what,
+             env.sb.last_gap_length, MODE_DRAIN_CLOCKS + 1));
     tb_check(mark_new + LATENCY > segment_start + 16, $sformatf(
              "%s: %s, the marker after the drain came too early", name, what));
     env.apb.read(ADDR_IRQ_STATUS, value);
