@@ -108,7 +108,7 @@ Correction path
    * - ``clip_count_o``
      - out
      - 5 bits
-     - clipped samples captured this clock
+     - clipped samples of the beat on ``beat_o``, zero for a bubble
 
 The framer frames idle periods of the duty cycle like active ones but leaves
 out their ``batch_first`` and ``batch_last``. A batch left in its accumulation
@@ -116,8 +116,9 @@ by an abort or a stop gets ``batch_stop`` on the beat of that clock, which
 carries no other batch marker. ``guard_start_o`` pulses for
 every period. ``est_en_o`` is registered with ``beat_o`` and is high from the
 first guard beat of an active period (or from the clock after a ``retry_i``
-that turned its guard active) until 255 clocks after the clock that shows the
-period's last beat or in which the period was abandoned. The rules are in
+that turned its guard active). After the period it stays high for 255 clocks,
+starting with the clock that shows the period's last beat, or with the clock
+after the one in which the period was abandoned. The rules are in
 "Duty cycle" of ``doc/calibration.rst``.
 
 .. list-table:: tic_gocorr
@@ -181,7 +182,8 @@ Coefficients and control
    * - ``applied_i``
      - in
      - ``applied_t``
-     - mode, stage controls, bounds and slew in force
+     - mode, stage controls, bounds and slew in force, from the flop of core
+       control (``coef_applied_o``)
    * - ``ovr_i``
      - in
      - ``store_t``
@@ -310,6 +312,11 @@ that every value written into the store lies within the applied bounds.
      - out (core)
      - ``applied_t``
      - applied settings
+   * - ``coef_applied_o``
+     - out (core)
+     - ``applied_t``
+     - applied settings for tic_coef, equal to ``applied_o`` except in the
+       first clock after the core's reset, where it holds the reset values
    * - ``drain_o``, ``load_o``, ``build_o``
      - out (core)
      - logic
@@ -377,6 +384,13 @@ serves it first. The RTL asserts that the swap of an update comes at most
 ``batch_first_i``, that a commit with calibration off or while held swaps
 within 128 clocks, and that no ``batch_first_i`` comes before the first swap
 after a core reset.
+
+In the first clock after the core's reset ``applied_o`` passes ``req_o``
+straight through, so the first beats already run in the requested mode.
+tic_coef reads ``coef_applied_o`` instead, which comes from a flop and holds
+the reset values in that clock. Its store is neutral and no build runs then,
+so the banks and the store are the same as with ``applied_o``, and the
+register file's outputs stay out of the clamp paths of tic_coef.
 
 tic_qual
 --------
