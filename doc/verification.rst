@@ -447,8 +447,7 @@ Top-level tests
        guard start, with full-scale codes on clocks from C - 4 to C + 140.
        ``CNT_CLIP`` counts the even channels of the last 8-way pair and the
        codes after the input resumes, and nothing of the pair that starts at
-       C or of the drain. The test fails and is listed in
-       ``dv/tests/known_issues.txt``.
+       C, which the drain turns into a bubble, or of the drain (6 in all).
    * - ``counter_strobe``
      - ``CNT_CLIP`` and ``CNT_SWAP`` cleared by a write with one PSTRB bit
        set, for each byte, and with two, whatever the data. A write without

@@ -2,8 +2,8 @@
 // Calibration from reset in 8-way mode, then a commit to 16-way mode at a guard start. Full-scale
 // codes are forced on clocks around the commit point C. The pair before C is the last 8-way beat
 // and counts its even channels. The pair that starts at C is a bubble, as is every clock of the
-// drain, so none of its codes are clipped samples, even where the design has already taken the
-// first clock of the pair. Odd channels count only once the input resumes in 16-way mode.
+// drain, so none of its codes count, although the first clock of the pair is in C itself. Odd
+// channels count only once the input resumes in 16-way mode.
 typedef struct {
   int offset;  // input clock, from C
   logic [15:0] lanes;  // channels forced to code 4095
