@@ -215,6 +215,34 @@ Top-level tests
        an enable the next two batches must give their updates. The
        scoreboard expects ``DIV_OVF`` for every dropped update whose gain or
        skew divisions overflow in the model, in the mode of its own batch.
+   * - ``held_update_rollback``, ``held_update_mode``,
+       ``held_update_disable``, ``held_update_apply``
+     - at depth 2^12 in track, a host rollback, a commit to 8-way mode, a
+       disabling commit or a plain ``APPLY`` written 20 clocks after a commit
+       point with nothing pending, and an interference abort 80, 95 or 110
+       clocks after that point, while the update of the batch that has just
+       ended still runs, and then one clock before, in and after the clock
+       of that update's swap. The abort holds the framer, so the request
+       takes its commit point after the update's swap ("Commits while held"
+       in ``doc/calibration.rst``). The update must be used and swap on its
+       own, without ``COMMIT_DONE`` or ``ROLLBACK`` and with
+       ``COMMIT_PENDING`` still set for a commit, and the request then swaps
+       within 128 clocks (plus the drain for a mode change). A rollback
+       restores the store that corrected the batch of that update. An abort
+       after the update's swap finds no update running, so the request's
+       commit point falls in the abort's own clock, and a mode change or a
+       disable there leaves the state to the commit without ``HOLD``. For
+       contrast, the same request written 100 clocks before the commit point,
+       with an abort 90 clocks after it, drops the update (or merges with it
+       for ``APPLY``) in one swap, and the interference in the drain or with
+       calibration off gives no abort. The swap clocks are taken from
+       ``swap_o`` of u_coef, and ``STATUS`` is polled every two clocks for
+       the epoch steps, ``COMMIT_PENDING`` and the state. ``CNT_SWAP``,
+       ``CNT_ROLLBACK``, ``CNT_REJECT``, the interrupt bits and the store are
+       checked against these rules and against the scoreboard's model.
+       ``held_update_rollback`` repeats the contrast and the abort at 90 with
+       a mid-scale batch whose gain divisions overflow, where ``DIV_OVF`` is
+       set either way and only the used update counts in ``CNT_REJECT``.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each

@@ -141,6 +141,7 @@ package tic_tests_pkg;
   `include "test_drain_clip_8way.svh"
   `include "test_counter_strobe.svh"
   `include "test_clamp_count.svh"
+  `include "test_held_update.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -230,6 +231,8 @@ package tic_tests_pkg;
       "drain_clip_8way": test_drain_clip_8way(env);
       "counter_strobe": test_counter_strobe(env);
       "clamp_count": test_clamp_count(env);
+      "held_update_rollback", "held_update_mode", "held_update_disable", "held_update_apply":
+      test_held_update(env, name);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
