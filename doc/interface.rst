@@ -256,7 +256,9 @@ The register file holds the requested settings. The core applies mode,
 calibration enable, stage controls, bounds, slew limits and the rollback enable
 only at a commit, which a write of 1 to ``COMMIT.APPLY`` requests.
 ``STATUS.COMMIT_PENDING`` is set from the clock after the write until the swap
-of that commit. At the commit point the core takes the requested settings and
+of that commit. A ``STATUS`` read whose setup clock is the swap clock already
+shows the new epoch with ``COMMIT_PENDING`` still set, and reads from the next
+setup clock on show it clear. At the commit point the core takes the requested settings and
 the ``OVR_*`` values as they are in that clock, loads the store, builds the
 shadow bank and swaps. When calibration is enabled the commit point is the
 first beat of the next batch's guard, so the swap lands before its first
@@ -347,8 +349,11 @@ The update arithmetic and the merge with a host commit are in
 last beat leaves the framer, and always before the next batch's first
 accumulated beat.
 
-A rollback, a mode change or a disable at the commit point drops the update
-of the batch that has just ended. A dropped update still runs its divisions
+A rollback, a mode change or a disable at a guard start's commit point drops
+the update of the batch that has just ended. A commit point taken while
+qualification holds the framer waits for that update's swap and drops
+nothing, so the update and the commit then have a swap each (see "Commits
+while held" in ``doc/calibration.rst``). A dropped update still runs its divisions
 on the statistics and settings of its own batch, in the same clocks as a
 used update, so an overflow among them sets ``IRQ_STATUS.DIV_OVF``. It writes
 nothing into the store and has no swap or outcome of its own, so the
