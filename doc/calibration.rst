@@ -287,6 +287,14 @@ and that update are merged as follows.
 
 A swap that carries only an update does not raise ``COMMIT_DONE``.
 
+A dropped update still takes its statistics into tic_lms and issues its gain
+divisions after the skew divisions, exactly as a used one, so ``DIV_OVF``
+reports an overflow among them. tic_lms then ends it without a candidate
+stream and without ``update_done_o``, so the store, last-good, the state and
+``CNT_REJECT`` stay as they were. We keep the divisions because an overflow
+marks a batch whose statistics were unfit (a zero reference power, for
+example), which the host wants to see whether or not the update is used.
+
 Worst-case update time
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -487,14 +495,19 @@ Clock gating
 
 tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms run on one
 clock from a tic_clock_gate in tic_top. The framer's enable opens in the
-clock in which the guard of an active period starts, or in which a retry
-turns an idle guard active. It stays open while the period runs and for 256
-clocks after it ends, whether by its last beat, an abort or a stop. That tail
-covers the update, which is done at most 113 clocks after the last beat, and
-lets every estimator see the ``batch_stop`` mark that closes the window of an
-abandoned batch, so no valid pulse is left high while the clock stands. The
-gate also opens in any clock with a reference clear or an update clear from
-core control, and from one clock before a core reset to its end.
+clock in which the framer shows the first guard beat of an active period, or
+in the clock after a retry turns an idle guard active. It stays open while
+the period runs and for 255 clocks after it ends, whether by its last beat,
+an abort or a stop. These start with the clock in which the framer shows the
+period's last beat, or with the clock after the one in which an abort or a
+stop abandons the period. That tail covers the update, which is done at most
+113 clocks after the last beat, and lets every estimator see the
+``batch_stop`` mark that closes the window of an abandoned batch, so no valid
+pulse is left high while the clock stands. The divisions of a dropped update
+end no later than those of a used one, so the tail covers them as well, also
+after a disable or a mode change stops the framer. The gate also opens in any
+clock with a reference clear from core control, and from one clock before a
+core reset to its end.
 ``test_mode_i`` forces it open.
 
 The gated units hold their state while the clock is stopped, and the gate

@@ -246,7 +246,8 @@ clamped to the new bounds, so the store always equals what the banks use. Any
 change of the applied bounds re-clamps the store in the clock after it, so
 ``LIVE_*`` never reads a value outside the applied bounds from that clock on.
 This holds for a commit that changes the mode as well, whose override load
-waits for the mode switch in the drain. The store can be read at ``LIVE_*``.
+waits for the mode switch in the drain (see "Mode drain" below). The store can
+be read at ``LIVE_*``.
 
 Commits
 ~~~~~~~
@@ -255,7 +256,9 @@ The register file holds the requested settings. The core applies mode,
 calibration enable, stage controls, bounds, slew limits and the rollback enable
 only at a commit, which a write of 1 to ``COMMIT.APPLY`` requests.
 ``STATUS.COMMIT_PENDING`` is set from the clock after the write until the swap
-of that commit. At the commit point the core takes the requested settings and
+of that commit. A ``STATUS`` read whose setup clock is the swap clock already
+shows the new epoch with ``COMMIT_PENDING`` still set, and reads from the next
+setup clock on show it clear. At the commit point the core takes the requested settings and
 the ``OVR_*`` values as they are in that clock, loads the store, builds the
 shadow bank and swaps. When calibration is enabled the commit point is the
 first beat of the next batch's guard, so the swap lands before its first
@@ -266,18 +269,63 @@ an update that is still running at the write (see "Commits while held" in
 ``doc/calibration.rst``). Every commit ends in exactly one swap, raises
 ``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
 
+Commits are taken one at a time, so a commit waits for the swap of the one
+before it. A guard can start while a commit taken with calibration off or
+while held is still building, for example when an enabling commit is followed
+by a second ``APPLY`` or when a hold falls during a build. A commit pending at
+that guard start keeps the guard. Its commit point is the clock after the
+earlier commit's swap, and its own swap still lands before the batch's first
+accumulated beat. A commit written while held whose hold falls before its
+commit point is taken in the same way at the guard that follows the hold, and
+its swap still comes within the 128 clocks of a commit while held, not
+counting the clocks from the end of the hold to the first beat of that guard.
+
 While calibrating, the update of the batch that has just ended is still
 running at the commit point. The core then loads the store at the commit
 point and holds the build back until the update's candidates are in the
 store, so one build and one swap serve both (see "Updates" below). A commit
 that changes the mode or disables calibration drops that update instead.
 
-A mode change in a commit drains the pipeline. From the commit point the input
-produces only bubbles for 128 clocks, the new mode is applied after the last
-valid beat has left the output, the bank for the new mode is built and swapped
-while only bubbles are in flight, and then input beats resume in the new mode.
-``m_axis_tvalid_o`` is low during the drain. ``IRQ_STATUS.MODE_DONE`` is set
-when beats resume.
+Mode drain
+~~~~~~~~~~
+
+A mode change in a commit drains the pipeline. The input of the commit point's
+clock C is still taken in the old mode, and the 128 input clocks from C + 1 to
+C + 128 produce only bubbles. The new mode is applied in clock C + 53, when the
+last beat of the old mode leaves the output. The store load of the commit
+happens in that clock too, so it takes the ``OVR_*`` values as they are in
+clock C + 53 instead of C, and a write whose access clock is C + 52 or earlier
+is taken. The bank for the new mode is then built and swapped while only
+bubbles are in flight, and input beats resume in the new mode at C + 129.
+
+In 8-way mode a pair whose second clock falls in the drain becomes a bubble,
+so when C is the first clock of a pair its samples are dropped and the last
+beat of the old mode is that of the pair ending in C - 1. The output is
+therefore as follows.
+
+.. list-table:: Output around a mode drain with commit point C
+   :header-rows: 1
+
+   * - Switch
+     - Last beat of the old mode
+     - ``m_axis_tvalid_o`` low
+     - First beat of the new mode
+   * - 16-way to 8-way
+     - C + 53
+     - C + 54 to C + 182
+     - C + 183 (pair C + 129, C + 130)
+   * - 8-way to 16-way, C the second clock of a pair
+     - C + 53
+     - C + 54 to C + 181
+     - C + 182
+   * - 8-way to 16-way, C the first clock of a pair
+     - C + 52
+     - C + 53 to C + 181
+     - C + 182
+
+``IRQ_STATUS.MODE_DONE`` is set by the event of clock C + 129, the first input
+clock of the new mode, so it reads 1 from C + 130 and ``irq_o`` rises in
+C + 131 when enabled.
 
 Batches
 -------
@@ -311,6 +359,18 @@ The update arithmetic and the merge with a host commit are in
 ``doc/calibration.rst``. The swap comes at most 178 clocks after the batch's
 last beat leaves the framer, and always before the next batch's first
 accumulated beat.
+
+A rollback, a mode change or a disable at a guard start's commit point drops
+the update of the batch that has just ended. A commit point taken while
+qualification holds the framer waits for that update's swap and drops
+nothing, so the update and the commit then have a swap each (see "Commits
+while held" in ``doc/calibration.rst``). A dropped update still runs its divisions
+on the statistics and settings of its own batch, in the same clocks as a
+used update, so an overflow among them sets ``IRQ_STATUS.DIV_OVF``. It writes
+nothing into the store and has no swap or outcome of its own, so the
+calibration state and ``CNT_REJECT`` change only as the commit itself changes
+them. A core reset discards the divisions in flight, and their overflow is
+not reported.
 
 Calibration state
 ~~~~~~~~~~~~~~~~~
@@ -750,8 +810,8 @@ a change one clock later. The interrupt bits are set as follows.
      - a value is clamped on its way into the store
    * - 6
      - ``DIV_OVF``
-     - a division of the calibration loop overflows, whether its update is
-       used or dropped
+     - a division of the calibration loop overflows, whether a commit point
+       uses or drops its update (see "Updates")
    * - 7
      - ``CAPTURE_DONE``
      - a capture ends, one clock after ``CAP_STATUS.DONE`` rises
@@ -787,7 +847,7 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - accumulation clocks that the skew estimator marks as slips
    * - 10
      - ``CNT_CLIP``
-     - clipped input samples
+     - clipped samples of the beats that carry data, so a bubble counts none
    * - 11
      - ``CNT_IMPULSE``
      - impulse samples, with calibration on or off
@@ -805,6 +865,13 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - clamped values
 
 A batch whose update is dropped by a commit still counts in ``CNT_BATCH``.
+
+``CNT_CLIP`` counts the samples of a beat when the beat is complete, which in
+8-way mode is the second clock of its pair. The odd channels in 8-way mode and
+the clocks of a drain count no clips. Neither does the first clock of an 8-way
+pair whose second clock is the first clock of a drain, because the drain turns
+that pair into a bubble.
+
 ``NOMINAL`` is read by the skew estimator as it is, without a commit. Its
 maximum of 0 (the reset value) turns the nominal window off.
 
@@ -844,7 +911,13 @@ Where requests meet
   both end in one swap. A write in the clock of the commit point, or later,
   leaves a new commit pending.
 * ``OVR_*`` and settings written while a commit is pending take effect in
-  that commit.
+  that commit when their access clock comes before its commit point. Later
+  writes wait for the next commit, except ``OVR_*`` written up to clock
+  C + 52 of a commit that changes the mode (see "Mode drain").
+* A commit that is pending at a guard start behind an earlier commit's swap
+  has its commit point in the clock after that swap, so ``APPLY``,
+  ``ROLLBACK``, ``OVR_*`` and settings written up to the clock before it act
+  in that commit.
 * ``COMMIT.ROLLBACK`` written while a rollback is pending merges with it. A
   write in the clock of the commit point, or later, leaves a new rollback
   pending.

@@ -108,7 +108,7 @@ Correction path
    * - ``clip_count_o``
      - out
      - 5 bits
-     - clipped samples captured this clock
+     - clipped samples of the beat on ``beat_o``, zero for a bubble
 
 The framer frames idle periods of the duty cycle like active ones but leaves
 out their ``batch_first`` and ``batch_last``. A batch left in its accumulation
@@ -116,8 +116,9 @@ by an abort or a stop gets ``batch_stop`` on the beat of that clock, which
 carries no other batch marker. ``guard_start_o`` pulses for
 every period. ``est_en_o`` is registered with ``beat_o`` and is high from the
 first guard beat of an active period (or from the clock after a ``retry_i``
-that turned its guard active) until 255 clocks after the clock that shows the
-period's last beat or in which the period was abandoned. The rules are in
+that turned its guard active). After the period it stays high for 255 clocks,
+starting with the clock that shows the period's last beat, or with the clock
+after the one in which the period was abandoned. The rules are in
 "Duty cycle" of ``doc/calibration.rst``.
 
 .. list-table:: tic_gocorr
@@ -181,7 +182,8 @@ Coefficients and control
    * - ``applied_i``
      - in
      - ``applied_t``
-     - mode, stage controls, bounds and slew in force
+     - mode, stage controls, bounds and slew in force, from the flop of core
+       control (``coef_applied_o``)
    * - ``ovr_i``
      - in
      - ``store_t``
@@ -310,6 +312,11 @@ that every value written into the store lies within the applied bounds.
      - out (core)
      - ``applied_t``
      - applied settings
+   * - ``coef_applied_o``
+     - out (core)
+     - ``applied_t``
+     - applied settings for tic_coef, equal to ``applied_o`` except in the
+       first clock after the core's reset, where it holds the reset values
    * - ``drain_o``, ``load_o``, ``build_o``
      - out (core)
      - logic
@@ -334,13 +341,12 @@ that every value written into the store lies within the applied bounds.
    * - ``update_live_o``
      - out (core)
      - logic
-     - from the batch's last beat to ``update_done_i``, gates the statistics
-       into tic_lms
-   * - ``update_clear_o``, ``ref_clear_o``
+     - from the batch's last beat to ``update_done_i``, low from a commit
+       point that drops the update
+   * - ``ref_clear_o``
      - out (core)
      - logic
-     - pulses, drop the update (mode change or disable at a commit) and clear
-       skew_est's reference (mode change)
+     - pulse, clears skew_est's reference (mode change)
    * - ``hold_i``, ``abort_i``
      - in (core)
      - logic
@@ -368,6 +374,10 @@ built in the clock after ``update_done_i``. The state machine follows
 "States" in ``doc/calibration.rst`` and takes an update's outcome at its
 swap and an abort in the clock after ``abort_i``. While ``hold_i`` is high and
 no update is running, a pending commit takes its commit point without a guard.
+A commit pending at ``guard_start_i`` while an earlier commit is still
+building or waiting for its swap (``build_busy_i`` or its own active flag)
+keeps that guard in ``guard_wait_q`` and takes its commit point in the clock
+after the swap.
 A core that leaves its reset inside a register-file reset takes its pending
 commit with the register file's reset values, while a commit requested before
 the register file entered its reset waits for that reset to end.
@@ -376,8 +386,19 @@ commit point like a host rollback, unless the rollback of a rejected update
 serves it first. The RTL asserts that the swap of an update comes at most
 178 clocks after the batch's last beat and before the next
 ``batch_first_i``, that a commit with calibration off or while held swaps
-within 128 clocks, and that no ``batch_first_i`` comes before the first swap
-after a core reset.
+within 128 clocks, also when the hold falls before its commit point, and that
+no ``batch_first_i`` comes before the first swap after a core reset. It also
+asserts that a guard start with a commit pending is kept unless an earlier
+commit is still in flight, that such a commit waits at most 67 clocks for the
+earlier swap, and that every commit pending at a guard start swaps before the
+next ``batch_first_i``.
+
+In the first clock after the core's reset ``applied_o`` passes ``req_o``
+straight through, so the first beats already run in the requested mode.
+tic_coef reads ``coef_applied_o`` instead, which comes from a flop and holds
+the reset values in that clock. Its store is neutral and no build runs then,
+so the banks and the store are the same as with ``applied_o``, and the
+register file's outputs stay out of the clamp paths of tic_coef.
 
 tic_qual
 --------
@@ -658,9 +679,9 @@ tic_top connects them as follows.
   estimator.
 * tic_skew_est takes ingest's phase vector and the batch markers through
   tic_batch_align, and its ``NOMINAL`` range through tic_core_cfg.
-* tic_lms takes its batch settings, mode and rejects from tic_batch_align.
-  Its statistic pulses reach it only while ``update_live_o`` is high, and
-  its stage controls are the applied ones.
+* tic_lms takes its batch settings, mode and rejects from tic_batch_align,
+  every statistic pulse of the estimators, and ``update_live_o`` of core
+  control as ``live_i``. Its stage controls are the applied ones.
 * ``hold_o`` and ``abort_o`` of tic_qual drive the framer's ``hold_i`` and
   ``abort_i`` and core control. ``cause_o``, ``abort_o`` and
   ``impulse_count_o`` feed ``CNT_ABORT_*``, ``IRQ_STATUS.ABORT`` and
@@ -669,8 +690,10 @@ tic_top connects them as follows.
   by an OR. A collision is asserted never to happen.
 * tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms share one
   tic_clock_gate. Its enable is ingest's ``est_en_o`` or'ed with core
-  control's ``ref_clear_o`` and ``update_clear_o`` and with the core's
-  isolation flag, which holds the gate open through a core reset.
+  control's ``ref_clear_o`` and with the core's isolation flag, which holds
+  the gate open through a core reset. ``est_en_o`` stays high after a batch
+  ends for longer than any update takes, so it also covers the divisions of
+  a dropped update.
   ``test_mode_i`` forces it open. ``retry_i`` of ingest is
   ``update_done_o`` of tic_lms with ``rejected_o`` not zero.
 
@@ -880,10 +903,10 @@ every numerator below 2^44 in magnitude, so none of the 48-bit sums or
      - Dir
      - Width
      - Use
-   * - ``clear_i``
+   * - ``live_i``
      - in
      - 1
-     - drop the update in flight (mode change, reset, rollback)
+     - low once core control has dropped the update
    * - ``mode_i``, ``batch_cfg_i``
      - in
      - ``mode_e``, ``batch_cfg_t``
@@ -935,6 +958,15 @@ every numerator below 2^44 in magnitude, so none of the 48-bit sums or
 
 ``converged_o`` is high when every parameter that got candidates stayed at or
 below ``CONV`` on every channel, and also when no parameter got any.
+
+An update opens on its first statistic pulse and always issues its gain
+divisions. When ``live_i`` is low in the clock in which the last division
+result is in, the update returns to idle without candidates and without
+``update_done_o``. When ``live_i`` falls later, during the candidate stream
+(a drop at a guard start that an abort has restarted), the stream stops and
+the unit is idle in the next clock. A candidate already on ``cand_valid_o``
+in the clock of the fall still goes out, and no ``update_done_o`` follows.
+``live_i`` must rise only while the unit is idle, which is asserted.
 
 The divider requests of tic_skew_est and tic_lms are merged by an OR after
 each is gated by its own valid. The candidates reach tic_coef at most C + 12

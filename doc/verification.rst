@@ -146,6 +146,17 @@ Top-level tests
      - a commit and a rollback while an interference train holds the framer
        off for three batch periods each swap within 128 clocks, and the loop
        resumes after the train
+   * - ``cal_commit_held_guard``
+     - two ``APPLY`` writes while held, placed from the measured hold length
+       so that the hold falls and the guard starts while the first commit is
+       still building. The second commit must take that guard and swap within
+       128 clocks of its write, with the epoch two steps on, and the store and
+       the first update after the hold match the model.
+   * - ``cal_commit_enable_guard``
+     - an enabling commit followed by a second ``APPLY`` two clocks later, so
+       that the first guard starts before the enabling commit swaps. The
+       second commit must swap in that guard, before its first accumulated
+       beat, and the store and the next two updates match the model.
    * - ``cal_collide``
      - commit and rollback collisions of "Where requests meet" in
        ``doc/interface.rst`` at depth 2^12, each write placed on its clock
@@ -211,8 +222,38 @@ Top-level tests
        reference, with its update dropped in turn by a host rollback, by a
        commit to 8-way mode and by a disable. Each time ``DIV_OVF`` must be
        set, with no ``HOLD``, no ``ABORT``, no ``CNT_REJECT`` step and the
-       state that the rollback, the mode change or the disable gives. The
-       test fails and is listed in ``dv/tests/known_issues.txt``.
+       state that the rollback, the mode change or the disable gives. After
+       an enable the next two batches must give their updates. The
+       scoreboard expects ``DIV_OVF`` for every dropped update whose gain or
+       skew divisions overflow in the model, in the mode of its own batch.
+   * - ``held_update_rollback``, ``held_update_mode``,
+       ``held_update_disable``, ``held_update_apply``
+     - at depth 2^12 in track, a host rollback, a commit to 8-way mode, a
+       disabling commit or a plain ``APPLY`` written 20 clocks after a commit
+       point with nothing pending, and an interference abort 80, 95 or 110
+       clocks after that point, while the update of the batch that has just
+       ended still runs, and then one clock before, in and after the clock
+       of that update's swap. The abort holds the framer, so the request
+       takes its commit point after the update's swap ("Commits while held"
+       in ``doc/calibration.rst``). The update must be used and swap on its
+       own, without ``COMMIT_DONE`` or ``ROLLBACK`` and with
+       ``COMMIT_PENDING`` still set for a commit, and the request then swaps
+       within 128 clocks (plus the drain for a mode change). A rollback
+       restores the store that corrected the batch of that update. An abort
+       after the update's swap finds no update running, so the request's
+       commit point falls in the abort's own clock, and a mode change or a
+       disable there leaves the state to the commit without ``HOLD``. For
+       contrast, the same request written 100 clocks before the commit point,
+       with an abort 90 clocks after it, drops the update (or merges with it
+       for ``APPLY``) in one swap, and the interference in the drain or with
+       calibration off gives no abort. The swap clocks are taken from
+       ``swap_o`` of u_coef, and ``STATUS`` is polled every two clocks for
+       the epoch steps, ``COMMIT_PENDING`` and the state. ``CNT_SWAP``,
+       ``CNT_ROLLBACK``, ``CNT_REJECT``, the interrupt bits and the store are
+       checked against these rules and against the scoreboard's model.
+       ``held_update_rollback`` repeats the contrast and the abort at 90 with
+       a mid-scale batch whose gain divisions overflow, where ``DIV_OVF`` is
+       set either way and only the used update counts in ``CNT_REJECT``.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -278,8 +319,8 @@ Top-level tests
    * - ``mode_switch``
      - the loop from reset at depth 2^12 to track in 16-way mode, a commit to
        8-way mode while tracking and one back, with the odd channels given
-       new errors while they are ignored. At each switch the drain gap and
-       ``MODE_DONE``, no slip, no qualified beat before the bank of the update
+       new errors while they are ignored. At each switch the last old beat
+       and a gap of exactly 129 clocks ("Mode drain"), ``MODE_DONE``, no slip, no qualified beat before the bank of the update
        that enters track (two converged updates in the new mode), a 16K-point
        window in track with every interleaving spur below -60 dBc, and the
        latency found by correlating output and input beats on both sides of
@@ -415,6 +456,47 @@ Top-level tests
        trigger captures with ``SOURCE`` abort. After the hold, phase steps in
        two batches in a row each abort by slip, the second dropping the skew
        estimator's reference, and calibration is then turned off in hold.
+   * - ``mode_drain``
+     - a commit to 8-way mode and one back, each at a guard start while
+       tracking at depth 2^12, then two more pairs of switches with
+       calibration off. ``m_axis_tvalid_o`` is checked in every clock from 20
+       before the last old beat to 20 after the first new one against the
+       row of the switch in the output table of "Mode drain", and ``irq_o``
+       (only ``MODE_DONE`` enabled) is low from C and rises in C + 131. At
+       the guard starts C is known, and in 8-way mode it is the first clock
+       of a pair. ``IRQ_STATUS.MODE_DONE`` is read with setup clocks C + 129
+       and C + 131 on the first switch and C + 128 and C + 130 on the second,
+       so it must read 0 up to C + 129 and 1 from C + 130. With calibration
+       off the specification bounds C only to within 128 clocks of the write,
+       so C is taken from the first new beat and the rest of the row must
+       agree with it. The two 8-to-16 writes are one clock apart relative to
+       the pairs, and the test fails unless C falls on the first clock of a
+       pair in one and on the second in the other, so all three rows are
+       checked.
+   * - ``commit_mode_ovr``
+     - every stage in override while calibrating, and four commits that
+       alternate the mode at guard starts. Each has three ``OVR_GAIN`` writes
+       at fixed access clocks from C - 2 to C + 140, and in each direction
+       one commit has a write in C + 52 and another one in C + 53. A write up
+       to C + 52 must be taken and a later one must not, checked in the
+       model, in ``LIVE_GAIN``, and by the scoreboard in the store and bank
+       of the swap and in the output beats.
+   * - ``drain_clip_8way``
+     - calibration from reset in 8-way mode and a commit to 16-way mode at a
+       guard start, with full-scale codes on clocks from C - 4 to C + 140.
+       ``CNT_CLIP`` counts the even channels of the last 8-way pair and the
+       codes after the input resumes, and nothing of the pair that starts at
+       C, which the drain turns into a bubble, or of the drain (6 in all).
+   * - ``counter_strobe``
+     - ``CNT_CLIP`` and ``CNT_SWAP`` cleared by a write with one PSTRB bit
+       set, for each byte, and with two, whatever the data. A write without
+       strobes leaves them as they are.
+   * - ``clamp_count``
+     - one channel held by ``SLEW_GAIN`` and then by ``GAIN_MAX`` in four
+       updates, and two commits that load an override value above
+       ``GAIN_MAX``. Each such value counts once in ``CNT_CLAMP``, also when
+       slew limit and bound both act and when the store already held the
+       bound.
 
 Corner cases and invariants
 ---------------------------
@@ -653,16 +735,25 @@ cause is compared with u_coef and the output stream like any other.
 Host requests are modelled to the clock. The commit point of a guard is the
 clock in which its first beat leaves the framer (``INGEST_LATENCY`` after the
 beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
-``ROLLBACK`` written before it as one rollback and one load, with the
-register image of that clock. An update's outcome is placed in the clock
-after the swap that u_coef shows, because the specification bounds that swap
-but does not fix it. An abort whose clock is not later than that swap comes
-first, so the state the hold returns to is the one before the update. An
+``ROLLBACK`` written before it as one rollback and one load, with the register
+image of that clock. A commit that changes the mode takes its settings there
+too, but the model loads the store ``LATENCY`` clocks later, with the
+``OVR_*`` values of that clock, and builds the bank of the swap from that
+store. With calibration off or while held, the commit point of a request is
+not modelled to the clock, and the model loads the ``OVR_*`` values of the
+write. The model also keeps the guard's clock for a commit that waits behind
+an earlier commit's swap, whose commit point is later (see "Commits" in
+``doc/interface.rst``). The two agree only while no request or setting is
+written between the guard start and that swap, which ``cal_commit_held_guard``
+and ``cal_commit_enable_guard`` keep to. An update's outcome is placed in the
+clock after the swap that u_coef shows, because the specification bounds that
+swap but does not fix it. An abort whose clock is not later than that swap
+comes first, so the state the hold returns to is the one before the update. An
 abort in the clock of a commit point that disables calibration or changes the
 mode leaves the state to the commit, and no abort may follow a disabling
 commit point. The rollback that an abort requests under ``ROLLBACK_AUTO``
-merges with a pending host rollback, while a pending commit without one
-swaps first and the rollback then swaps on its own.
+merges with a pending host rollback, while a pending commit without one swaps
+first and the rollback then swaps on its own.
 
 The duty cycle is predicted from the rules of "Duty cycle" in
 ``doc/calibration.rst``. The model decides at every guard start whether the
@@ -1248,7 +1339,9 @@ the table only when it does not build or its line is gone, and a later draw
 only adds rows. The last draw (seed 20261221, 12 rows per class) covered the
 17 files that had no row. Row 77 of it narrows a cast to ``IN_W - 1`` bits,
 which the tic_skewcorr unit build rejects as a width warning, so it left the
-table.
+table. Row 17 mutated the loop over channels that counted the clips of
+tic_ingest. That loop is gone since the count is taken from the clip flags of
+the beat, so the row left the table too.
 
 Running
 ~~~~~~~
@@ -1290,6 +1383,10 @@ rows:
   of clocks is instead proved by induction, on every other register being
   equal and on the register being equal wherever it is read.
 
+Every build, run and proof of a row has the same wall-clock limit
+(``--timeout``, 3600 s by default). A proof that reaches it is stopped and
+fails its row.
+
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
 ``accum_last_q`` in tic_framer and is proved by a miter of tic_framer
@@ -1319,15 +1416,16 @@ the testbench's own checks see them.
 
 * Row 57 resets the rejects of tic_batch_align to all ones. They reach
   ``update_reject_o`` at once, but tic_lms reads them only as the candidate
-  stream of an update starts. An update opens only on statistics gated by
-  ``update_live`` of tic_core_ctrl, which is set by a batch's last beat, and
-  that beat also clears the rejects. ``dv/mutants/sby/57.sby`` proves this
-  with tic_batch_align, tic_lms and tic_core_ctrl in the miter in about 3 s
-  of CPU time. The results of tic_lms that tic_core_ctrl reads are free
-  inputs there, because they depend on the rejects only through the
-  candidate enables, which the miter compares. The same miter fails on the
+  stream of an update starts, and it starts the stream only while
+  ``update_live`` of tic_core_ctrl is high. ``update_live`` is set by a
+  batch's last beat, and that beat also clears the rejects.
+  ``dv/mutants/sby/57.sby`` proves this with tic_batch_align, tic_lms and
+  tic_core_ctrl in the miter in about 3 s of CPU time. The results of
+  tic_lms that tic_core_ctrl reads are free inputs there, because they
+  depend on the rejects only through the candidate enables, which the miter
+  compares. The same miter fails on the
   rejects set to all ones at the last beat (line 108), and on row 57 itself
-  when tic_lms takes its statistics without ``update_live``.
+  when ``live_i`` of tic_lms is tied high.
 * Row 68 resets ``open_q`` of tic_batch_align to 1, which sends one abort to
   tic_skew_est in the second clock after a core reset. It holds nothing to
   drop then, because the beat and phase vector from tic_ingest come from

@@ -48,8 +48,8 @@ module tic_top
   beat_t skewcorr_beat;
   lane_mask_t qual;
   logic guard_start;
-  logic [4:0] clip_count;
-  logic [4:0] sat_count;
+  logic [LANE_COUNT_W-1:0] clip_count;
+  logic [LANE_COUNT_W-1:0] sat_count;
 
   // COEFFICIENTS
   logic build_busy;
@@ -59,11 +59,14 @@ module tic_top
   bank_t bank_a;
   bank_t bank_b;
   store_t store;
-  logic [5:0] clamp_count;
+  logic [CLAMP_COUNT_W-1:0] clamp_count;
 
   // CONTROL
   applied_t requested;
+  /* verilator lint_off UNUSEDSIGNAL */  // tic_coef takes the bounds and slew from coef_applied
   applied_t applied;
+  /* verilator lint_on UNUSEDSIGNAL */
+  applied_t coef_applied;  // applied without the pass-through after reset
   batch_cfg_t batch_cfg_req;  // as in the register file
   batch_cfg_t batch_cfg;
   nominal_t nominal;
@@ -91,11 +94,8 @@ module tic_top
   localparam int OFFSET_SUM_W = 34;
   localparam int DIV_W = 49;
   localparam int QUOT_W = 18;
-  localparam int KIND_W = 2;
-  localparam int DIV_TAG_W = LANE_IDX_W + KIND_W;
+  localparam int DIV_TAG_W = LANE_IDX_W + DIV_KIND_W;
   localparam int SKEW_SUM_W = 48;
-  localparam logic [KIND_W-1:0] SKEW_KIND = 2'd1;
-  localparam logic [KIND_W-1:0] GAIN_KIND = 2'd2;
 
   phase_vec_t phase;
   batch_cfg_t batch_cfg_framed;
@@ -103,7 +103,6 @@ module tic_top
   mode_e update_mode;
   tic_qual_pkg::part_mask_t update_reject;
   logic update_live;
-  logic update_clear;
   logic ref_clear;
   logic batch_retry;
   logic est_en;
@@ -134,26 +133,26 @@ module tic_top
   logic signed [DIV_W-1:0] lms_req_num;
   logic [DIV_W-1:0] lms_req_den;
   logic [LANE_IDX_W-1:0] lms_req_chan;
-  logic [KIND_W-1:0] lms_req_kind;
+  logic [DIV_KIND_W-1:0] lms_req_kind;
 
   logic div_req_valid;
   logic signed [DIV_W-1:0] div_req_num;
   logic [DIV_W-1:0] div_req_den;
   logic [LANE_IDX_W-1:0] div_req_chan;
-  logic [KIND_W-1:0] div_req_kind;
+  logic [DIV_KIND_W-1:0] div_req_kind;
   logic div_res_valid;
   logic signed [QUOT_W-1:0] div_res_quot;
   logic div_res_ovf;
   logic [LANE_IDX_W-1:0] div_res_chan;
-  logic [KIND_W-1:0] div_res_kind;
+  logic [DIV_KIND_W-1:0] div_res_kind;
 
   logic cand_valid;
   logic [LANE_IDX_W-1:0] cand_chan;
   chan_param_t cand;
-  logic [2:0] cand_en;
+  logic [NUM_PARAMS-1:0] cand_en;
   logic update_done;
   logic update_converged;
-  logic [2:0] update_rejected;
+  tic_qual_pkg::part_mask_t update_rejected;
 
   // QUALIFICATION
   tic_qual_pkg::qual_cfg_t qual_cfg_req;
@@ -161,7 +160,7 @@ module tic_top
   logic qual_abort;
   logic qual_hold;
   tic_qual_pkg::cause_mask_t qual_cause;
-  logic [4:0] qual_impulse_count;
+  logic [LANE_COUNT_W-1:0] qual_impulse_count;
   logic qual_reject_valid;
   tic_qual_pkg::part_mask_t qual_reject;
 
@@ -205,13 +204,14 @@ module tic_top
   );
 
   // ESTIMATOR CLOCK
-  // The gate also opens for the clears of core control, which can arrive between active batches,
-  // and stays open while the core is isolated, so that every gated flop also takes its reset on
-  // a clock edge when the reset pin has no edge of its own (power-up in simulation). It reads
-  // the isolation flag, which covers the reset, because the reset flop drives reset pins only.
+  // The gate also opens for the reference clear of core control, which can arrive between
+  // active batches, and stays open while the core is isolated, so that every gated flop also
+  // takes its reset on a clock edge when the reset pin has no edge of its own (power-up in
+  // simulation). It reads the isolation flag, which covers the reset, because the reset flop
+  // drives reset pins only.
   tic_clock_gate u_est_gate (
       .clk_i      (clk_i),
-      .en_i       (est_en || ref_clear || update_clear || core_iso),
+      .en_i       (est_en || ref_clear || core_iso),
       .test_mode_i(test_mode_i),
       .clk_o      (est_clk)
   );
@@ -327,7 +327,7 @@ module tic_top
   );
 
   tic_skew_est #(
-      .DIV_KIND(SKEW_KIND)
+      .DIV_KIND(DIV_KIND_SKEW)
   ) u_skew_est (
       .clk_i          (est_clk),
       .rst_ni         (core_rst_n),
@@ -376,24 +376,24 @@ module tic_top
   );
 
   // UPDATE ENGINE
-  // Statistics reach tic_lms only while their batch's update is live, so the late sums of a
-  // dropped update cannot open a new one.
+  // Every batch's statistics reach tic_lms. A dropped update still issues its divisions, so that
+  // DIV_OVF sees their overflow, and ends without candidates because update_live is low by then.
   tic_lms #(
-      .SKEW_KIND(SKEW_KIND),
-      .GAIN_KIND(GAIN_KIND)
+      .SKEW_KIND(DIV_KIND_SKEW),
+      .GAIN_KIND(DIV_KIND_GAIN)
   ) u_lms (
       .clk_i          (est_clk),
       .rst_ni         (core_rst_n),
-      .clear_i        (update_clear),
+      .live_i         (update_live),
       .mode_i         (update_mode),
       .batch_cfg_i    (update_cfg),
       .stages_i       (applied.stages),
       .reject_i       (update_reject),
-      .gain_valid_i   (gain_sums_valid && update_live),
+      .gain_valid_i   (gain_sums_valid),
       .highpass_sum_i (highpass_sum),
-      .offset_valid_i (offset_sums_valid && update_live),
+      .offset_valid_i (offset_sums_valid),
       .offset_sum_i   (offset_sum),
-      .skew_valid_i   (skew_result_valid && update_live),
+      .skew_valid_i   (skew_result_valid),
       .skew_ok_i      (skew_result_ok),
       .skew_req_i     (skew_req_valid),
       .div_req_valid_o(lms_req_valid),
@@ -420,7 +420,7 @@ module tic_top
   tic_coef u_coef (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
-      .applied_i    (applied),
+      .applied_i    (coef_applied),
       .ovr_i        (overrides),
       .load_i       (load),
       .rollback_i   (rollback),
@@ -569,6 +569,7 @@ module tic_top
       .bank_sel_i        (bank_sel),
       .epoch_i           (epoch),
       .applied_o         (applied),
+      .coef_applied_o    (coef_applied),
       .drain_o           (drain),
       .load_o            (load),
       .rollback_o        (rollback),
@@ -583,7 +584,6 @@ module tic_top
       .update_converged_i(update_converged),
       .update_rejected_i (update_rejected != '0),
       .update_live_o     (update_live),
-      .update_clear_o    (update_clear),
       .ref_clear_o       (ref_clear),
       .commit_done_o     (commit_done),
       .mode_done_o       (mode_done),
@@ -631,6 +631,6 @@ module tic_top
                                                                                 m_axis_tuser_o}))
   `TIC_ASSERT(divider_requests_apart, clk_i, core_rst_n, !(skew_req_valid && lms_req_valid))
   `TIC_ASSERT(skew_tag_kind, clk_i, core_rst_n,
-              skew_req_valid |-> skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] == SKEW_KIND)
+              skew_req_valid |-> skew_req_tag[DIV_TAG_W-1:LANE_IDX_W] == DIV_KIND_SKEW)
 
 endmodule
