@@ -566,6 +566,13 @@ settings at either end would end the path, at the cost of a clock of
 latency on every change of the applied settings. The budgets in the SDC
 give tic_coef the share its figure needs and core control 800 ps.
 
+After commit 7d3a496, tic_coef takes its applied settings from
+``coef_applied_o``, the flop of core control behind the select, in place of
+``applied_o``, which ends this path. ``coef_applied_o`` has a budget of
+1,700 ps, which leaves the flop 383 ps and composes with the share of
+``applied_i``. ``make synth`` has not been run on that RTL, so neither the
+end of the failure nor this budget has been checked on a netlist.
+
 Gate-level simulation
 ---------------------
 

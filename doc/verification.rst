@@ -146,6 +146,17 @@ Top-level tests
      - a commit and a rollback while an interference train holds the framer
        off for three batch periods each swap within 128 clocks, and the loop
        resumes after the train
+   * - ``cal_commit_held_guard``
+     - two ``APPLY`` writes while held, placed from the measured hold length
+       so that the hold falls and the guard starts while the first commit is
+       still building. The second commit must take that guard and swap within
+       128 clocks of its write, with the epoch two steps on, and the store and
+       the first update after the hold match the model.
+   * - ``cal_commit_enable_guard``
+     - an enabling commit followed by a second ``APPLY`` two clocks later, so
+       that the first guard starts before the enabling commit swaps. The
+       second commit must swap in that guard, before its first accumulated
+       beat, and the store and the next two updates match the model.
    * - ``cal_collide``
      - commit and rollback collisions of "Where requests meet" in
        ``doc/interface.rst`` at depth 2^12, each write placed on its clock
@@ -215,6 +226,34 @@ Top-level tests
        an enable the next two batches must give their updates. The
        scoreboard expects ``DIV_OVF`` for every dropped update whose gain or
        skew divisions overflow in the model, in the mode of its own batch.
+   * - ``held_update_rollback``, ``held_update_mode``,
+       ``held_update_disable``, ``held_update_apply``
+     - at depth 2^12 in track, a host rollback, a commit to 8-way mode, a
+       disabling commit or a plain ``APPLY`` written 20 clocks after a commit
+       point with nothing pending, and an interference abort 80, 95 or 110
+       clocks after that point, while the update of the batch that has just
+       ended still runs, and then one clock before, in and after the clock
+       of that update's swap. The abort holds the framer, so the request
+       takes its commit point after the update's swap ("Commits while held"
+       in ``doc/calibration.rst``). The update must be used and swap on its
+       own, without ``COMMIT_DONE`` or ``ROLLBACK`` and with
+       ``COMMIT_PENDING`` still set for a commit, and the request then swaps
+       within 128 clocks (plus the drain for a mode change). A rollback
+       restores the store that corrected the batch of that update. An abort
+       after the update's swap finds no update running, so the request's
+       commit point falls in the abort's own clock, and a mode change or a
+       disable there leaves the state to the commit without ``HOLD``. For
+       contrast, the same request written 100 clocks before the commit point,
+       with an abort 90 clocks after it, drops the update (or merges with it
+       for ``APPLY``) in one swap, and the interference in the drain or with
+       calibration off gives no abort. The swap clocks are taken from
+       ``swap_o`` of u_coef, and ``STATUS`` is polled every two clocks for
+       the epoch steps, ``COMMIT_PENDING`` and the state. ``CNT_SWAP``,
+       ``CNT_ROLLBACK``, ``CNT_REJECT``, the interrupt bits and the store are
+       checked against these rules and against the scoreboard's model.
+       ``held_update_rollback`` repeats the contrast and the abort at 90 with
+       a mid-scale batch whose gain divisions overflow, where ``DIV_OVF`` is
+       set either way and only the used update counts in ``CNT_REJECT``.
    * - ``valid_drop``, ``flags``
      - zero samples and invalid flags, clip and interference flags, and the
        qualified window of six beats around each
@@ -280,8 +319,8 @@ Top-level tests
    * - ``mode_switch``
      - the loop from reset at depth 2^12 to track in 16-way mode, a commit to
        8-way mode while tracking and one back, with the odd channels given
-       new errors while they are ignored. At each switch the drain gap and
-       ``MODE_DONE``, no slip, no qualified beat before the bank of the update
+       new errors while they are ignored. At each switch the last old beat
+       and a gap of exactly 129 clocks ("Mode drain"), ``MODE_DONE``, no slip, no qualified beat before the bank of the update
        that enters track (two converged updates in the new mode), a 16K-point
        window in track with every interleaving spur below -60 dBc, and the
        latency found by correlating output and input beats on both sides of
@@ -417,6 +456,47 @@ Top-level tests
        trigger captures with ``SOURCE`` abort. After the hold, phase steps in
        two batches in a row each abort by slip, the second dropping the skew
        estimator's reference, and calibration is then turned off in hold.
+   * - ``mode_drain``
+     - a commit to 8-way mode and one back, each at a guard start while
+       tracking at depth 2^12, then two more pairs of switches with
+       calibration off. ``m_axis_tvalid_o`` is checked in every clock from 20
+       before the last old beat to 20 after the first new one against the
+       row of the switch in the output table of "Mode drain", and ``irq_o``
+       (only ``MODE_DONE`` enabled) is low from C and rises in C + 131. At
+       the guard starts C is known, and in 8-way mode it is the first clock
+       of a pair. ``IRQ_STATUS.MODE_DONE`` is read with setup clocks C + 129
+       and C + 131 on the first switch and C + 128 and C + 130 on the second,
+       so it must read 0 up to C + 129 and 1 from C + 130. With calibration
+       off the specification bounds C only to within 128 clocks of the write,
+       so C is taken from the first new beat and the rest of the row must
+       agree with it. The two 8-to-16 writes are one clock apart relative to
+       the pairs, and the test fails unless C falls on the first clock of a
+       pair in one and on the second in the other, so all three rows are
+       checked.
+   * - ``commit_mode_ovr``
+     - every stage in override while calibrating, and four commits that
+       alternate the mode at guard starts. Each has three ``OVR_GAIN`` writes
+       at fixed access clocks from C - 2 to C + 140, and in each direction
+       one commit has a write in C + 52 and another one in C + 53. A write up
+       to C + 52 must be taken and a later one must not, checked in the
+       model, in ``LIVE_GAIN``, and by the scoreboard in the store and bank
+       of the swap and in the output beats.
+   * - ``drain_clip_8way``
+     - calibration from reset in 8-way mode and a commit to 16-way mode at a
+       guard start, with full-scale codes on clocks from C - 4 to C + 140.
+       ``CNT_CLIP`` counts the even channels of the last 8-way pair and the
+       codes after the input resumes, and nothing of the pair that starts at
+       C, which the drain turns into a bubble, or of the drain (6 in all).
+   * - ``counter_strobe``
+     - ``CNT_CLIP`` and ``CNT_SWAP`` cleared by a write with one PSTRB bit
+       set, for each byte, and with two, whatever the data. A write without
+       strobes leaves them as they are.
+   * - ``clamp_count``
+     - one channel held by ``SLEW_GAIN`` and then by ``GAIN_MAX`` in four
+       updates, and two commits that load an override value above
+       ``GAIN_MAX``. Each such value counts once in ``CNT_CLAMP``, also when
+       slew limit and bound both act and when the store already held the
+       bound.
 
 Corner cases and invariants
 ---------------------------
@@ -655,16 +735,25 @@ cause is compared with u_coef and the output stream like any other.
 Host requests are modelled to the clock. The commit point of a guard is the
 clock in which its first beat leaves the framer (``INGEST_LATENCY`` after the
 beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
-``ROLLBACK`` written before it as one rollback and one load, with the
-register image of that clock. An update's outcome is placed in the clock
-after the swap that u_coef shows, because the specification bounds that swap
-but does not fix it. An abort whose clock is not later than that swap comes
-first, so the state the hold returns to is the one before the update. An
+``ROLLBACK`` written before it as one rollback and one load, with the register
+image of that clock. A commit that changes the mode takes its settings there
+too, but the model loads the store ``LATENCY`` clocks later, with the
+``OVR_*`` values of that clock, and builds the bank of the swap from that
+store. With calibration off or while held, the commit point of a request is
+not modelled to the clock, and the model loads the ``OVR_*`` values of the
+write. The model also keeps the guard's clock for a commit that waits behind
+an earlier commit's swap, whose commit point is later (see "Commits" in
+``doc/interface.rst``). The two agree only while no request or setting is
+written between the guard start and that swap, which ``cal_commit_held_guard``
+and ``cal_commit_enable_guard`` keep to. An update's outcome is placed in the
+clock after the swap that u_coef shows, because the specification bounds that
+swap but does not fix it. An abort whose clock is not later than that swap
+comes first, so the state the hold returns to is the one before the update. An
 abort in the clock of a commit point that disables calibration or changes the
 mode leaves the state to the commit, and no abort may follow a disabling
 commit point. The rollback that an abort requests under ``ROLLBACK_AUTO``
-merges with a pending host rollback, while a pending commit without one
-swaps first and the rollback then swaps on its own.
+merges with a pending host rollback, while a pending commit without one swaps
+first and the rollback then swaps on its own.
 
 The duty cycle is predicted from the rules of "Duty cycle" in
 ``doc/calibration.rst``. The model decides at every guard start whether the
@@ -812,7 +901,7 @@ only adds behaviour, or the comparison was narrowed:
 * ``coef_whole`` and ``coef_build`` cut the last-good store and the
   builder's multiplier product. ``coef_whole`` watches the builder's write
   strobes through hierarchical references.
-* ``coef_build`` compares two lanes, 0 and 15, one per task, and leaves out
+* ``coef_build`` compares two lanes, 0 and 15, in one model, and leaves out
   ``q`` and ``c``. The comparison of all 16 lanes did not pass the first
   possible swap of its base case in ten minutes. ``coef_whole`` covers every
   lane, and the concurrent form in ``tic_coef_checks`` compares all 16 lanes
@@ -889,11 +978,16 @@ Running
 ~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.sh``, which runs every proof, up to
-four at a time and 60 minutes each, and prints PASS or FAIL per proof and one
-``N passed, N failed`` line. ``JOBS``, ``FORMAL_TIMEOUT`` (seconds) and
-``FORMAL_BUILD`` (the log folder, ``build/formal`` by default) override
-these. A proof fails when any of its tasks errors, times out or ends
-undecided. The target is part of CI, where ``coef_build`` takes most of its
+four at a time, and prints PASS or FAIL per proof and one
+``N passed, N failed`` line. Every process of a proof may use 60 minutes of
+CPU time, and a proof may take three hours of wall-clock time. The limit is
+on CPU time because in CI on two cores the longest solver run shares its
+core with the builds and runs of the other targets, and a wall-clock limit
+of 60 minutes stopped ``coef_build`` at step 50 of 60 in such a run.
+``JOBS``, ``FORMAL_TIMEOUT`` (CPU seconds), ``FORMAL_WALL_TIMEOUT``
+(seconds) and ``FORMAL_BUILD`` (the log folder, ``build/formal`` by
+default) override these. A proof fails when any of its tasks errors, times
+out or ends undecided. The target is part of CI, where ``coef_build`` takes most of its
 time (see "Continuous integration" below).
 
 Coverage
@@ -1245,7 +1339,9 @@ the table only when it does not build or its line is gone, and a later draw
 only adds rows. The last draw (seed 20261221, 12 rows per class) covered the
 17 files that had no row. Row 77 of it narrows a cast to ``IN_W - 1`` bits,
 which the tic_skewcorr unit build rejects as a width warning, so it left the
-table.
+table. Row 17 mutated the loop over channels that counted the clips of
+tic_ingest. That loop is gone since the count is taken from the clip flags of
+the beat, so the row left the table too.
 
 Running
 ~~~~~~~
@@ -1286,6 +1382,10 @@ rows:
   covers every later clock. A register that can stay apart for any number
   of clocks is instead proved by induction, on every other register being
   equal and on the register being equal wherever it is read.
+
+Every build, run and proof of a row has the same wall-clock limit
+(``--timeout``, 3600 s by default). A proof that reaches it is stopped and
+fails its row.
 
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
@@ -1378,16 +1478,16 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` is the test command of the project. It installs NumPy, SciPy and
-ccache when they are missing and then runs the six targets of CI. Lint and
-elaboration are single-threaded, so they run side by side. ``make test``,
-``make mutants`` and ``make formal`` do not depend on each other, so they
-then run at the same time, which keeps both cores of a two-core machine
-busy while the longest proof or build of one of them finishes alone.
-``make coverage`` follows, because it reads the data of ``make test``. Each
-target prints its wall-clock time and the run ends with one
-``N passed, N failed`` line over the summary lines of every target. A target
-that prints no summary line counts as failed, and so does one that exits
-with an error that its summary does not show.
+ccache when they are missing and then runs the six targets of CI.
+``make lint``, ``make elab``, ``make test``, ``make mutants`` and
+``make formal`` do not depend on each other, so they run at the same time,
+which keeps both cores of a two-core machine busy while the longest proof or
+build of one of them finishes alone. ``make coverage`` follows, because it
+reads the data of ``make test``. Each target prints its wall-clock and CPU
+time, and the run ends with one ``N passed, N failed`` line over the summary
+lines of every target. A target that prints no summary line counts as
+failed, and so does one that exits with an error that its summary does not
+show. Lint and elaboration print no summary and count by their exit status.
 
 The run must finish within 60 minutes on two cores, which leaves little
 margin, so we looked for CPU time that no check needs. These changes were
@@ -1413,6 +1513,61 @@ measured and kept:
        side on six loaded cores
      - 229.1 s of CPU time
      - 212.3 s (7 % less)
+   * - the per-clock work of tb_qual in one process that ``step()`` hands
+       its clocks to
+     - 29.3 MB of C++, 290 s of CPU time for the qual check
+     - 1.2 MB, 39 s
+   * - the same for ``drive_clock()`` of tb_skew_est
+     - 13.9 MB, 195 s
+     - 1.3 MB, 47 s
+   * - the same for ``dir_clock()`` of tb_coef, both builds
+     - 2 x 11.5 MB, 232 s
+     - 2 x 3.1 MB, 120 s
+   * - the same for ``step()`` of tb_capture
+     - 6.8 MB, 61 s
+     - 0.8 MB, 42 s
+   * - lanes 0 and 15 of ``coef_build`` in one model, 60 clocks, started
+       on the same loaded machine
+     - 652 s of CPU time for lane 0 in a task of its own, the same again
+       for lane 15
+     - 798 s for both
+
+Verilator inlines a task at every call, so a testbench whose per-clock model
+sits in a task called from many places compiles the model many times over.
+In the four testbenches above the task now hands its clock to one process
+and waits for it, with the same statements in the same order. Each prints
+the same lines as before on its seed (925,519 checks of tb_qual), and
+``scripts/mutants.py run --jobs 1 qual coef skew_est capture`` still
+kills the same 19 rows and proves rows 29 and 35, in 548 s of CPU time. The
+mutant copies of these units are built from the same testbenches, so
+``make mutants`` saves about as much as ``make test``. The process costs a
+little run time (7.9 s against 7.1 s of CPU time for tb_qual, both run side
+by side). The unit figures are for one check built and run with ``JOBS=1``
+and ccache off. Each of the four testbenches was also run once on a copy
+with a fault planted in the model of its clock process, and each failed:
+
+* tb_qual with the expected qualification taken one clock late (``qual``
+  mismatches from clock 69),
+* tb_skew_est with the last-beat and abort flags swapped in the call of its
+  model (reference mismatches from cycle 4386),
+* tb_coef with the bank select of its model left unflipped at a swap
+  (``bank select`` and active bank errors at the first swap),
+* tb_capture with the done pulse of its model held high (``done_o``
+  mismatches from cycle 2).
+
+``coef_build`` keeps its assertions, assumptions, cut points and depth, and
+checks both lanes in every step of one unrolling instead of unrolling the
+unit once per lane. Each lane keeps its own ``swap_lane_built`` and
+``swap_lane_within_bounds``, and ``build_state_mirrored`` is asserted once
+instead of once per task. On a copy of tic_coef_builder whose gain bypass
+skips lane 0 the merged proof fails at step 47 in
+``g_lane[0].swap_lane_built``, and with lane 15 skipped instead it fails at
+step 47 in ``g_lane[1].swap_lane_built``. ``dv/formal/run.sh`` starts
+``coef_build`` first, then ``builder_bounds`` (243 s) and the shorter
+proofs. ``dv/run_units.sh`` and ``dv/run_tests.sh`` also start their
+longest checks first, now with the coef builds, skewcorr and the float loop
+model ahead among the units, and the interference tests and ``duty`` with
+the convergence runs among the top-level tests.
 
 The following were measured and not taken:
 
@@ -1427,8 +1582,27 @@ The following were measured and not taken:
   reached step 45 in 35 s of CPU time after a two-minute conversion to an
   AIG, then spent 144 s of CPU time and 25 minutes in step 46 without
   finishing it.
-* Splitting ``coef_build`` into more tasks saves no CPU time, and its two
-  lanes already run as two tasks beside the other proofs.
+* Splitting ``coef_build`` into more tasks saves no CPU time.
+* ``smtbmc --stbv bitwuzla`` for lane 0 of ``coef_build`` took 74 s of CPU
+  time to 35 clocks, against 62 s without it. ``abc pdr`` on lane 0 in prove
+  mode, which would have been unbounded, was still in frame 46 after 360 s
+  with obligations timing out and was stopped.
+* Builds at -O0. The two coef builds took 28 s of CPU time each instead of
+  50 s, but a run took 83 s instead of 9 s, and every mutant row of the unit
+  runs it again. The fast files of the top-level copy of ``make mutants``
+  compiled in 260 s instead of 322 s, which its slower test runs would take
+  back.
+* One eqy partition for all of tic_coef_builder (``merge *``) in place of
+  the 2,400 of row 29 was still unfinished after 3.5 minutes and was stopped.
+* ``smtbmc yices`` for ``builder_bounds`` was slower than bitwuzla in both
+  its base case and its induction, and k-induction (smtbmc bitwuzla) for the
+  miter of mutant 26 fails its induction step at 20 clocks, so that miter
+  keeps abc pdr.
+* The transfer of tb_regs in one process shrinks its C++ only from 5.7 MB to
+  4.2 MB, because its checks are inlined at every call as well.
+* Verilator with four threads took no more CPU time than with one for the
+  regs unit (18 s against 22 s to verilate), and one BLAS thread left the
+  float loop model at 97 s of CPU time.
 
 ccache already serves the Verilator run-time library to every unit and
 mutant build of a run. The cache starts empty when the run gets a fresh
@@ -1448,8 +1622,8 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - formal
      - coverage
      - total
-   * - before the changes above, cores 0 and 1, the other six running a
-       layout and a test run
+   * - before the first three changes above, cores 0 and 1, the other six
+       running a layout and a test run
      - 27
      - 44
      - 1641
@@ -1457,8 +1631,8 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - 910
      - 1
      - 3534
-   * - with them, cores 6 and 7, which other jobs also used (load average
-       11 to 29 on the eight cores)
+   * - with those three, cores 6 and 7, which other jobs also used (load
+       average 11 to 29 on the eight cores)
      - 71
      - 114
      - 2219
@@ -1466,9 +1640,88 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - 805
      - 3
      - 4119
+   * - with every change above but the CPU-time limit of the proofs, lint and
+       elab started with the other targets, cores 0 and 1, which other jobs
+       also used (load average 14 to 36 on the eight cores)
+     - 614
+     - 941
+     - 4616
+     - 3898
+     - 3817
+     - 4
+     - 4643
 
 The run with the changes passed all 166 checks and used 6012 s of CPU time
 against 6667 s before, but it took 4119 s because the other jobs left it
 about three quarters of its two cores (6012 s of CPU time in 4119 s). It
 therefore does not show that the 60 minutes are met. Its proofs took 805 s,
 of which ``coef_build`` took 714 s.
+
+The last run got 5207 s of CPU time in 4643 s, a little more than one of
+its two cores, and ended with 196 passed and 1 failed. The failure was
+``coef_build``, which the wall-clock limit of 60 minutes stopped at step 50
+of 60, so the proofs now have a limit on CPU time instead. The top-level
+build finished only after 3190 s, because it shared the two cores with
+about ten other jobs, and the top-level runs (1063 s of CPU time) came after
+it. The 60 minutes are not met, and no run on two otherwise idle cores has
+been made.
+
+The CPU time of each target, before the changes above (the branch before
+the merged ``coef_build``, the single-file skewcorr build and the new order
+of CI) and after them, was as follows. The figures before are from
+``/usr/bin/time -v make <target>`` with ``JOBS=2`` on a clean clone with a
+fresh ``HOME``, with test, mutants and formal started together as in CI but
+not pinned, at a load average of 20 to 35. The figures after are those
+that the pinned run above printed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Before
+     - After
+   * - ``make lint``
+     - 26 s
+     - 27 s
+   * - ``make elab``
+     - 49 s
+     - 51 s
+   * - ``make test``
+     - 2277 s
+     - 2320 s
+   * - ``make mutants``
+     - 2973 s
+     - 2253 s
+   * - ``make formal``, without ``coef_build``
+     - 478 s
+     - 547 s
+   * - ``coef_build`` alone
+     - 652 s for each of two lanes, from the run noted above
+     - 773 s for both lanes in one model, 60 clocks, passed in 834 s at a
+       load average of about 14
+   * - ``make coverage``
+     - 3 s
+     - 3 s
+
+Both runs of ``make formal`` lost ``coef_build`` to the wall-clock limit,
+and the CPU time of the stopped solvers is not in their figures. The
+difference in ``make mutants`` comes mostly from the ``abc pdr`` miter of
+row 3, whose run time varies from run to run. It had used 798 s of CPU time
+and was still running after 98 minutes in the run before. The test figures
+differ by 2 %, and the only change to them is the skewcorr build. So the
+changes saved about
+500 s of CPU time, almost all of it in ``coef_build``, and CI as a whole
+uses about 6,000 s of CPU time. Two idle cores would need at least 50
+minutes for that, which leaves little margin.
+
+The largest consumers in the run after were the top-level runs (1063 s),
+the ``coef_build`` proof, the two ``abc pdr`` miters of rows 3 and 26 in
+``make mutants`` (each several hundred seconds), the top-level build of
+``make test`` and its switched copy in ``make mutants``, and the skewcorr
+builds (three per run, with the copy of row 78). Every top-level mutant
+row changes the RTL of the top-level build, so that build cannot be shared
+with ``make test``. ccache served 70 of 155 compilations in the run
+before, the Verilator run-time library of each build. The model of a mutant
+copy differs from that of ``make test`` at least in its symbol table
+header, which every model file includes, so no model file comes from the
+cache.

@@ -53,6 +53,8 @@ TESTS=(
   "cal_rollback_abort 379"
   "cal_offset_track 383"
   "cal_commit_held 389"
+  "cal_commit_held_guard 977"
+  "cal_commit_enable_guard 983"
   "cal_collide 499"
   "cal_collide_abort 487"
   "cal_collide_off 463"
@@ -105,6 +107,15 @@ TESTS=(
   "reset_apb_commit 947"
   "cal_div_zero_interval 953"
   "cal_div_ovf_dropped 967"
+  "mode_drain 971"
+  "commit_mode_ovr 977"
+  "drain_clip_8way 983"
+  "counter_strobe 991"
+  "clamp_count 997"
+  "held_update_rollback 1031"
+  "held_update_mode 1033"
+  "held_update_disable 1039"
+  "held_update_apply 1049"
   "soak_cal 8"
   "soak_cal 53"
   "soak_cal 61"
@@ -222,8 +233,11 @@ run_one() {
 export -f run_one
 export BUILD LOGS TIMEOUT WALL_TIMEOUT TEST_TAG TEST_PLUSARGS
 
-# Longest runs first, so that the last ones to finish are short
-LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_error cal_states "
+# Longest runs first, so that the last ones to finish are short. The interference tests and
+# duty take as long as a convergence run, with the spur checks they run in Python.
+LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_error cal_states"
+LONG_TESTS+=" interf_tone1 interf_tone3 interf_clip interf_impulse interf_off interf_slip"
+LONG_TESTS+=" interf_fs16_reset duty cal_collide cal_collide_abort mode_switch converge_8way_reset "
 for entry in "${TESTS[@]}"; do
   read -r name _ <<< "${entry}"
   [[ ${LONG_TESTS} == *" ${name} "* ]] && echo "0 ${entry}" || echo "1 ${entry}"

@@ -105,6 +105,7 @@ package tic_tests_pkg;
   `include "test_cal_rollback_abort.svh"
   `include "test_cal_offset_track.svh"
   `include "test_cal_commit_held.svh"
+  `include "test_cal_commit_guard.svh"
   `include "test_cal_collide.svh"
   `include "test_converge.svh"
   `include "test_converge_8way_reset.svh"
@@ -136,6 +137,12 @@ package tic_tests_pkg;
   `include "test_reset_apb_commit.svh"
   `include "test_cal_div_zero_interval.svh"
   `include "test_cal_div_ovf_dropped.svh"
+  `include "test_mode_drain.svh"
+  `include "test_commit_mode_ovr.svh"
+  `include "test_drain_clip_8way.svh"
+  `include "test_counter_strobe.svh"
+  `include "test_clamp_count.svh"
+  `include "test_held_update.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -175,6 +182,8 @@ package tic_tests_pkg;
       "cal_rollback_abort": test_cal_rollback_abort(env);
       "cal_offset_track": test_cal_offset_track(env);
       "cal_commit_held": test_cal_commit_held(env);
+      "cal_commit_held_guard": test_cal_commit_held_guard(env);
+      "cal_commit_enable_guard": test_cal_commit_enable_guard(env);
       "cal_collide": test_cal_collide(env);
       "cal_collide_abort", "cal_collide_off", "cal_collide_mode", "cal_collide_merge":
       test_cal_collide_abort(env, name);
@@ -220,6 +229,13 @@ package tic_tests_pkg;
       "reset_apb_commit": test_reset_apb_commit(env);
       "cal_div_zero_interval": test_cal_div_zero_interval(env);
       "cal_div_ovf_dropped": test_cal_div_ovf_dropped(env);
+      "mode_drain": test_mode_drain(env);
+      "commit_mode_ovr": test_commit_mode_ovr(env);
+      "drain_clip_8way": test_drain_clip_8way(env);
+      "counter_strobe": test_counter_strobe(env);
+      "clamp_count": test_clamp_count(env);
+      "held_update_rollback", "held_update_mode", "held_update_disable", "held_update_apply":
+      test_held_update(env, name);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

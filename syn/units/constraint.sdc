@@ -93,7 +93,8 @@ port_budget tic_ingest input batch_cfg_i 1060
 
 # Applied settings, which core control passes from the register file at boot, the coefficient
 # flag, which reads the applied settings, and the status, which carries the bank and epoch of
-# tic_coef. The isolation flag comes from its synchronizer flop in tic_top.
+# tic_coef. The isolation flag comes from its synchronizer flop in tic_top. tic_coef reads the
+# flop behind the select (coef_applied_o), whose budget leaves it 383 ps.
 port_budget tic_reg_file output req_o 1903
 port_budget tic_coef output {bank_sel_o epoch_o} 1783
 port_budget tic_core_ctrl input regs_iso_i 420
@@ -102,6 +103,7 @@ port_budget tic_core_ctrl input {bank_sel_i epoch_i} 620
 port_budget tic_core_ctrl output applied_o 1283
 port_budget tic_core_ctrl output coef_ok_o 1340
 port_budget tic_core_ctrl output status_o 1203
+port_budget tic_core_ctrl output coef_applied_o 1700
 port_budget tic_coef input applied_i 700
 port_budget tic_batch_align input cal_en_i 1120
 port_budget tic_core_cfg input cal_en_i 1120
