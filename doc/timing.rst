@@ -573,6 +573,31 @@ After commit 7d3a496, tic_coef takes its applied settings from
 ``applied_i``. ``make synth`` has not been run on that RTL, so neither the
 end of the failure nor this budget has been checked on a netlist.
 
+The units that changed after commit 7d3a496 were synthesized on their own
+with these budgets on commit 8b3cf37. Every path meets its constraint, and
+the tightest are those at the ports with budgets of their own. The logic of
+tic_top itself, which also changed, is not covered by a unit run.
+
+.. list-table:: Unit runs with the port budgets, commit 8b3cf37
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Worst slack (ps)
+     - Worst path
+   * - ``make synth-unit-tic_core_ctrl``
+     - 1,424
+     - 26.8
+     - ``regs_iso_i`` to ``coef_ok_o``
+   * - ``make synth-unit-tic_ingest``
+     - 4,115
+     - 72.0
+     - ``hold_i`` to ``u_framer.count_q[17]``
+   * - ``make synth-unit-tic_reg_file``
+     - 18,045
+     - 15.3
+     - ``req_o[120]`` from its flop to the port
+
 Gate-level simulation
 ---------------------
 
