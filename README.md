@@ -153,12 +153,12 @@ stage. What it has passed, and where:
 | Same, pinned to 2 cores | not met: 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit, which is now a CPU-time limit), see the known issues | `taskset -c 0-1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions, on the RTL before tic_lms ran the divisions of a dropped update | `make coverage` |
-| Mutants | 77 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
+| Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path and no connection over one period on the synthesis figures, commit 7d3a496. The port budget check fails there on one path through core control into tic_coef, which a later change ends; not run again since | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
 | Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
-| Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass, on the RTL before the request register of tic_div, figures in "Measured results" | `make converge` |
+| Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a few blocks only,
 one path fails its port budgets and the gate-level test has no valid
@@ -218,9 +218,6 @@ shows.
   the normal RTL run fires none. The libraries of the build disturb the
   design themselves, so the failure is not yet laid on the netlist and
   there is no valid gate-level test result.
-- `make converge` ran on the RTL before the request register of tic_div,
-  which delays every division by one clock inside the guard and changes no
-  update value. It was not repeated after that change.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
