@@ -157,6 +157,15 @@ Top-level tests
        that the first guard starts before the enabling commit swaps. The
        second commit must swap in that guard, before its first accumulated
        beat, and the store and the next two updates match the model.
+   * - ``cal_commit_guard_window``
+     - the enabling commit and second ``APPLY`` of ``cal_commit_enable_guard``,
+       followed by an ``OVR_OFFSET`` or ``OFFSET_MAX`` write on every transfer
+       from the guard start to well after the enabling swap. The bound moves
+       between half and full range, so that the clamp shows which bound was
+       taken. Writes before the clock after that swap must act in the second
+       commit and later ones in a third. The test requires writes of both
+       kinds on both sides of the commit point, and the swaps, ``LIVE_*`` and
+       the output match the model.
    * - ``cal_collide``
      - commit and rollback collisions of "Where requests meet" in
        ``doc/interface.rst`` at depth 2^12, each write placed on its clock
@@ -741,12 +750,14 @@ too, but the model loads the store ``LATENCY`` clocks later, with the
 ``OVR_*`` values of that clock, and builds the bank of the swap from that
 store. With calibration off or while held, the commit point of a request is
 not modelled to the clock, and the model loads the ``OVR_*`` values of the
-write. The model also keeps the guard's clock for a commit that waits behind
-an earlier commit's swap, whose commit point is later (see "Commits" in
-``doc/interface.rst``). The two agree only while no request or setting is
-written between the guard start and that swap, which ``cal_commit_held_guard``
-and ``cal_commit_enable_guard`` keep to. An update's outcome is placed in the
-clock after the swap that u_coef shows, because the specification bounds that
+write. A request that meets a guard start while a commit taken with
+calibration off or while held is still in flight has its commit point in the
+clock after that commit's swap as u_coef shows it, and takes the register
+image of that clock (see "Commits" in ``doc/interface.rst``). While held, a
+request waits for that swap in the same way. The model runs ``LATENCY``
+clocks behind the input, so it fails the case where that swap has not yet
+been seen when it reaches the guard start. An update's outcome is placed in
+the clock after the swap that u_coef shows, because the specification bounds that
 swap but does not fix it. An abort whose clock is not later than that swap
 comes first, so the state the hold returns to is the one before the update. An
 abort in the clock of a commit point that disables calibration or changes the

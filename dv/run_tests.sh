@@ -55,6 +55,7 @@ TESTS=(
   "cal_commit_held 389"
   "cal_commit_held_guard 977"
   "cal_commit_enable_guard 983"
+  "cal_commit_guard_window 991"
   "cal_collide 499"
   "cal_collide_abort 487"
   "cal_collide_off 463"

@@ -1655,6 +1655,7 @@ class tic_scoreboard;
     from = requests[0].write_cycle;
     if (hold_from > from) from = hold_from;
     point = held_commit_point(from);
+    if (earlier_swap_clock() >= point) point = earlier_swap_clock() + 1;
     if (point >= probe) return;
     commit_held(point, held_rollback_due, (point > from) ? point : point + 1);
     held_rollback_due = 1'b0;
@@ -1682,6 +1683,15 @@ class tic_scoreboard;
       return 32'hf000_0000;
     end
     return 0;
+  endfunction
+
+  // Swap clock of the last commit taken with calibration off or while held, 0 when none is in
+  // flight, or a clock far ahead while the design has not swapped it yet.
+  protected function int unsigned earlier_swap_clock();
+    int last = pending.size() - 1;
+    if (last < 0 || pending[last].cal_en) return 0;
+    if (design_swaps.size() > last) return design_swaps[last].cycle - 1;
+    return 32'hf000_0000;
   endfunction
 
   // a commit point in the hold at clock t waits for the swap of an update still running
@@ -1800,6 +1810,21 @@ class tic_scoreboard;
     string took_what = "";
     request_t merged;
     int unsigned point = c + INGEST_LATENCY + ((seg_mode == MODE_8WAY) ? 1 : 0);
+    int unsigned earlier = earlier_swap_clock();
+
+    // COMMIT BEHIND AN EARLIER SWAP
+    // A request that meets the build of a commit taken with calibration off or while held keeps
+    // this guard, with its commit point in the clock after that swap. The model runs LATENCY
+    // clocks behind the input, so the swap and every write before it must already be known.
+    if (requests.size() != 0 && earlier >= point) begin
+      if (earlier + 3 > last_cycle)
+        tb_fail($sformatf(
+                "sb: a commit at the guard start at %0d waits for a swap that the design has not made by cycle %0d, not modelled",
+                c,
+                last_cycle
+                ));
+      else point = earlier + 1;
+    end
 
     // HOST COMMITS AND ROLLBACKS
     // The commit point is the clock in which the first guard beat leaves the framer. Every

@@ -158,3 +158,102 @@ task automatic test_cal_commit_enable_guard(tic_env env);
   cal.check_store("second update after the enable");
   cal.check_final("commit enable guard end");
 endtask
+
+// Case with writes in the window: after an enabling commit and a second commit, OVR_OFFSET and the
+// offset bound are written on every transfer from the guard start until well after the enabling
+// swap. The second commit takes the image of the clock after that swap, and a third commit takes
+// the writes from that clock on.
+task automatic test_cal_commit_guard_window(tic_env env);
+  localparam int DEPTH = 12;
+  localparam int SWEEP_WRITES = 64;
+  localparam int SETTING_EVERY = 4;  // every fourth write is OFFSET_MAX, the others OVR_OFFSET
+  tic_cal_steps cal = new(env);
+  logic [31:0] status;
+  bounds_t wide;
+  int unsigned first_write;
+  int unsigned second_write;
+  int unsigned access[SWEEP_WRITES];
+  bit setting[SWEEP_WRITES];
+  int unsigned guard;
+  int unsigned point;
+  int counts[4] = '{default: 0};
+  int epoch;
+
+  tb_watchdog_cycles = 40000;
+  cal.setup(DEPTH, 0.6, 0.002, 0.0005, 0.001);
+  env.set_ctrl(1'b0, MODE_16WAY);
+  env.release_core("core release with calibration off");
+  env.wait_swaps_seen(2000);
+  env.vif.wait_cycles(200);
+
+  // ENABLE AND SECOND COMMIT
+  wide = env.requested().bounds;
+  env.set_ctrl(1'b1, MODE_16WAY);
+  env.set_stages(STAGE_AUTO, STAGE_OVERRIDE, STAGE_AUTO);
+  randomize_ovr(env, 16);
+  env.sb.image_write(env.vif.cycle, env.requested(), env.ovr_values());
+  env.apb.read(ADDR_STATUS, status);
+  epoch = int'(status[15:8]);
+  tb_check(!status[3], "COMMIT_PENDING set before the enabling commit");
+  while (env.vif.cycle < env.last_settings_write + 12) env.vif.wait_cycles(1);
+  env.apb.write(ADDR_COMMIT, 32'h1 << COMMIT_APPLY);
+  first_write = env.apb.last_end_cycle;
+  env.commit_expect("enabling commit", first_write);
+  env.apb.write(ADDR_COMMIT, 32'h1 << COMMIT_APPLY);
+  second_write = env.apb.last_end_cycle;
+  env.commit_expect("commit behind the enabling swap", second_write);
+
+  // WRITES ACROSS THE COMMIT POINT
+  // The offset bound moves between the lower half of the range and its full width, so that a
+  // clamp of the override values shows which bound the commit took.
+  for (int k = 0; k < SWEEP_WRITES; k++) begin
+    setting[k] = (k % SETTING_EVERY == SETTING_EVERY - 1);
+    if (setting[k])
+      env.write_reg(ADDR_OFFSET_MAX, ((k / SETTING_EVERY) % 2 == 0) ?
+                    32'($signed(wide.offset_max / 2)) : 32'($signed(wide.offset_max)));
+    else
+      env.write_reg(ADDR_OVR_OFFSET + 4 * (k % NUM_CHANNELS),
+                    32'($signed(env.random_param(wide).offset)));
+    access[k] = env.apb.last_end_cycle;
+    env.sb.image_write(access[k], env.requested(), env.ovr_values());
+  end
+
+  do
+    env.apb.read(ADDR_STATUS, status);
+  while (status[3] && env.vif.cycle < second_write + GUARD_CLOCKS + 8);
+  tb_check(!status[3], $sformatf(
+           "COMMIT_PENDING still set %0d clocks after the commit that follows the enable",
+           env.vif.cycle - second_write
+           ));
+  tb_check(int'(status[15:8]) == (epoch + 2) % 256, $sformatf(
+           "epoch %0d after two commits from epoch %0d", status[15:8], epoch));
+  env.wait_swaps_seen(2000);
+
+  // STIMULUS
+  // Writes between the guard start's own commit point and the clock after the enabling swap, and
+  // from that clock on, of both kinds.
+  guard = env.sb.guard_at;
+  point = env.sb.last_point;
+  tb_check(point > guard + INGEST_LATENCY, $sformatf(
+           "commit point %0d not behind the guard start at input cycle %0d, stimulus is weak",
+           point, guard));
+  foreach (access[k])
+  if (access[k] >= guard + INGEST_LATENCY)
+    counts[2*int'(access[k] >= point)+int'(setting[k])]++;
+  $display("[%0d] test: guard %0d, commit point %0d, window writes %0d + %0d, later %0d + %0d",
+           env.vif.cycle, guard, point, counts[0], counts[1], counts[2], counts[3]);
+  foreach (counts[i])
+  tb_check(counts[i] > 0, $sformatf("no %s write %s the commit point, stimulus is weak",
+                                    (i % 2 == 1) ? "OFFSET_MAX" : "OVR_OFFSET",
+                                    (i >= 2) ? "at or after" : "before"));
+  tb_check(access[SWEEP_WRITES-1] > point + 8, "the sweep ends at the commit point, stimulus is weak");
+  env.check_live("commit behind the enabling swap");
+
+  // NEXT COMMIT
+  env.commit("writes from the commit point on");
+  env.wait_commit_done("writes from the commit point on", GUARD_CLOCKS + 4400);
+  env.wait_swaps_seen(2000);
+  env.check_live("writes from the commit point on");
+  cal.wait_updates(1);
+  cal.check_final("commit guard window end");
+endtask
