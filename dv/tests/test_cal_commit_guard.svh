@@ -177,6 +177,8 @@ task automatic test_cal_commit_guard_window(tic_env env);
   int unsigned guard;
   int unsigned point;
   int counts[4] = '{default: 0};
+  int unsigned last_before = 0;
+  int unsigned first_after = 0;
   int epoch;
 
   tb_watchdog_cycles = 40000;
@@ -237,11 +239,16 @@ task automatic test_cal_commit_guard_window(tic_env env);
   tb_check(point > guard + INGEST_LATENCY, $sformatf(
            "commit point %0d not behind the guard start at input cycle %0d, stimulus is weak",
            point, guard));
-  foreach (access[k])
-  if (access[k] >= guard + INGEST_LATENCY)
-    counts[2*int'(access[k] >= point)+int'(setting[k])]++;
-  $display("[%0d] test: guard %0d, commit point %0d, window writes %0d + %0d, later %0d + %0d",
-           env.vif.cycle, guard, point, counts[0], counts[1], counts[2], counts[3]);
+  foreach (access[k]) begin
+    if (access[k] >= guard + INGEST_LATENCY)
+      counts[2*int'(access[k] >= point)+int'(setting[k])]++;
+    if (access[k] < point) last_before = access[k];
+    else if (first_after == 0) first_after = access[k];
+  end
+  $display(
+      "[%0d] test: guard %0d, commit point %0d, writes in clocks %0d and %0d next to it, window writes %0d + %0d, later %0d + %0d",
+      env.vif.cycle, guard, point, last_before, first_after, counts[0], counts[1], counts[2],
+      counts[3]);
   foreach (counts[i])
   tb_check(counts[i] > 0, $sformatf("no %s write %s the commit point, stimulus is weak",
                                     (i % 2 == 1) ? "OFFSET_MAX" : "OVR_OFFSET",
