@@ -151,7 +151,13 @@ Top-level tests
        so that the hold falls and the guard starts while the first commit is
        still building. The second commit must take that guard and swap within
        128 clocks of its write, with the epoch two steps on, and the store and
-       the first update after the hold match the model.
+       the first update after the hold match the model. The override offsets
+       form a ramp of 16 steps, and ``OFFSET_MAX`` is written on every
+       transfer from the second ``APPLY`` to 40 clocks after the hold falls,
+       each time just below another step of the ramp, so the re-clamp of the
+       frozen offsets shows which bound the second commit took. The test
+       requires writes on both sides of its commit point, and a third commit
+       takes the rest.
    * - ``cal_commit_enable_guard``
      - an enabling commit followed by a second ``APPLY`` two clocks later, so
        that the first guard starts before the enabling commit swaps. The

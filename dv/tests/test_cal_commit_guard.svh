@@ -11,6 +11,7 @@ task automatic test_cal_commit_held_guard(tic_env env);
   // clocks, so the first swap lands after the guard start.
   localparam int FIRST_LEAD = 36;
   localparam int SECOND_LEAD = 26;
+  localparam int SWEEP_END = 40;  // last OFFSET_MAX write, in clocks after the hold falls
   tic_cal_steps cal = new(env);
   tic_hold_steps steps = new(env, cal);
   logic [31:0] status;
@@ -21,6 +22,12 @@ task automatic test_cal_commit_held_guard(tic_env env);
   int unsigned first_write;
   int unsigned second_write;
   int unsigned guard;
+  int unsigned point;
+  int unsigned access[$];
+  int window_writes = 0;
+  int later_writes = 0;
+  bounds_t wide;
+  longint step;
   int epoch;
 
   tb_watchdog_cycles = 60000;
@@ -48,8 +55,12 @@ task automatic test_cal_commit_held_guard(tic_env env);
   env.drv.pulse_interf(at, 1);
   steps.wait_abort("second pulse", at);
   tb_check(env.sb.held, "model framer not held after the second pulse");
+  wide = env.requested().bounds;
+  step = wide.offset_max / (NUM_CHANNELS + 1);
   env.set_stages(STAGE_AUTO, STAGE_OVERRIDE, STAGE_AUTO);
   randomize_ovr(env, 16);
+  for (int m = 0; m < NUM_CHANNELS; m++)
+    env.write_reg(ADDR_OVR_OFFSET + 4 * m, 32'($signed(offset_t'((m + 1) * step))));
   env.apb.read(ADDR_STATUS, status);
   epoch = int'(status[15:8]);
   tb_check(!status[3], "COMMIT_PENDING set before the first write");
@@ -66,6 +77,16 @@ task automatic test_cal_commit_held_guard(tic_env env);
   env.commit_expect("offset freeze while held", second_write);
   $display("[%0d] test: commits written in cycles %0d and %0d, hold falls in cycle %0d",
            env.vif.cycle, first_write, second_write, fall);
+
+  // OFFSET_MAX across the commit point, which is the clock after the first swap. The offsets
+  // are a ramp of NUM_CHANNELS steps and every bound sits just below one of them, so the re-clamp
+  // of the frozen offsets tells any two bounds of the last NUM_CHANNELS writes apart.
+  while (env.vif.cycle < fall + SWEEP_END) begin
+    env.write_reg(ADDR_OFFSET_MAX,
+                  32'($signed(offset_t'((access.size() % NUM_CHANNELS + 1) * step - 1))));
+    access.push_back(env.apb.last_end_cycle);
+    env.sb.image_write(env.apb.last_end_cycle, env.requested(), env.ovr_values());
+  end
 
   do
     env.apb.read(ADDR_STATUS, status);
@@ -89,10 +110,29 @@ task automatic test_cal_commit_held_guard(tic_env env);
            "first commit swapped before the guard start at input cycle %0d, stimulus is weak", guard
            ));
 
+  point = env.sb.last_point;
+  tb_check(point > guard + INGEST_LATENCY, $sformatf(
+           "commit point %0d not behind the guard start at input cycle %0d, stimulus is weak",
+           point, guard));
+  foreach (access[k])
+  if (access[k] >= guard + INGEST_LATENCY) begin
+    if (access[k] < point) window_writes++;
+    else later_writes++;
+  end
+  $display("[%0d] test: guard %0d, commit point %0d, OFFSET_MAX writes %0d before it, %0d after",
+           env.vif.cycle, guard, point, window_writes, later_writes);
+  tb_check(window_writes > 0 && later_writes > 0,
+           "OFFSET_MAX not written on both sides of the commit point, stimulus is weak");
+
   // RESUME
   cal.check_store("two commits around the end of a hold");
+  env.check_live("two commits around the end of a hold");
   cal.wait_updates(1);
   cal.check_store("first update after the hold");
+  env.commit("bound written from the commit point on");
+  env.wait_commit_done("bound written from the commit point on", GUARD_CLOCKS + 4400);
+  env.wait_swaps_seen(2000);
+  env.check_live("bound written from the commit point on");
   cal.check_final("commit held guard end");
 endtask
 
