@@ -167,8 +167,8 @@ module tic_lms
       (!arrived_q.skew_ok || arrived_q.skew_count == active_count);
 
   // A dropped update still issues its gain divisions, so that their overflow is reported, and
-  // then ends without candidates. A drop at a later guard start (after an abort in the guard)
-  // can find the stream running, which then stops at once.
+  // then ends without candidates. A drop that finds the candidate stream running stops it at
+  // once.
   assign stream_start = state_q == LMS_RESULTS && results_done && live_i;
   assign drop_end = state_q == LMS_RESULTS && results_done && !live_i;
   assign stream_drop = (state_q == LMS_STREAM || state_q == LMS_FINISH) && !live_i;
