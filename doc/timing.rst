@@ -749,15 +749,15 @@ Results
 ~~~~~~~
 
 Every figure below is from ``build/pnr/<block>/summary.txt`` of one run
-of ``make pnr-unit-<block>``, on a machine shared with simulation runs
-(load average 10 to 23 on 8 cores, three layouts at a time). Slack is in ps
-after routing, with extracted parasitics. Cells after layout count the
-clock, hold, reset and I/O buffers and the tie cells, but not fillers and
-taps. Utilization is of the core area. Wall time is the sum of the flow
-steps, and peak memory is the largest of the steps. tic_ingest is from an
-earlier run, and its sources and SDC have not changed since. Every other
-row is of the RTL that gives every reset domain its own reset flop and
-every skew window its own mode select per lane.
+of ``make pnr-unit-<block>``, on a machine shared with simulation and proof
+runs (load average 8 to 35 on 8 cores, three or four layouts at a time).
+Slack is in ps after routing, with extracted parasitics. Cells after layout
+count the clock, hold, reset and I/O buffers and the tie cells, but not
+fillers and taps. Utilization is of the core area. Wall time is the sum of
+the flow steps, and peak memory is the largest of the steps. The commit is
+the one of main that the run read. The row marked earlier is from a run
+before these, whose figures were first given with bfdf232. The commit it
+ran on was not recorded.
 
 .. list-table:: Block layouts, ``make pnr-unit-<block>``
    :header-rows: 1
@@ -775,46 +775,36 @@ every skew window its own mode select per lane.
      - Wall time
      - Peak memory
      - Result
+     - Commit
    * - tic_core_ctrl
-     - 1,225
-     - 1,801
-     - 50 %
-     - 413.0
-     - 71.2
-     - 629.9
-     - 18.1
+     - 1,424
+     - 2,139
+     - 52 %
+     - 329.8
+     - 77.4
+     - 582.8
+     - 20.0
      - 0
      - 0
-     - 26 min
-     - 1.3 GB
+     - 12 min
+     - 1.4 GB
      - PASS
+     - 88f771e
    * - tic_ingest
-     - 4,024
-     - 8,156
+     - 4,115
+     - 8,092
      - 55 %
-     - 823.1
-     - 62.4
-     - 1100.7
-     - 16.0
+     - 835.4
+     - 63.6
+     - 1164.8
+     - 16.6
      - 0
      - 0
-     - 36 min
-     - 2.6 GB
+     - 32 min
+     - 2.5 GB
      - PASS
-   * - tic_core_cfg
-     - 1,280
-     - 1,993
-     - 51 %
-     - 373.9
-     - 68.2
-     - 598.8
-     - 17.2
-     - 0
-     - 0
-     - 21 min
-     - 1.5 GB
-     - PASS
-   * - skew_filter_e2
+     - 88f771e
+   * - ``skew_filter_e2``
      - 6,948
      - 7,022
      - 42 %
@@ -827,67 +817,161 @@ every skew window its own mode select per lane.
      - 49 min
      - 2.7 GB
      - PASS
+     - earlier
+   * - ``skew_stage_1``
+     - 2,512
+     - 2,527
+     - 41 %
+     - 714.0
+     - 73.5
+     - 1282.4
+     - 20.6
+     - 0
+     - 0
+     - 21 min
+     - 1.6 GB
+     - PASS
+     - 4b6425f
+   * - tic_core_cfg
+     - 1,280
+     - 1,977
+     - 51 %
+     - 329.6
+     - 69.4
+     - 606.0
+     - 16.9
+     - 0
+     - 0
+     - 19 min
+     - 1.4 GB
+     - PASS
+     - 4b6425f
+   * - tic_qual_flags
+     - 181
+     - 385
+     - 61 %
+     - 1109.1
+     - 64.2
+     - 1286.3
+     - 18.2
+     - 0
+     - 0
+     - 9 min
+     - 1.0 GB
+     - PASS
+     - 4b6425f
+   * - tic_batch_align
+     - 767
+     - 1,776
+     - 60 %
+     - 651.4
+     - 70.8
+     - 737.8
+     - 21.5
+     - 0
+     - 0
+     - 16 min
+     - 1.3 GB
+     - PASS
+     - 4b6425f
+   * - tic_div
+     - 21,015
+     - 20,652
+     - 41 %
+     - 618.7
+     - 66.3
+     - 1238.7
+     - 16.7
+     - 0
+     - 0
+     - 170 min
+     - 6.4 GB
+     - PASS
+     - ff966ae
 
 No slew or capacitance violation is left in these blocks.
 
-In tic_core_ctrl and tic_core_cfg the worst setup path at both corners
-runs from ``regs_iso_i`` to an output (``coef_ok_o`` and ``batch_cfg_o``),
-an input-to-output path that spends 1,250 ps of the period in the two port
-budgets. The worst hold is flop to flop at both corners, from
-``apply_active_q`` to the flop of ``commit_done_o`` and from
-``qual_prev_q`` to ``qual_cfg_o``.
+The RTL of every row is that of main at 88f771e, apart from the names of
+widths in tic_pkg, which change no logic. tic_core_ctrl also passed on
+4b6425f, with 315.3 ps of setup slack at WC, before it kept a guard start
+for a commit pending behind an earlier swap (9a71ceb). tic_ingest and
+tic_core_cfg passed in earlier runs too, before the changes to the clip
+count and to the reset values of the held batch settings.
 
-In tic_ingest the worst setup path at both corners is the recovery check of
-an input flop from ``rst_ni``. The worst hold is from ``osc_phase_i`` into
-its input flop at WC and the flop-to-flop step from ``mid_q`` into the
-framer's output beat at BC. In an earlier run the 20 ps hold margin cost
-1,338 hold buffers, most of them in clock tree synthesis, and the unit grew
-from 6,818 cells without margin to 8,135.
+In tic_core_ctrl and tic_core_cfg the worst setup path at both corners
+runs from ``regs_iso_i`` to an output (``coef_ok_o`` or ``applied_o`` and
+``batch_cfg_o``), an input-to-output path that spends 1,250 ps of the period
+in the two port budgets. tic_batch_align has the same kind of path, from
+``side_i`` to ``skew_accum_o``. The worst hold paths of tic_core_ctrl and
+tic_core_cfg run between flops at both corners.
+
+In tic_ingest the worst setup path at both corners runs from ``abort_i``
+into the framer's linger count. The worst hold is from ``osc_phase_i`` into
+its input flop at WC and from ``in_valid_q`` into ``mid_phase_q`` at BC. In
+an earlier run the 20 ps hold margin cost 1,338 hold buffers, most of them
+in clock tree synthesis, and the unit grew from 6,818 cells without margin
+to 8,135.
+
+tic_div is the first layout with the request register. Its worst setup
+path at WC runs from ``req_num_q`` through the negation into
+``num_mag_q[46]``, with 618.7 ps. Before the register the same negation
+started at ``req_num_i``, after the 625 ps input budget, and had 27.7 ps
+after global routing. At BC the worst setup path is the input path from
+``req_valid_i`` into the request register. Detailed routing took most of
+its 2 h 50 min.
 
 ``skew_filter_e2`` is the E2 filter of steps 3 and 4, placed 32 times. Its
 worst setup path at both corners is the pair sum from ``taps_i`` into
 ``pair_q``, after the 625 ps input budget. The worst hold is from a pair
 register into the first level of the adder tree. The filter has no reset.
 
+``skew_stage_1`` has its worst setup path at WC from ``filt_i`` into the
+product register, with the 104 ps budget of a registered input, and at BC
+from ``valid_i`` to ``sat_o``. tic_qual_flags is a delay line with its
+slot window, and its worst setup path runs from ``side_i`` into the line.
+
+The hold slack at BC lies between 16 and 22 ps in every block, close to the
+20 ps margin of the repair, because the repair adds buffers only until the
+margin is met and BC has the shortest paths.
+
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Detailed routing took most of the time of every run. A block of 13,000 to
-23,000 cells spent 35 to 55 minutes in global routing and more than an
-hour in detailed routing on the loaded machine. These runs have no
+Detailed routing takes most of the time of a run. These runs have no
 summary, and their slack after global routing below is the flow's own
-estimate in ``5_global_route.rpt``, not a figure after extraction.
+estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
 
-- ``skew_filter_d`` (23,380 cells) was stopped in the first iteration of
-  detailed routing, 2 h 7 min after its start, because it could not end in
-  the time left. After global routing its worst setup slack was 359 ps,
-  from ``taps_i`` into ``pair_q``, and no path failed.
-- tic_div (20,246 cells) was stopped in the pin access of detailed routing
-  for the same reason. After global routing its worst setup slack was
-  27.7 ps, from ``req_num_i`` through the negation into ``num_mag_q[47]``,
-  because that path spent the 625 ps input budget before a 48-bit negation.
-  tic_div now registers the request (valid, operands, channel and kind)
-  before the magnitude stage, so every input ends at a flop and the divider
-  takes one more clock. ``make synth-unit-tic_div`` then gives 21,015 cells
-  and a worst setup slack of 696.3 ps, from ``req_num_q`` through the
-  negation into ``num_mag_q[47]``. The worst input path has 1,238.7 ps. The
-  layout has not been run again, and the tic_div figures of ``make synth``
-  above are from the RTL before the request register.
-- tic_off_est (13,178 cells), ``skew_window_s`` and tic_batch_align were
-  stopped in the final report, in detailed routing and in pin placement,
-  when their processes were ended with the shell that started them. After
-  global routing the worst setup slack was 672 ps in tic_off_est and
-  905 ps in ``skew_window_s``.
+- tic_gain_est (15,591 cells, ff966ae) and ``skew_filter_d`` (23,380 cells,
+  ff966ae) were stopped by the kernel's out-of-memory handler in the first
+  iteration of detailed routing, at 4.2 GB after 57 minutes in that step
+  and at 3.7 GB. Other jobs held the rest of the 24 GB at the time. After
+  global routing tic_gain_est had 859.8 ps of setup slack, on the recovery
+  check from ``rst_ni`` into ``highpass_sum_o``, and 21.0 ps of hold slack.
+  ``skew_filter_d`` had 358.9 ps, from ``taps_i`` into ``pair_q``, and
+  20.2 ps. No path failed in either. ``skew_filter_d`` was stopped for the
+  time left in its first run, so it has used its two attempts.
+- tic_capture (88f771e) stopped in the power grid step of the floorplan
+  (``PDN-0179``, a channel of rows on M2 that the grid could not reach).
+  The macro placer had put the three RAMs 4 um apart with the 2 um halo of
+  the config, and the channel lay just above the first RAM, within 2.6 um
+  of its edge. It has not been run again.
+- tic_gain_est (its second run), ``skew_window_x`` and ``skew_stage_2``
+  were started on 88f771e between 14:00 and 14:03 UTC and had not finished
+  when these figures were taken.
+- tic_off_est and ``skew_window_s`` were stopped in an earlier run, in the
+  final report and in detailed routing, when their processes were ended
+  with the shell that started them. After global routing the worst setup
+  slack was 672 ps in tic_off_est and 905 ps in ``skew_window_s``.
 - ``skew_window_s3`` ran twice with the 40 % floorplan, and both runs
   stopped at pin placement, because 4,259 pins need a die edge of 409 um and
   the die had 113 um. The die of every window is now sized for its pins,
   and ``skew_window_s3`` has used its two attempts.
 
-Every other block of ``PNR_UNITS`` has not been run: the filters D1, D2, E2
-on s1, D3 and E3, the three stages, ``skew_window_x``, tic_gocorr, the
-three parts of tic_qual, tic_gain_est, tic_skew_est, tic_lms,
-tic_coef_builder, tic_capture and tic_reg_file. ``make pnr`` has not been
-run as a whole, and it fails while any block has no passing summary.
+The other blocks of ``PNR_UNITS`` have not been run: the filters D1, D2, E2
+on s1, D3 and E3, the stage of step 4, tic_gocorr, tic_qual_power,
+tic_qual_reject, tic_skew_est, tic_lms, tic_coef_builder and tic_reg_file.
+``make pnr`` has not been run as a whole, and it fails while any block has
+no passing summary.
 
 Unit runs
 ---------

@@ -128,10 +128,14 @@ uninitialized variables start from random values drawn from the test's seed.
 | Control outputs from X through four resets, netlist with the skew filters at word level | PASS, no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, on the RTL before tic_lms ran the divisions of a dropped update | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
-| Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +413 and +71.2 ps at WC, +630 and +18.1 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
-| Layout of tic_core_cfg at 2083 ps, same figures | 0, 0, +374 and +68.2 ps at WC, +599 and +17.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
+| Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +330 and +77.4 ps at WC, +583 and +20.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
+| Layout of tic_core_cfg at 2083 ps, same figures | 0, 0, +330 and +69.4 ps at WC, +606 and +16.9 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
+| Layout of tic_ingest at 2083 ps, same figures | 0, 0, +835 and +63.6 ps at WC, +1165 and +16.6 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
+| Layout of tic_div at 2083 ps, same figures | 0, 0, +619 and +66.3 ps at WC, +1239 and +16.7 ps at BC | 0, 0, not negative | `make pnr-unit-tic_div` |
+| Layout of tic_batch_align at 2083 ps, same figures | 0, 0, +651 and +70.8 ps at WC, +738 and +21.5 ps at BC | 0, 0, not negative | `make pnr-unit-tic_batch_align` |
+| Layout of tic_qual_flags at 2083 ps, same figures | 0, 0, +1109 and +64.2 ps at WC, +1286 and +18.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_qual_flags` |
+| Layout of the step 1 stage of the skew corrector at 2083 ps, same figures | 0, 0, +714 and +73.5 ps at WC, +1282 and +20.6 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_1` |
 | Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
-| Layout of tic_ingest at 2083 ps, same figures | 0, 0, +823 and +62.4 ps at WC, +1101 and +16.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
 | `.ci/run` on a clean clone on 8 cores, the commit before the last | lint 21 s beside elab 40 s, then test 812 s, mutants 789 s and formal 1090 s side by side, coverage 3 s, 1136 s in all | about half an hour | `.ci/run` |
 | `.ci/run` of an earlier commit with 23 fewer mutant rows on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
 | `.ci/run` on a clean clone of the commit before the CPU-time limit of the proofs, pinned to cores 0 and 1, which other jobs also used (load average 14 to 36 on the 8 cores), 197 checks | 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit at step 50 of 60). Lint 614 s, elab 941 s, test 4616 s, mutants 3898 s and formal 3817 s side by side, coverage 4 s, 5207 s CPU (test 2320 s, mutants 2253 s, formal 547 s without the stopped solver) | under 60 minutes | `taskset -c 0-1 .ci/run` |
@@ -155,7 +159,7 @@ stage. What it has passed, and where:
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period, on the RTL before the last changes to tic_core_ctrl, tic_core_cfg, tic_reg_file, tic_div, tic_rst_sync, tic_lms and tic_top | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters at word level | `make gatesim-x` |
 | One top-level test on the netlist | no result | `make gatesim` |
-| Layout of every unit at 480 MHz | 4 of 27 blocks pass | `make pnr` |
+| Layout of every unit at 480 MHz | 8 of 29 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass, on the RTL before the request register of tic_div, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a few blocks only
@@ -178,16 +182,22 @@ shows.
   the figures of both sides of every connection. At this size the layout is
   unit by unit from one config and SDC, and tic_qual, tic_coef and
   tic_skewcorr are taken by parts whose own glue logic is not laid out
-  (`doc/timing.rst`, Layout). Of the blocks of `PNR_UNITS` only
-  tic_core_ctrl, tic_core_cfg, tic_ingest and the E2 filter of skew steps 3
-  and 4 have passed. `skew_filter_d`, tic_div, tic_off_est,
-  `skew_window_s` and tic_batch_align were stopped before their summary,
-  `skew_window_s3` failed pin placement twice on a die too small for its
-  pins, and the other blocks have not been run, so `make pnr` fails. After
-  global routing tic_div had only 27.7 ps of setup slack from `req_num_i`
-  into `num_mag_q[47]`. tic_div now registers its request, and
-  `make synth-unit-tic_div` leaves 696.3 ps of setup slack on that
-  negation, but the layout of tic_div has not been run again.
+  (`doc/timing.rst`, Layout). Of the 29 blocks of `PNR_UNITS`, 8 have
+  passed: tic_core_ctrl, tic_core_cfg, tic_ingest, tic_div (with its
+  request register, +619 ps of setup slack at WC), tic_batch_align,
+  tic_qual_flags, the step 1 stage and the E2 filter of skew steps 3 and 4.
+  `make pnr` therefore fails. `skew_filter_d` has used its two attempts
+  without a summary: it was stopped for time in the first, and the kernel's
+  out-of-memory handler stopped the second in detailed routing while other
+  jobs held the machine. Its best figures are from global routing, +359 ps
+  of setup and +20.2 ps of hold slack at WC, with no failing path.
+  `skew_window_s3` failed pin placement in both attempts on a die too small
+  for its pins, and has no timing figures. tic_gain_est was stopped by the
+  out-of-memory handler as well (+860 ps after global routing), and
+  tic_capture stopped in the power grid of its floorplan, where a channel of
+  rows beside a RAM had no connection. A second run of
+  tic_gain_est and the first runs of the skew window of x and the stage of
+  steps 2 and 3 had not finished, and the other blocks have not been run.
 - Seventeen connections between units run through a unit without a flop
   (the divider request through tic_lms, and the hold, abort and cause of
   tic_qual, see "Budgets between blocks" in `doc/timing.rst`). They fit one
