@@ -954,7 +954,10 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   (``PDN-0179``, a channel of rows on M2 that the grid could not reach).
   The macro placer had put the three RAMs 4 um apart with the 2 um halo of
   the config, and the channel lay just above the first RAM, within 2.6 um
-  of its edge. It has not been run again.
+  of its edge. A floorplan of tic_capture alone (the flow's ``floorplan``
+  target) with the platform's default placement halo of 10 um then found no
+  valid tiling for the three RAMs on the 40 % die (``MPL-0003``), so the
+  config is unchanged and tic_capture has not been run again.
 - tic_gain_est (its second run), ``skew_window_x`` and ``skew_stage_2``
   were started on 88f771e between 14:00 and 14:03 UTC and had not finished
   when these figures were taken.
