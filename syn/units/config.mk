@@ -89,7 +89,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# With a 2 um halo the RAMs of tic_capture were placed 4 um apart, and the power grid left a
+# channel of rows beside one of them unconnected (PDN-0179). The platform's 10 um leaves the
+# three RAMs no tiling on the die, so the halo is 5 um.
+export MACRO_PLACE_HALO = 5 5
 
 # FLOORPLAN
 export CORE_UTILIZATION = $(or $(utilization_$(UNIT)),40)

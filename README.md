@@ -196,9 +196,9 @@ shows.
   out-of-memory handler as well (+860 ps after global routing), and
   tic_capture stopped in the power grid of its floorplan, where a channel of
   rows beside a RAM had no connection, and a wider macro halo of 10 um left
-  the RAMs no place on the die. A second run of
-  tic_gain_est and the first runs of the skew window of x and the stage of
-  steps 2 and 3 had not finished, and the other blocks have not been run.
+  the RAMs no place on the die. A second run of tic_gain_est and the first
+  runs of the skew window of x and the stage of steps 2 and 3 had not
+  finished, and the other blocks have not been run.
 - Seventeen connections between units run through a unit without a flop
   (the divider request through tic_lms, and the hold, abort and cause of
   tic_qual, see "Budgets between blocks" in `doc/timing.rst`). They fit one
