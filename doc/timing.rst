@@ -701,7 +701,7 @@ synthesis to the final step, in ``build/pnr/<unit>``:
   and the flow places the pins. A skew window has two to four thousand pins
   on a few hundred um\ :sup:`2` of muxes, so its die is sized for its pins
   instead (2 % for the s3 window, 3 % for the others). The only macro is the
-  RAM, with a 2 um halo.
+  RAM, with a 5 um halo.
 - Clock tree synthesis and global routing each repair setup and hold, and
   the hold repair keeps 20 ps of margin (``HOLD_SLACK_MARGIN``). Without
   it, tic_ingest failed hold by 1.6 ps at BC after routing, from
@@ -956,8 +956,10 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   the config, and the channel lay just above the first RAM, within 2.6 um
   of its edge. A floorplan of tic_capture alone (the flow's ``floorplan``
   target) with the platform's default placement halo of 10 um then found no
-  valid tiling for the three RAMs on the 40 % die (``MPL-0003``), so the
-  config is unchanged and tic_capture has not been run again.
+  valid tiling for the three RAMs on the 40 % die (``MPL-0003``). With a
+  5 um halo the floorplan, its power grid included, completes, so the
+  config now has 5 um. The second run of tic_capture with it had not
+  finished when these figures were taken.
 - tic_gain_est (its second run), ``skew_window_x`` and ``skew_stage_2``
   were started on 88f771e between 14:00 and 14:03 UTC and had not finished
   when these figures were taken.
