@@ -1022,6 +1022,20 @@ ran on was not recorded.
      - 1.6 GB
      - PASS
      - 4b6425f
+   * - ``skew_window_x``
+     - 1,409
+     - 2,647
+     - 5 %
+     - 959.4
+     - 85.7
+     - 1209.0
+     - 67.9
+     - 0
+     - 0
+     - 26 min
+     - 3.1 GB
+     - PASS
+     - 88f771e
    * - tic_core_cfg
      - 1,280
      - 1,977
@@ -1119,6 +1133,9 @@ register into the first level of the adder tree. The filter has no reset.
 product register, with the 104 ps budget of a registered input, and at BC
 from ``valid_i`` to ``sat_o``. tic_qual_flags is a delay line with its
 slot window, and its worst setup path runs from ``side_i`` into the line.
+``skew_window_x`` is laid out on a die sized for its pins, so its
+utilization is 5 %. Its worst paths run from the mode select flops and from
+``line_i`` straight to ``window_o``.
 
 The hold slack at BC lies between 16 and 22 ps in every block, close to the
 20 ps margin of the repair, because the repair adds buffers only until the
@@ -1150,7 +1167,7 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   5 um halo the floorplan, its power grid included, completes, so the
   config now has 5 um. The second run of tic_capture with it had not
   finished when these figures were taken.
-- tic_gain_est (its second run), ``skew_window_x`` and ``skew_stage_2``
+- tic_gain_est (its second run) and ``skew_stage_2``
   were started on 88f771e and had not finished
   when these figures were taken.
 - tic_off_est and ``skew_window_s`` were stopped in an earlier run, in the

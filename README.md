@@ -128,7 +128,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Gate-level `bypass` test, tic_reg_file, tic_core_ctrl, tic_core_cfg, tic_ingest, tic_batch_align, tic_capture and tic_lms at cell level, the other units from RTL, commit 7d3a496 | FAIL: three assertions of tic_coef at the first clock edge, one output beat 0 instead of -17,824 | passes | `make gatesim GATE_RTL="..."` |
 | Same, every unit from RTL, the logic of tic_top, the reset synchronizers and the clock gate at cell level | FAIL: the stream matches the model, but 49 assertions of the RTL units fire, so the build method itself disturbs the design and the result above is not laid on the netlist | passes | `make gatesim GATE_RTL="..."` |
 | Control outputs from X through four resets, netlist with the skew filters and stages at word level | PASS on commit 7d3a496 and on 4256932: no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
-| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, on the RTL before tic_lms ran the divisions of a dropped update | 90 % of lines and of branches, every cover point | `make coverage` |
+| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, commit 2e31dc6. The two lines left are the body of a constant function of tic_reg_file that only localparams call, so it runs at elaboration | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +330 and +77.4 ps at WC, +583 and +20.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_core_cfg at 2083 ps, same figures | 0, 0, +330 and +69.4 ps at WC, +606 and +16.9 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
@@ -137,8 +137,9 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of tic_batch_align at 2083 ps, same figures | 0, 0, +651 and +70.8 ps at WC, +738 and +21.5 ps at BC | 0, 0, not negative | `make pnr-unit-tic_batch_align` |
 | Layout of tic_qual_flags at 2083 ps, same figures | 0, 0, +1109 and +64.2 ps at WC, +1286 and +18.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_qual_flags` |
 | Layout of the step 1 stage of the skew corrector at 2083 ps, same figures | 0, 0, +714 and +73.5 ps at WC, +1282 and +20.6 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_1` |
+| Layout of the skew window of x at 2083 ps, same figures | 0, 0, +959 and +85.7 ps at WC, +1209 and +67.9 ps at BC | 0, 0, not negative | `make pnr-unit-skew_window_x` |
 | Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
-| `.ci/run` on a clean clone on 8 cores, the commit before the last | lint 21 s beside elab 40 s, then test 812 s, mutants 789 s and formal 1090 s side by side, coverage 3 s, 1136 s in all | about half an hour | `.ci/run` |
+| `.ci/run` on a clean clone of 2e31dc6 on 8 cores, which three layouts and a `make synth` also used (load average 13 to 30) | lint 303 s, elab 369 s, test 1205 s, mutants 687 s and formal 1699 s side by side, then coverage 4 s, 1707 s in all, 5964 s CPU | about half an hour | `.ci/run` |
 | `.ci/run` of an earlier commit with 23 fewer mutant rows on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
 | `.ci/run` on a clean clone of the commit before the CPU-time limit of the proofs, pinned to cores 0 and 1, which other jobs also used (load average 14 to 36 on the 8 cores), 197 checks | 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit at step 50 of 60). Lint 614 s, elab 941 s, test 4616 s, mutants 3898 s and formal 3817 s side by side, coverage 4 s, 5207 s CPU (test 2320 s, mutants 2253 s, formal 547 s without the stopped solver) | under 60 minutes | `taskset -c 0-1 .ci/run` |
 
@@ -153,15 +154,15 @@ stage. What it has passed, and where:
 
 | Check | Outcome | Run by |
 |---|---|---|
-| Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | 194 passed, 1 failed on the commit before the last, in 1136 s on 8 cores (test 812 s, mutants 789 s and formal 1090 s side by side, 6950 s CPU). The failure was mutant 67, whose row pointed at the wrong one of two equal lines after a change above it. The rows of tic_core_ctrl now name their lines, and `scripts/mutants.py run regs` gives 16 passed, 0 failed. The whole run was not repeated | `.ci/run` |
+| Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | 209 passed, 0 failed on commit 2e31dc6 with an empty HOME, in 1707 s on 8 cores shared with layout and synthesis runs, 5964 s CPU. The commits after it change the README, `doc/timing.rst`, the layout config and one comment of tic_lms | `.ci/run` |
 | Same, pinned to 2 cores | not met: 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit, which is now a CPU-time limit), see the known issues | `taskset -c 0-1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
-| Coverage of `rtl/` | 2,472 of 2,472 lines, 808 of 808 branches, 84 of 84 cover points, nine exclusions, on the RTL before tic_lms ran the divisions of a dropped update | `make coverage` |
+| Coverage of `rtl/` | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path and no connection over one period on the synthesis figures, commit 7d3a496. The port budget check fails there on one path through core control into tic_coef, which a later change ends; not run again since | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
-| Layout of every unit at 480 MHz | 8 of 29 blocks pass | `make pnr` |
+| Layout of every unit at 480 MHz | 9 of 29 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a few blocks only,
@@ -185,10 +186,11 @@ shows.
   the figures of both sides of every connection. At this size the layout is
   unit by unit from one config and SDC, and tic_qual, tic_coef and
   tic_skewcorr are taken by parts whose own glue logic is not laid out
-  (`doc/timing.rst`, Layout). Of the 29 blocks of `PNR_UNITS`, 8 have
+  (`doc/timing.rst`, Layout). Of the 29 blocks of `PNR_UNITS`, 9 have
   passed: tic_core_ctrl, tic_core_cfg, tic_ingest, tic_div (with its
   request register, +619 ps of setup slack at WC), tic_batch_align,
-  tic_qual_flags, the step 1 stage and the E2 filter of skew steps 3 and 4.
+  tic_qual_flags, the step 1 stage, the skew window of x and the E2 filter
+  of skew steps 3 and 4.
   `make pnr` therefore fails. `skew_filter_d` has used its two attempts
   without a summary: it was stopped for time in the first, and the kernel's
   out-of-memory handler stopped the second in detailed routing while other
@@ -200,8 +202,8 @@ shows.
   tic_capture stopped in the power grid of its floorplan, where a channel of
   rows beside a RAM had no connection, and a wider macro halo of 10 um left
   the RAMs no place on the die. A second run of tic_gain_est and the first
-  runs of the skew window of x and the stage of steps 2 and 3 had not
-  finished, and the other blocks have not been run.
+  run of the stage of steps 2 and 3 had not finished, and the other blocks
+  have not been run.
 - The paths that run through a unit without a flop have port budgets of
   their own in `syn/units/constraint.sdc` ("Port budgets" in
   `doc/timing.rst`). On commit 7d3a496 one does not fit: while core control
