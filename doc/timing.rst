@@ -1036,6 +1036,20 @@ ran on was not recorded.
      - 3.1 GB
      - PASS
      - 88f771e
+   * - ``skew_stage_2``
+     - 5,187
+     - 5,179
+     - 41 %
+     - 559.9
+     - 64.1
+     - 1261.1
+     - 26.1
+     - 0
+     - 0
+     - 28 min
+     - 2.1 GB
+     - PASS
+     - 88f771e
    * - tic_core_cfg
      - 1,280
      - 1,977
@@ -1135,10 +1149,12 @@ from ``valid_i`` to ``sat_o``. tic_qual_flags is a delay line with its
 slot window, and its worst setup path runs from ``side_i`` into the line.
 ``skew_window_x`` is laid out on a die sized for its pins, so its
 utilization is 5 %. Its worst paths run from the mode select flops and from
-``line_i`` straight to ``window_o``.
+``line_i`` straight to ``window_o``. ``skew_stage_2``, the stage of steps 2
+and 3, has its worst setup path at WC from ``filt_i`` into the product
+register, like the step 1 stage.
 
-The hold slack at BC lies between 16 and 22 ps in every block, close to the
-20 ps margin of the repair, because the repair adds buffers only until the
+The hold slack at BC lies between 16 and 27 ps in every block but the skew
+window of x, close to the 20 ps margin of the repair, because the repair adds buffers only until the
 margin is met and BC has the shortest paths.
 
 Runs that did not finish
@@ -1167,9 +1183,8 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   5 um halo the floorplan, its power grid included, completes, so the
   config now has 5 um. The second run of tic_capture with it had not
   finished when these figures were taken.
-- tic_gain_est (its second run) and ``skew_stage_2``
-  were started on 88f771e and had not finished
-  when these figures were taken.
+- The second run of tic_gain_est and the first run of tic_lms were started
+  on 88f771e and had not finished when these figures were taken.
 - tic_off_est and ``skew_window_s`` were stopped in an earlier run, in the
   final report and in detailed routing, when their processes were ended
   with the shell that started them. After global routing the worst setup

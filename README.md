@@ -138,6 +138,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of tic_qual_flags at 2083 ps, same figures | 0, 0, +1109 and +64.2 ps at WC, +1286 and +18.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_qual_flags` |
 | Layout of the step 1 stage of the skew corrector at 2083 ps, same figures | 0, 0, +714 and +73.5 ps at WC, +1282 and +20.6 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_1` |
 | Layout of the skew window of x at 2083 ps, same figures | 0, 0, +959 and +85.7 ps at WC, +1209 and +67.9 ps at BC | 0, 0, not negative | `make pnr-unit-skew_window_x` |
+| Layout of the stage of skew steps 2 and 3 at 2083 ps, same figures | 0, 0, +560 and +64.1 ps at WC, +1261 and +26.1 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_2` |
 | Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
 | `.ci/run` on a clean clone of 2e31dc6 on 8 cores, which three layouts and a `make synth` also used (load average 13 to 30) | lint 303 s, elab 369 s, test 1205 s, mutants 687 s and formal 1699 s side by side, then coverage 4 s, 1707 s in all, 5964 s CPU | about half an hour | `.ci/run` |
 | `.ci/run` of an earlier commit with 23 fewer mutant rows on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
@@ -162,7 +163,7 @@ stage. What it has passed, and where:
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path and no connection over one period on the synthesis figures, commit 7d3a496. The port budget check fails there on one path through core control into tic_coef, which a later change ends; not run again since | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
-| Layout of every unit at 480 MHz | 9 of 29 blocks pass | `make pnr` |
+| Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a few blocks only,
@@ -186,11 +187,11 @@ shows.
   the figures of both sides of every connection. At this size the layout is
   unit by unit from one config and SDC, and tic_qual, tic_coef and
   tic_skewcorr are taken by parts whose own glue logic is not laid out
-  (`doc/timing.rst`, Layout). Of the 29 blocks of `PNR_UNITS`, 9 have
+  (`doc/timing.rst`, Layout). Of the 29 blocks of `PNR_UNITS`, 10 have
   passed: tic_core_ctrl, tic_core_cfg, tic_ingest, tic_div (with its
   request register, +619 ps of setup slack at WC), tic_batch_align,
-  tic_qual_flags, the step 1 stage, the skew window of x and the E2 filter
-  of skew steps 3 and 4.
+  tic_qual_flags, the stages of steps 1, 2 and 3, the skew window of x and
+  the E2 filter of skew steps 3 and 4.
   `make pnr` therefore fails. `skew_filter_d` has used its two attempts
   without a summary: it was stopped for time in the first, and the kernel's
   out-of-memory handler stopped the second in detailed routing while other
@@ -202,8 +203,7 @@ shows.
   tic_capture stopped in the power grid of its floorplan, where a channel of
   rows beside a RAM had no connection, and a wider macro halo of 10 um left
   the RAMs no place on the die. A second run of tic_gain_est and the first
-  run of the stage of steps 2 and 3 had not finished, and the other blocks
-  have not been run.
+  run of tic_lms had not finished, and the other blocks have not been run.
 - The paths that run through a unit without a flop have port budgets of
   their own in `syn/units/constraint.sdc` ("Port budgets" in
   `doc/timing.rst`). On commit 7d3a496 one does not fit: while core control
