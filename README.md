@@ -231,6 +231,11 @@ shows.
   the normal RTL run fires none. The libraries of the build disturb the
   design themselves, so the failure is not yet laid on the netlist and
   there is no valid gate-level test result.
+- tic_top leaves the bounds, slew limits and rollback enable of core
+  control's `applied_o` unread, under an `UNUSEDSIGNAL` waiver, because
+  tic_coef now takes its settings from the registered `coef_applied_o`.
+  Core control should give the other units only the mode, enable and stage
+  controls that they read.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
