@@ -3,13 +3,15 @@ Timing at 480 MHz
 
 The core runs on one 480 MHz clock (2083 ps) on ASAP7. We synthesize the
 whole of tic_top with the stock OpenROAD flow and time the netlist at the
-slow (WC) corner, block by block. The netlist of commit 7d3a496 has 2.09
-million cells, 84 % of them in the skew corrector. No path fails, the paths
-from the reset synchronizers included, and the tightest margin is 195 ps,
-in tic_qual. Every connection between two blocks is also checked against
-one period with an allowance for the wire between them, and every port of a
-block that is laid out on its own against its budget in the unit SDC. One
-path fails that check (see "Port budgets"), so ``make synth`` fails.
+slow (WC) corner, block by block. The netlist of commit 06223ff, the RTL
+of main, has 2.09 million cells, 84 % of them in the skew corrector. No path
+fails, the paths from the reset synchronizers included, and the tightest
+margin is 195 ps, in tic_qual. Every connection between two blocks is also
+checked against one period with an allowance for the wire between them, and
+every port of a block that is laid out on its own against its budget in
+the unit SDC. Every connection and every port passes (see "Run on the
+present RTL" under "Port budgets"). The detailed figures below are of the
+earlier run on commit 7d3a496.
 
 These are post-synthesis, pre-placement figures. The clock is ideal, there
 is no wire load from placement and the resets are not yet buffered, so the
@@ -572,6 +574,30 @@ After commit 7d3a496, tic_coef takes its applied settings from
 1,700 ps, which leaves the flop 383 ps and composes with the share of
 ``applied_i``. ``make synth`` has not been run on that RTL, so neither the
 end of the failure nor this budget has been checked on a netlist.
+
+Run on the present RTL
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran again on commit 06223ff, whose RTL differs from main
+only in one comment, on a machine shared with a CI run and three layouts.
+The netlist has 2,085,316 cells and 293,028 um\ :sup:`2` of cell area. No
+path fails at WC. The worst setup slack is 195 ps in tic_qual (from
+``square_side_o`` into its broadband snapshot) and 505 ps in the filters
+D2, D3 and E3 of the corrector. The worst path from a reset synchronizer
+has 1,269 ps, the two reset tree roots drive 17,634 reset pins and no data
+pin, and the worst hold slack is 22.7 ps. The path through core control
+into tic_coef is gone, and ``coef_applied_o`` into tic_coef needs 1,451 ps
+of its connection.
+
+The budget check then failed on one port only: ``cause_o`` of tic_qual
+needed 1,035 ps, 2 ps over the share that its budget of 1,050 ps left it.
+Its budget is now 1,040 ps, and the budget of the seven ``events_i`` bits
+of tic_reg_file that it drives is 1,350 ps instead of 1,340 ps, which
+leaves tic_reg_file 30 ps over its need of 703 ps and the connection 7 ps
+under one period. With these budgets the check passes on the same timing
+figures: 187 connections, 61 of them with budgets of their own, and 244
+ports, none failing. The worst connection is ``square_side_o`` of tic_qual
+into tic_gain_est, 1,682 ps with the wire allowance.
 
 The units that changed after commit 7d3a496 were synthesized on their own
 with these budgets on commit 8b3cf37. Every path meets its constraint, and

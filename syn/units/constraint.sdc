@@ -73,7 +73,7 @@ port_budget tic_core_ctrl output cal_state_o 1853
 port_budget tic_qual input cal_state_i 550
 port_budget tic_qual output hold_o 900
 port_budget tic_qual output abort_o 1000
-port_budget tic_qual output cause_o 1050
+port_budget tic_qual output cause_o 1040
 port_budget tic_ingest input hold_i 1500
 port_budget tic_core_cfg input hold_i 1500
 port_budget tic_batch_align input hold_i 1500
@@ -82,7 +82,7 @@ port_budget tic_ingest input abort_i 1400
 port_budget tic_core_ctrl input abort_i 1400
 port_budget tic_capture input {trig_i[1]} 1400
 port_budget tic_reg_file input {events_i[29]} 1400
-port_budget tic_reg_file input {events_i[22] events_i[23] events_i[24] events_i[25] events_i[26] events_i[27] events_i[28]} 1340
+port_budget tic_reg_file input {events_i[22] events_i[23] events_i[24] events_i[25] events_i[26] events_i[27] events_i[28]} 1350
 
 # Batch settings, which tic_core_cfg passes from the register file until the isolation flag
 # of its reset synchronizer rises

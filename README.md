@@ -121,10 +121,10 @@ uninitialized variables start from random values drawn from the test's seed.
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
 | Update path, last accumulated beat to the swap, worst case stated and asserted | 178 clocks, asserted in every top-level run | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
-| Cells and cell area of tic_top after synthesis, commit 7d3a496 | 2,088,530 cells, 293,444 um2 (1,755,403 cells in tic_skewcorr) | past 40,000, laid out unit by unit | `make synth` |
-| Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included, commit 7d3a496 | +195 ps (tic_qual), +505 ps in the skew corrector (filters D2, D and E3), +349 ps from a reset synchronizer, no data pin on a reset tree root | not negative | `make synth` |
-| Connections between blocks, output and input figure of each side plus 300 ps of wire, worst, commit 7d3a496 | 1,734 ps (`u_core_ctrl/applied_o` into tic_coef), 187 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
-| Port budgets of the unit SDC, own side of every port of a laid-out block and composition of every connection with a budget of its own, commit 7d3a496 | 243 ports within their share; 61 connections, 1 failing: `applied_o` of core control into tic_coef needs 2,483 ps with the set budgets, 2,380 ps at the least | every port within its share, every connection at most one period | `make synth` (budget check) |
+| Cells and cell area of tic_top after synthesis, commit 06223ff | 2,085,316 cells, 293,028 um2 | past 40,000, laid out unit by unit | `make synth` |
+| Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included, commit 06223ff | +195 ps (tic_qual), +505 ps in the skew corrector (filters D2, D3 and E3), +1,269 ps from a reset synchronizer, no data pin on a reset tree root, hold at least 22.7 ps | not negative | `make synth` |
+| Connections between blocks, output and input figure of each side plus 300 ps of wire, worst, commit 06223ff | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 187 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
+| Port budgets of the unit SDC, own side of every port of a laid-out block and composition of every connection with a budget of its own, netlist of commit 06223ff | 244 ports within their share, 61 connections within one period, after the budget of `cause_o` of tic_qual was moved by 10 ps towards tic_qual (it needed 1,035 ps against a share of 1,033 ps) | every port within its share, every connection at most one period | `make synth` (budget check) |
 | Gate-level `bypass` test, tic_reg_file, tic_core_ctrl, tic_core_cfg, tic_ingest, tic_batch_align, tic_capture and tic_lms at cell level, the other units from RTL, commit 7d3a496 | FAIL: three assertions of tic_coef at the first clock edge, one output beat 0 instead of -17,824 | passes | `make gatesim GATE_RTL="..."` |
 | Same, every unit from RTL, the logic of tic_top, the reset synchronizers and the clock gate at cell level | FAIL: the stream matches the model, but 49 assertions of the RTL units fire, so the build method itself disturbs the design and the result above is not laid on the netlist | passes | `make gatesim GATE_RTL="..."` |
 | Control outputs from X through four resets, netlist with the skew filters and stages at word level | PASS on commit 7d3a496 and on 4256932: no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
@@ -160,7 +160,7 @@ stage. What it has passed, and where:
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
-| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path and no connection over one period on the synthesis figures, commit 7d3a496. The port budget check fails there on one path through core control into tic_coef, which a later change ends; not run again since | `make synth` |
+| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
 | Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
@@ -204,15 +204,6 @@ shows.
   rows beside a RAM had no connection, and a wider macro halo of 10 um left
   the RAMs no place on the die. A second run of tic_gain_est and the first
   run of tic_lms had not finished, and the other blocks have not been run.
-- The paths that run through a unit without a flop have port budgets of
-  their own in `syn/units/constraint.sdc` ("Port budgets" in
-  `doc/timing.rst`). On commit 7d3a496 one does not fit: while core control
-  boots it passes the register file's request to `applied_o`, and the path
-  from the isolation flag over two wires through core control into the
-  store logic of tic_coef needs at least 2,380 ps of the 2,083 ps period at
-  the synthesis figures, so `make synth` fails its budget check. tic_coef
-  now takes its settings from `coef_applied_o`, a flop of core control,
-  which ends the path, but `make synth` has not been run on that RTL.
 - Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
   runs it with the skew filters and stages (82 % of the cells) at word
   level, and `make gatesim` builds each module as a library of its own and
