@@ -166,9 +166,8 @@ stage. What it has passed, and where:
 | Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
-The release is therefore not signed off. Layout covers a few blocks only,
-one path fails its port budgets and the gate-level test has no valid
-result. These and the other known issues are
+The release is therefore not signed off. Layout covers a third of the
+blocks only, and the gate-level test has no valid result. These and the other known issues are
 listed below. No known issue is a data corruption or a hang that a test
 shows.
 
