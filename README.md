@@ -167,9 +167,9 @@ stage. What it has passed, and where:
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a third of the
-blocks only, and the gate-level test has no valid result. These and the other known issues are
-listed below. No known issue is a data corruption or a hang that a test
-shows.
+blocks only, and the gate-level test has no valid result. These and the
+other known issues are listed below. No known issue is a data corruption or
+a hang that a test shows.
 
 ## Known issues
 
