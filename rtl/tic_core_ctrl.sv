@@ -215,8 +215,8 @@ module tic_core_ctrl
   end
 
   // A register-file reset or a drain sends the commit to the next guard, as at a guard start.
-  assign guard_wait_d = (guard_start_i || guard_wait_q) && host_pending && !commit_point &&
-      !drain_q && regs_ready && !batch_first_i;
+  assign guard_wait_d = guard_open && host_pending && !commit_point && !drain_q && regs_ready &&
+      !batch_first_i;
 
   assign request_d = (request_q && !commit_point) || host_apply;
   assign rollback_request_d = (rollback_request_q && !commit_point) || host_rollback;
