@@ -2,6 +2,8 @@
 # in_valid_q resets to 0 in the same flops, so the reset value of in_ovr_q is never seen.
 # The miter starts both copies from one state and lets the reset come at any clock. The eqy
 # proof of dv/mutants/eqy/26.eqy does not see reset values.
+# scorr merges the registers that the two copies share before pdr, which takes the proof from
+# about six minutes of CPU time to seconds.
 # Run from the repository root after `python3 scripts/mutants.py run ingest` left the copy:
 #   sby -f -d build/sby/26 dv/mutants/sby/26.sby
 
@@ -9,7 +11,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 read_slang -D SYNTHESIS +incdir+rtl rtl/tic_pkg.sv rtl/tic_sync2.sv rtl/tic_framer.sv gold/tic_ingest.sv --top tic_ingest

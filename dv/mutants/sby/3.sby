@@ -2,6 +2,8 @@
 # clock before it enters that state, so its reset value is never seen. The miter starts both
 # copies from the same state and lets the reset come at any clock, so the reset value of every
 # flop takes part.
+# scorr merges the registers that the two copies share before pdr, which takes the proof from
+# about six minutes of CPU time to seconds.
 # Run from the repository root after `python3 scripts/mutants.py run framer` left the copy:
 #   sby -f -d build/sby/3 dv/mutants/sby/3.sby
 
@@ -9,7 +11,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 read_slang -D SYNTHESIS +incdir+rtl rtl/tic_pkg.sv gold/tic_framer.sv --top tic_framer
