@@ -2,6 +2,7 @@
 # switch_wait_q is set only in the clock of a mode change, which also loads switch_rollback_q.
 # Its reset value is therefore never seen. The miter starts both copies from the same state and
 # lets the reset come at any clock, so the reset value of every flop takes part.
+# scorr merges the registers that the two copies share before pdr.
 # Run from the repository root after `python3 scripts/mutants.py run regs` left the copy:
 #   sby -f -d build/sby/61 dv/mutants/sby/61.sby
 
@@ -9,7 +10,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 read_slang -D SYNTHESIS +incdir+rtl rtl/tic_pkg.sv rtl/tic_reg_pkg.sv rtl/tic_qual_pkg.sv rtl/tic_capture_pkg.sv gold/tic_core_ctrl.sv --top tic_core_ctrl
