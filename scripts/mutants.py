@@ -570,10 +570,13 @@ def prove(row, jobs, timeout):
 
 
 def outcomes(rows, args):
-    """Outcome of every row, from the shared builds where they apply. Every step goes to one
-    pool as soon as it can start, so that the runs of a unit whose copy is built do not wait
-    for the builds of the others. Units are built in the order of UNITS, longest first."""
+    """Outcome of every row, from the shared builds where they apply, and the result of the
+    equivalence proof of every survivor that names one. Every step goes to one pool as soon as
+    it can start, so that the runs of a unit whose copy is built do not wait for the builds of
+    the others, and a proof starts as soon as its row has survived. Units are built in the order
+    of UNITS, longest first."""
     results = {}
+    proved = {}
     order = list(UNITS)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = set()
@@ -606,13 +609,19 @@ def outcomes(rows, args):
                     for row in left:
                         start("separate", run_one, row, args.timeout, args.jobs)
                     continue
+                if future.kind == "proof":
+                    row, result = future.result()
+                    proved[row["id"]] = result
+                    continue
                 row, outcome = future.result()
                 expected = row["waiver"].startswith(PROOFS + ("waived:",))
                 if future.kind == "shared" and outcome.startswith("survived") and not expected:
                     start("separate", run_one, row, args.timeout, args.jobs)
-                else:
-                    results[row["id"]] = outcome
-    return results
+                    continue
+                results[row["id"]] = outcome
+                if outcome.startswith("survived") and row["waiver"].startswith(PROOFS):
+                    start("proof", lambda row: (row, prove(row, args.jobs, args.timeout)), row)
+    return results, proved
 
 
 def run(args):
@@ -627,12 +636,7 @@ def run(args):
     if len(waived_rows) > MAX_WAIVED:
         print(f"FAIL more than {MAX_WAIVED} waived rows in the table")
         failed += 1
-    results = outcomes(rows, args)
-    proofs = [row for row in rows
-              if results[row["id"]].startswith("survived") and row["waiver"].startswith(PROOFS)]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(proofs))) as pool:
-        proved = dict(zip([row["id"] for row in proofs],
-                          pool.map(lambda row: prove(row, args.jobs, args.timeout), proofs)))
+    results, proved = outcomes(rows, args)
     for row in rows:
         outcome = results[row["id"]]
         note = ""
