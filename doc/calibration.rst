@@ -414,8 +414,9 @@ While qualification holds the framer off, no batch accumulates and no guard
 starts, so a commit cannot wait for a guard. A pending commit, host rollback
 or abort rollback then takes its commit point as soon as the hold is high and
 no update is running or waiting for its swap, exactly as with calibration
-disabled. No batch can start before its swap, because a batch starts only
-after a guard of 256 clocks and a build takes at most 64.
+disabled ("Commits" in ``doc/interface.rst`` gives the clock). No batch can
+start before its swap, because a batch starts only after a guard of 256
+clocks and a build takes at most 64.
 
 * The swap comes at most 128 clocks after the write of ``COMMIT.APPLY`` or
   ``COMMIT.ROLLBACK``, or after the abort that requests a rollback. When an

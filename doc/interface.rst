@@ -262,12 +262,29 @@ setup clock on show it clear. At the commit point the core takes the requested s
 the ``OVR_*`` values as they are in that clock, loads the store, builds the
 shadow bank and swaps. When calibration is enabled the commit point is the
 first beat of the next batch's guard, so the swap lands before its first
-accumulated beat. When calibration is disabled the swap follows within 128
-clocks of the write. While qualification holds the framer off, no guard
-comes, and the swap follows within 128 clocks of the write, or of the swap of
-an update that is still running at the write (see "Commits while held" in
+accumulated beat. When calibration is disabled, or while qualification holds
+the framer off so that no guard comes, the commit point follows the write as
+given below, and the swap comes within 128 clocks of the write or of the swap
+or drain end that the commit waits for (see "Commits while held" in
 ``doc/calibration.rst``). Every commit ends in exactly one swap, raises
 ``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
+
+Without a guard, the commit point of a ``COMMIT.APPLY`` or ``COMMIT.ROLLBACK``
+write with access clock W is the first clock from W + 1 on in which all of the
+following are true:
+
+* calibration is disabled, or the hold is high,
+* no earlier commit is building or waiting for its swap,
+* no update is running or waiting for its swap, counting from the clock in
+  which its batch's last beat leaves the framer,
+* no mode drain runs (a drain with commit point C ends with clock C + 128).
+
+The commit point is therefore clock W + 1, or else the clock after the swap
+or the drain that it waits for. The store load takes the ``OVR_*`` values of
+the commit point's clock, so an ``OVR_*`` write whose access clock is before
+the commit point is taken, and a write in that clock or later waits for the
+next commit. A commit that changes the mode loads at its switch instead (see
+"Mode drain").
 
 Commits are taken one at a time, so a commit waits for the swap of the one
 before it. A guard can start while a commit taken with calibration off or
