@@ -21,8 +21,8 @@ module tic_core_ctrl
     input  logic                       swap_i,
     input  logic                       bank_sel_i,
     input  logic         [EPOCH_W-1:0] epoch_i,
-    output applied_t                   applied_o,
-    output applied_t                   coef_applied_o,      // applied_o without the first clock
+    output run_cfg_t                   run_cfg_o,
+    output applied_t                   coef_applied_o,      // applied flop alone
     output logic                       drain_o,
     output logic                       load_o,
     output logic                       rollback_o,
@@ -75,6 +75,7 @@ module tic_core_ctrl
   logic         regs_seen_q;  // register file out of reset since the core's reset
   applied_t     applied_q;
   applied_t     applied_d;
+  applied_t     applied;  // applied_q, or the request in the first clock after reset
   logic         request_q;  // apply waiting for its commit point
   logic         request_d;
   logic         rollback_request_q;  // host rollback waiting for its commit point
@@ -128,8 +129,14 @@ module tic_core_ctrl
   // In the first clock after reset the requested settings pass straight through, so the first
   // beats already run in the requested mode. tic_coef takes the flop alone, which keeps the
   // register file out of its clamp paths. Its store is neutral and no build runs in that clock.
-  assign applied_o = (boot_q && !regs_iso_i) ? req_i : applied_q;
+  assign applied = (boot_q && !regs_iso_i) ? req_i : applied_q;
   assign coef_applied_o = applied_q;
+
+  always_comb begin
+    run_cfg_o.cal_en = applied.cal_en;
+    run_cfg_o.mode   = applied.mode;
+    run_cfg_o.stages = applied.stages;
+  end
 
   // REQUESTED SETTINGS
   // A core that leaves its reset inside a register-file reset takes its pending commit at the
@@ -178,14 +185,14 @@ module tic_core_ctrl
   assign commit_busy    = active_q || build_busy_i;
   assign commit_ready   = host_pending && !commit_busy && !drain_q && regs_ready;
   assign guard_open     = guard_start_i || guard_wait_q;
-  assign commit_point   = commit_ready && (!applied_o.cal_en || guard_open || held);
+  assign commit_point   = commit_ready && (!applied.cal_en || guard_open || held);
   assign apply_point    = commit_point && request_q;
   assign rollback_point = commit_point && (rollback_request_q || abort_request_q);
-  assign mode_change    = apply_point && (req.mode != applied_o.mode);
+  assign mode_change    = apply_point && (req.mode != applied.mode);
   assign update_drop    = rollback_point || mode_change || (apply_point && !req.cal_en);
   assign update_merge   = apply_point && update_live_q && !update_drop;
   assign update_end     = update_done_i && update_live_q;
-  assign auto_rollback  = update_end && update_rejected_i && applied_o.rollback_auto;
+  assign auto_rollback  = update_end && update_rejected_i && applied.rollback_auto;
 
   // The last valid beat entered in the clock of the commit point, so it has left the output
   // LATENCY clocks after the first drain clock.
@@ -204,10 +211,10 @@ module tic_core_ctrl
   assign build_issue = (commit_point && !mode_change && !update_merge) || mode_switch || update_end;
 
   always_comb begin
-    applied_d = applied_o;
+    applied_d = applied;
     if (apply_point) begin
       applied_d = req;
-      applied_d.mode = applied_o.mode;
+      applied_d.mode = applied.mode;
     end
     if (mode_switch) begin
       applied_d.mode = mode_next_q;
@@ -225,7 +232,7 @@ module tic_core_ctrl
   // rejected update meanwhile, or in the abort's own clock, serves it as well, and so does a
   // host rollback taken at a commit point in the abort's clock.
   assign abort_request_d = (abort_request_q && !commit_point && !auto_rollback) ||
-      (abort_hit && applied_o.rollback_auto && !auto_rollback &&
+      (abort_hit && applied.rollback_auto && !auto_rollback &&
        !(commit_point && rollback_request_q));
 
   always_comb begin
@@ -268,7 +275,7 @@ module tic_core_ctrl
   logic outcome;
 
   assign update_live_d = (update_live_q && !update_drop && !update_end) ||
-      (batch_last_i && applied_o.cal_en);
+      (batch_last_i && applied.cal_en);
   assign update_swap_d = (update_swap_q && !swap_i) || update_end;
   assign outcome = update_swap_q && swap_i;
 
@@ -415,9 +422,9 @@ module tic_core_ctrl
   // OUTPUTS
   logic all_override;
 
-  assign all_override = applied_o.stages.gain == STAGE_OVERRIDE
-                     && applied_o.stages.offset == STAGE_OVERRIDE
-                     && applied_o.stages.skew == STAGE_OVERRIDE;
+  assign all_override = applied.stages.gain == STAGE_OVERRIDE
+                     && applied.stages.offset == STAGE_OVERRIDE
+                     && applied.stages.skew == STAGE_OVERRIDE;
 
   assign drain_o = drain_q;
   assign load_o = load_q;
@@ -432,7 +439,7 @@ module tic_core_ctrl
   // Host-owned coefficients count only once their commit has swapped, so the neutral banks
   // after a core reset are never marked fit.
   assign coef_ok_o = state_q == CAL_TRACK
-                  || (!applied_o.cal_en && all_override && !request_q && !apply_active_q);
+                  || (!applied.cal_en && all_override && !request_q && !apply_active_q);
   assign update_live_o = update_live_q;
   assign ref_clear_o = ref_clear_q;
   assign commit_done_o = commit_done_q;
@@ -444,7 +451,7 @@ module tic_core_ctrl
 
   always_comb begin
     status_o.cal_state = state_q;
-    status_o.mode = applied_o.mode;
+    status_o.mode = applied.mode;
     status_o.commit_pending = request_q || apply_active_q;
     status_o.bank_sel = bank_sel_i;
     status_o.epoch = epoch_i;
@@ -469,7 +476,7 @@ module tic_core_ctrl
   `TIC_ASSERT(rollback_drops_update, clk_i, rst_ni, rollback_point |=> !update_live_q)
   `TIC_ASSERT(drain_ends_after_swap, clk_i, rst_ni, drain_last |-> !active_q || swap_i)
   `TIC_ASSERT(mode_moves_in_drain, clk_i, rst_ni,
-              applied_d.mode != applied_o.mode |-> drain_q && !boot_q)
+              applied_d.mode != applied.mode |-> drain_q && !boot_q)
   `TIC_ASSERT_INIT(update_fits_guard, UPDATE_CLOCKS_MAX < FIRST_ACCUM_CLOCKS)
   `TIC_ASSERT(update_done_when_live, clk_i, rst_ni, update_done_i |-> update_live_q)
   `TIC_ASSERT(one_update_at_a_time, clk_i, rst_ni,
@@ -502,9 +509,9 @@ module tic_core_ctrl
   logic guard_since_hold_q;
   logic guard_since_hold;
 
-  assign no_batch_held = applied_o.cal_en && hold_i && !batch_last_i && !update_live_q &&
+  assign no_batch_held = applied.cal_en && hold_i && !batch_last_i && !update_live_q &&
       !update_swap_q;
-  assign no_batch = !applied_o.cal_en || no_batch_held;
+  assign no_batch = !applied.cal_en || no_batch_held;
   assign chain = host_pending || active_q;
   assign chain_new = (host_apply || host_rollback) && (!host_pending || commit_point);
   assign guard_since_hold = guard_since_hold_q || guard_start_i;

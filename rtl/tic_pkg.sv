@@ -181,6 +181,13 @@ package tic_pkg;
     logic rollback_auto;
   } applied_t;
 
+  // applied settings that the datapath units read
+  typedef struct packed {
+    logic cal_en;
+    mode_e mode;
+    stage_ctrls_t stages;
+  } run_cfg_t;
+
   // settings latched at the first beat of every batch
   typedef struct packed {
     logic [DEPTH_LOG2_W-1:0]  depth_log2;

@@ -63,10 +63,8 @@ module tic_top
 
   // CONTROL
   applied_t requested;
-  /* verilator lint_off UNUSEDSIGNAL */  // tic_coef takes the bounds and slew from coef_applied
-  applied_t applied;
-  /* verilator lint_on UNUSEDSIGNAL */
-  applied_t coef_applied;  // applied without the pass-through after reset
+  run_cfg_t run_cfg;
+  applied_t coef_applied;  // without the pass-through after reset
   batch_cfg_t batch_cfg_req;  // as in the register file
   batch_cfg_t batch_cfg;
   nominal_t nominal;
@@ -188,9 +186,9 @@ module tic_top
       .adc_ovr_i    (adc_ovr_i),
       .osc_phase_i  (phases_t'(osc_phase_i)),
       .ext_interf_i (ext_interf_i),
-      .mode_i       (applied.mode),
+      .mode_i       (run_cfg.mode),
       .drain_i      (drain),
-      .cal_en_i     (applied.cal_en),
+      .cal_en_i     (run_cfg.cal_en),
       .batch_cfg_i  (batch_cfg),
       .hold_i       (qual_hold),
       .abort_i      (qual_abort),
@@ -252,7 +250,7 @@ module tic_top
       .nominal_i    (nominal),
       .batch_cfg_i  (batch_cfg_req),
       .guard_start_i(guard_start),
-      .cal_en_i     (applied.cal_en),
+      .cal_en_i     (run_cfg.cal_en),
       .drain_i      (drain),
       .hold_i       (qual_hold),
       .qual_cfg_o   (qual_cfg),
@@ -293,7 +291,7 @@ module tic_top
       .side_i           (ingest_beat.side),
       .phase_i          (phase),
       .batch_cfg_i      (batch_cfg_framed),
-      .cal_en_i         (applied.cal_en),
+      .cal_en_i         (run_cfg.cal_en),
       .drain_i          (drain),
       .hold_i           (qual_hold),
       .reject_valid_i   (qual_reject_valid),
@@ -387,7 +385,7 @@ module tic_top
       .live_i         (update_live),
       .mode_i         (update_mode),
       .batch_cfg_i    (update_cfg),
-      .stages_i       (applied.stages),
+      .stages_i       (run_cfg.stages),
       .reject_i       (update_reject),
       .gain_valid_i   (gain_sums_valid),
       .highpass_sum_i (highpass_sum),
@@ -568,7 +566,7 @@ module tic_top
       .swap_i            (swap),
       .bank_sel_i        (bank_sel),
       .epoch_i           (epoch),
-      .applied_o         (applied),
+      .run_cfg_o         (run_cfg),
       .coef_applied_o    (coef_applied),
       .drain_o           (drain),
       .load_o            (load),

@@ -88,7 +88,7 @@ bind tic_core_ctrl tic_cover_ctrl u_cover_ctrl (
     .update_live_i     (update_live_q),
     .auto_rollback_i   (auto_rollback),
     .abort_hit_i       (abort_hit),
-    .rollback_auto_i   (applied_o.rollback_auto),
+    .rollback_auto_i   (applied.rollback_auto),
     .outcome_i         (outcome),
     .req_i             (req_i)
 );

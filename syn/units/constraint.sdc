@@ -100,7 +100,7 @@ port_budget tic_coef output {bank_sel_o epoch_o} 1783
 port_budget tic_core_ctrl input regs_iso_i 420
 port_budget tic_core_ctrl input req_i 500
 port_budget tic_core_ctrl input {bank_sel_i epoch_i} 620
-port_budget tic_core_ctrl output applied_o 1283
+port_budget tic_core_ctrl output run_cfg_o 1283
 port_budget tic_core_ctrl output coef_ok_o 1340
 port_budget tic_core_ctrl output status_o 1203
 port_budget tic_core_ctrl output coef_applied_o 1700

@@ -96,7 +96,7 @@ module reject_path
       .swap_i            (swap_i),
       .bank_sel_i        (bank_sel_i),
       .epoch_i           (epoch_i),
-      .applied_o         (),
+      .run_cfg_o         (),
       .coef_applied_o    (),
       .drain_o           (),
       .load_o            (),

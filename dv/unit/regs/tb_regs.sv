@@ -61,7 +61,8 @@ module tb_regs;
   core_events_t events;
   core_status_t status;
   store_t store;
-  applied_t applied;
+  applied_t applied;  // coef_applied_o
+  run_cfg_t run_cfg;
   logic drain;
   logic load;
   logic rollback;
@@ -168,7 +169,8 @@ module tb_regs;
       .swap_i       (swap),
       .bank_sel_i   (bank_sel),
       .epoch_i      (epoch),
-      .applied_o    (applied),
+      .run_cfg_o    (run_cfg),
+      .coef_applied_o(applied),
       .drain_o      (drain),
       .load_o       (load),
       .rollback_o   (rollback),
@@ -360,10 +362,10 @@ module tb_regs;
       end
       if (drain && !drain_prev) last_drain_rise <= cyc;
       if (!drain && drain_prev) last_drain_fall <= cyc;
-      if (applied.mode != mode_prev) last_mode_move <= cyc;
+      if (run_cfg.mode != mode_prev) last_mode_move <= cyc;
     end
     drain_prev <= drain;
-    mode_prev  <= applied.mode;
+    mode_prev  <= run_cfg.mode;
   end
 
   // CHECKING
@@ -1251,16 +1253,16 @@ module tb_regs;
     $display("commit with calibration disabled");
     // cal_en 1 -> 0 waits for a guard
     write_reg(12'h004, 32'h0);
-    check(applied.cal_en, "CTRL write changed the applied settings without a commit");
+    check(run_cfg.cal_en, "CTRL write changed the applied settings without a commit");
     swaps = n_swap;
     write_reg(12'h00C, 32'h1);
     idle(300);
     check(n_swap == swaps && n_build == swaps, "commit with calibration on did not wait");
-    check(status.commit_pending && applied.cal_en, "commit lost before the guard");
+    check(status.commit_pending && run_cfg.cal_en, "commit lost before the guard");
     pulse_guard();
     wait_swap_count(swaps + 1);
     idle(2);
-    check(!applied.cal_en && cal_state == CAL_OFF, "calibration not off after the commit");
+    check(!run_cfg.cal_en && cal_state == CAL_OFF, "calibration not off after the commit");
 
     // now calibration is off, a commit follows the write
     write_reg(12'h008, 32'h2A);  // all stages in override
@@ -1274,7 +1276,7 @@ module tb_regs;
     wait_swap_count(swaps + 1);
     check(last_swap - apply_cycle <= COMMIT_IDLE_CLOCKS, "swap later than 128 clocks after write");
     check(last_build > apply_cycle, "build before the write");
-    check(applied.stages.gain == STAGE_OVERRIDE && applied.stages.skew == STAGE_OVERRIDE,
+    check(run_cfg.stages.gain == STAGE_OVERRIDE && run_cfg.stages.skew == STAGE_OVERRIDE,
           "stages not applied");
     idle(3);
     check(!status.commit_pending, "pending after the swap");
@@ -1307,7 +1309,7 @@ module tb_regs;
     wait_swap_count(swaps + 2);
     idle(4);
     check(n_swap == swaps + 2, "write after the commit point did not give a second swap");
-    check(applied.stages.gain == STAGE_AUTO, "second commit lost its settings");
+    check(run_cfg.stages.gain == STAGE_AUTO, "second commit lost its settings");
     check(!coef_ok, "coefficients fit after leaving override");
     build_delay = 8;
   endtask
@@ -1324,7 +1326,7 @@ module tb_regs;
     write_reg(12'h00C, 32'h1);
     wait_swap_count(swaps + 1);
     idle(2);
-    check(applied.cal_en && cal_state == CAL_ACQUIRE, "calibration not acquiring after enable");
+    check(run_cfg.cal_en && cal_state == CAL_ACQUIRE, "calibration not acquiring after enable");
     check(!coef_ok, "coefficients fit while acquiring");
 
     // a guard without a request does nothing
@@ -1383,7 +1385,7 @@ module tb_regs;
     wait_swap_count(swaps + 1);
     idle(4);
     check(!status.commit_pending, "write before the guard not taken by it");
-    check(applied.stages == '0, "setting written after the commit point was applied");
+    check(run_cfg.stages == '0, "setting written after the commit point was applied");
     write_reg(12'h008, 32'h0);
   endtask
 
@@ -1580,8 +1582,8 @@ module tb_regs;
     swaps = n_swap;
     write_reg(12'h004, ctrl);
     write_reg(12'h00C, 32'h1);
-    if (applied.cal_en) pulse_guard();
-    if (applied.mode != mode_e'(ctrl[1])) wait (drain_prev && !drain);
+    if (run_cfg.cal_en) pulse_guard();
+    if (run_cfg.mode != mode_e'(ctrl[1])) wait (drain_prev && !drain);
     wait_swap_count(swaps + 1);
     idle(4);
     check(!status.commit_pending && applied.rollback_auto == ctrl[2],
@@ -1721,7 +1723,7 @@ module tb_regs;
           "apply and rollback not in one clock");
     check(n_swap == swaps + 1 && n_rollback == rollbacks + 1 && n_commit_done == commits + 1,
           "apply and rollback not one swap");
-    check(applied.stages.gain == STAGE_OVERRIDE, "settings of the merged write not applied");
+    check(run_cfg.stages.gain == STAGE_OVERRIDE, "settings of the merged write not applied");
     read_reg(12'h084, rdata);
     check(rdata[IRQ_BIT_ROLLBACK] && rdata[IRQ_BIT_COMMIT_DONE],
           "interrupts of apply and rollback");
@@ -1746,7 +1748,7 @@ module tb_regs;
 
     // back to calibration in 16-way mode
     commit_now(32'h1);
-    check(cal_state == CAL_ACQUIRE && applied.mode == MODE_16WAY, "calibration not back on");
+    check(cal_state == CAL_ACQUIRE && run_cfg.mode == MODE_16WAY, "calibration not back on");
     write_reg(12'h084, 32'hFFFF_FFFF);
   endtask
 
@@ -1812,7 +1814,7 @@ module tb_regs;
     commit_now(32'h0);
     write_reg(12'h004, 32'h1);
     guard_after_build("enable");
-    check(applied.cal_en && cal_state == CAL_ACQUIRE, "enable: not acquiring");
+    check(run_cfg.cal_en && cal_state == CAL_ACQUIRE, "enable: not acquiring");
 
     abort_now();
     check(cal_state == CAL_HOLD, "abort did not hold");
@@ -1941,7 +1943,7 @@ module tb_regs;
     data_t rdata;
     mode_e target;
     $display("mode change, calibration %0d", cal_en);
-    target = mode_e'(!applied.mode);
+    target = mode_e'(!run_cfg.mode);
     swaps = n_swap;
     builds = n_build;
     mode_dones = n_mode_done;
@@ -1960,7 +1962,7 @@ module tb_regs;
     @(negedge clk);
     if (cal_en) check(last_drain_rise == guard_cycle + 1, "drain not right after the guard");
     else check(last_drain_rise <= apply_cycle + 3, "drain late after the write");
-    check(applied.mode != target, "mode applied at the commit point");
+    check(run_cfg.mode != target, "mode applied at the commit point");
 
     // a write during the drain waits for the drain to end
     write_reg(12'h00C, 32'h1);
@@ -1969,7 +1971,7 @@ module tb_regs;
     @(negedge clk);
     check(last_drain_fall - last_drain_rise == MODE_DRAIN_CLOCKS, "drain length");
     check(last_mode_move - last_drain_rise == LATENCY, "mode switch not LATENCY after drain");
-    check(applied.mode == target, "mode not applied");
+    check(run_cfg.mode == target, "mode not applied");
     check(n_build == builds + 1 && last_build == last_mode_move, "build not at the mode switch");
     check(n_swap == swaps + 1 && last_swap < last_drain_fall, "swap not inside the drain");
     check(n_mode_done == mode_dones + 1 && last_mode_done == last_drain_fall,
@@ -2016,9 +2018,11 @@ module tb_regs;
     leave_core_reset();
     // first clock after release, settings taken at once
     #0.1;
-    check(applied == req, "requested settings not applied at once");
+    check(run_cfg == {req.cal_en, req.mode, req.stages},
+          "requested settings not applied at once");
+    check(applied == APPLIED_RESET, "settings for tic_coef not at reset values in the first clock");
     @(negedge clk);
-    check(applied == req && applied.mode == MODE_8WAY, "applied lost after the first clock");
+    check(applied == req && run_cfg.mode == MODE_8WAY, "applied lost after the first clock");
     check(status.commit_pending, "no commit pending after core reset");
     check(!drain, "core reset drained");
     read_reg(12'h20C, rdata);
@@ -2060,7 +2064,7 @@ module tb_regs;
     wait_swap_count(swaps + 1);
     idle(2);
     check(n_swap == swaps + 1, "automatic apply gave more than one swap");
-    check(applied == req && applied.cal_en && applied.mode == MODE_16WAY,
+    check(applied == req && run_cfg.cal_en && run_cfg.mode == MODE_16WAY,
           "reset values not applied");
     read_reg(count_addr(CNT_SWAP), rdata);
     check_eq(rdata, 32'd1, "CNT_SWAP after the automatic apply");
@@ -2115,7 +2119,7 @@ module tb_regs;
     write_reg(12'h00C, 32'h1);
     pulse_guard();
     idle(80);
-    check(!applied.cal_en && !status.commit_pending, "calibration not off before the next test");
+    check(!run_cfg.cal_en && !status.commit_pending, "calibration not off before the next test");
     test_mode_change(1'b0);
     test_core_reset();
     test_regs_reset();
