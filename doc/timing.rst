@@ -524,7 +524,7 @@ budgets of their own:
      - ``req_o`` of tic_reg_file 1,903, ``bank_sel_o`` and ``epoch_o`` of
        tic_coef 1,783, the isolation flag
      - tic_core_ctrl, ``regs_iso_i`` 420, ``req_i`` 500, ``bank_sel_i``
-       and ``epoch_i`` 620, ``applied_o`` 1,283, ``coef_ok_o`` 1,340,
+       and ``epoch_i`` 620, ``run_cfg_o`` 1,283, ``coef_ok_o`` 1,340,
        ``status_o`` 1,203
      - ``applied_i`` of tic_coef 700, the enables, mode and stage
        settings of tic_ingest, tic_core_cfg, tic_batch_align and tic_lms
@@ -623,6 +623,11 @@ tic_top itself, which also changed, is not covered by a unit run.
      - 18,045
      - 15.3
      - ``req_o[120]`` from its flop to the port
+
+After these runs, core control's ``applied_o`` was narrowed to
+``run_cfg_o``, which carries only the mode, calibration enable and stage
+controls that the other units read, and keeps the budget of ``applied_o``.
+Neither ``make synth`` nor a unit run has been repeated on that RTL.
 
 Gate-level simulation
 ---------------------

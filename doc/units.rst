@@ -308,15 +308,16 @@ that every value written into the store lies within the applied bounds.
      - in
      - ``store_t``
      - live store readback
-   * - ``applied_o``
+   * - ``run_cfg_o``
      - out (core)
-     - ``applied_t``
-     - applied settings
+     - ``run_cfg_t``
+     - applied mode, calibration enable and stage controls
    * - ``coef_applied_o``
      - out (core)
      - ``applied_t``
-     - applied settings for tic_coef, equal to ``applied_o`` except in the
-       first clock after the core's reset, where it holds the reset values
+     - all applied settings for tic_coef, which differ from ``run_cfg_o``
+       only in the first clock after the core's reset, where they hold the
+       reset values
    * - ``drain_o``, ``load_o``, ``build_o``
      - out (core)
      - logic
@@ -393,12 +394,13 @@ commit is still in flight, that such a commit waits at most 67 clocks for the
 earlier swap, and that every commit pending at a guard start swaps before the
 next ``batch_first_i``.
 
-In the first clock after the core's reset ``applied_o`` passes ``req_o``
-straight through, so the first beats already run in the requested mode.
-tic_coef reads ``coef_applied_o`` instead, which comes from a flop and holds
-the reset values in that clock. Its store is neutral and no build runs then,
-so the banks and the store are the same as with ``applied_o``, and the
-register file's outputs stay out of the clamp paths of tic_coef.
+In the first clock after the core's reset ``run_cfg_o`` passes the mode,
+enable and stage controls of ``req_o`` straight through, so the first beats
+already run in the requested mode. tic_coef reads ``coef_applied_o``
+instead, which comes from a flop and holds the reset values in that clock.
+Its store is neutral and no build runs then, so the banks and the store are
+the same as with the requested settings, and the register file's outputs
+stay out of the clamp paths of tic_coef.
 
 tic_qual
 --------

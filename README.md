@@ -221,11 +221,6 @@ a hang that a test shows.
   the normal RTL run fires none. The libraries of the build disturb the
   design themselves, so the failure is not yet laid on the netlist and
   there is no valid gate-level test result.
-- tic_top leaves the bounds, slew limits and rollback enable of core
-  control's `applied_o` unread, under an `UNUSEDSIGNAL` waiver, because
-  tic_coef now takes its settings from the registered `coef_applied_o`.
-  Core control should give the other units only the mode, enable and stage
-  controls that they read.
 - The scoreboard does not know to the clock the commit point of a commit
   taken with calibration off or while the framer is held, so for those it
   takes the `OVR_*` values as they were at the write. No test writes
