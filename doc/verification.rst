@@ -1384,13 +1384,13 @@ rows:
   The eqy partitions do not see reset values, and row 62, a reset value that
   the regs unit test kills, passes eqy.
 * ``sby FILE`` is a SymbiYosys miter of the unmodified and the mutated
-  module. Both start from one state, the reset may come in any clock, and
+  module. Both start from one state, the reset may come in any clock,
+  ``abc scorr`` merges the registers that the two copies share, and
   ``abc pdr`` proves the outputs equal. The miter of row 61 fails on row 62
   and passes on two copies of the unmodified module. A fault that shows at
   the ports of its module but not at the pins is proved with the units that
   read the changed signal in the miter, wired as in tic_top, and every other
-  input free. There ``abc scorr`` first merges the registers that the two
-  copies share. A reset value whose effect dies out a few clocks after reset
+  input free. A reset value whose effect dies out a few clocks after reset
   can instead be proved by convergence. Both copies start from reset with
   the same inputs, and a bounded check asserts the outputs equal in every
   clock and every register equal in the clock by which the effect is gone
@@ -1407,7 +1407,7 @@ fails its row.
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
 ``accum_last_q`` in tic_framer and is proved by a miter of tic_framer
-(``dv/mutants/sby/3.sby``, about 150 s of CPU time), which fails when the
+(``dv/mutants/sby/3.sby``, about 2 s of CPU time), which fails when the
 reset value of ``beat_q`` is changed instead. Row 2 changes the reset value
 of ``word_q`` in tic_reg_file, which is read only with ``write_q``. The two
 copies hold different words until the first setup phase after a reset, so
@@ -1425,8 +1425,8 @@ Results
 ~~~~~~~
 
 Of the 23 rows of the last draw, 19 are killed by their tests (row 65 by
-``reset_in_apb_reset``), and rows 57, 61 and 68 (``sby``) and 74 (``eqy``)
-are proved equivalent. Rows 64, 66 and 69 are killed
+``reset_in_apb_reset``), and rows 57, 61, 68 and 74 are proved equivalent
+by their miters. Rows 64, 66 and 69 are killed
 by design assertions (tic_core_ctrl ``idle_commit_bound`` and
 ``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
 the testbench's own checks see them.
@@ -1480,7 +1480,8 @@ the three survivors built again on copies of their own (about 95 s each with
 a warm ccache) and the proofs of rows 61 (50 s) and 74 (113 s). In
 ``make mutants`` the unit copies are built for the older rows anyway, so the
 rows add about the top-level builds, their runs and the two proofs. The miter
-of row 26 takes 274 s of CPU time in every run. The whole ``make mutants``
+of row 26 took 274 s of CPU time in every run before ``abc scorr`` was added
+to it, and takes 8 s now. The whole ``make mutants``
 with ``JOBS=2`` on the same loaded machine took 1,262 s and 2,010 s of CPU
 time, and ended with 74 rows passed and rows 57, 65 and 68 failed.
 That run came before the proof of row 57. With it,
@@ -1548,6 +1549,19 @@ measured and kept:
      - 652 s of CPU time for lane 0 in a task of its own, the same again
        for lane 15
      - 798 s for both
+   * - ``abc scorr`` ahead of ``abc pdr`` in the miters of mutant rows 3, 26
+       and 61
+     - 345 s, 347 s and 46 s of CPU time
+     - 2 s, 8 s and 2 s
+   * - miters with ``abc scorr`` and ``abc pdr`` in place of the eqy
+       partitions of rows 29 and 74
+     - 228 s and 110 s
+     - 60 s and 1 s
+   * - each equivalence proof of ``make mutants`` started in the job pool as
+       soon as its row survives
+     - all proofs at once after the last run, with the miters of rows 3 and
+       26 the last to finish
+     - proofs among the runs
 
 Verilator inlines a task at every call, so a testbench whose per-clock model
 sits in a task called from many places compiles the model many times over.
@@ -1586,6 +1600,18 @@ longest checks first, now with the coef builds, skewcorr and the float loop
 model ahead among the units, and the interference tests and ``duty`` with
 the convergence runs among the top-level tests.
 
+The figures before for rows 3, 26 and 74 are the process times that sby and
+eqy printed in the last pinned run, and those for rows 29 and 61 are runs
+alone on the loaded machine. ``abc scorr`` merges only registers that it
+proves equal from the initial state, so a miter with it still fails on a copy
+that differs. Each was run on such copies, and each failed: the miter of row
+3 on row 47 and on reset values of 1 for ``est_en_q``, ``linger_q`` and
+``beat_q``, that of row 26 on row 28, that of row 61 on row 62, that of row
+29 on row 27 and that of row 74 on row 73. ``python3 scripts/mutants.py run
+--jobs 2 framer ingest coef gocorr regs skew_est`` then passed all 53 rows of
+those units in 280 s and 405 s of CPU time on the loaded machine, of which
+the seven proofs took 114 s.
+
 The following were measured and not taken:
 
 * Other engines for lane 0 of ``coef_build`` at the same depth and with the
@@ -1614,7 +1640,7 @@ The following were measured and not taken:
 * ``smtbmc yices`` for ``builder_bounds`` was slower than bitwuzla in both
   its base case and its induction, and k-induction (smtbmc bitwuzla) for the
   miter of mutant 26 fails its induction step at 20 clocks, so that miter
-  keeps abc pdr.
+  keeps abc pdr, now after ``abc scorr``.
 * The transfer of tb_regs in one process shrinks its C++ only from 5.7 MB to
   4.2 MB, because its checks are inlined at every call as well.
 * Verilator with four threads took no more CPU time than with one for the
