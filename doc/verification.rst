@@ -1601,7 +1601,7 @@ model ahead among the units, and the interference tests and ``duty`` with
 the convergence runs among the top-level tests.
 
 The figures before for rows 3, 26 and 74 are the process times that sby and
-eqy printed in the last pinned run, and those for rows 29 and 61 are runs
+eqy printed in the pinned run of 4643 s below, and those for rows 29 and 61 are runs
 alone on the loaded machine. ``abc scorr`` merges only registers that it
 proves equal from the initial state, so a miter with it still fails on a copy
 that differs. Each was run on such copies, and each failed: the miter of row
@@ -1693,6 +1693,16 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - 3817
      - 4
      - 4643
+   * - commit 7c31ef0, with the scorr miters of the mutant proofs and the
+       proofs started as rows survive, cores 0 and 1, which other jobs also
+       used (load average 14 to 29 on the eight cores)
+     - 358
+     - 667
+     - 3552
+     - 1206
+     - 3386
+     - 3
+     - 3560
 
 The run with the changes passed all 166 checks and used 6012 s of CPU time
 against 6667 s before, but it took 4119 s because the other jobs left it
@@ -1708,6 +1718,43 @@ build finished only after 3190 s, because it shared the two cores with
 about ten other jobs, and the top-level runs (1063 s of CPU time) came after
 it. The 60 minutes are not met, and no run on two otherwise idle cores has
 been made.
+
+The run of 7c31ef0 passed all 209 checks in 3560 s, within the 60 minutes
+by 40 s, and got 5137 s of CPU time in that time, about 1.4 of its two
+cores. Its CPU time by target was 25 s for lint, 51 s for elab, 2435 s for
+test, 1306 s for mutants, 1313 s for formal (811 s of them in
+``coef_build``) and 3 s for coverage. Against the 8-core run of 2e31dc6
+(24, 46, 2580, 2056, 1249 and 3 s, 5964 s in all) the mutants saved 750 s,
+and against the pinned run before (2253 s) 947 s. The nine proofs of
+``make mutants`` took 151 s of CPU time, against 1,154 s in the pinned run
+before. ``make mutants`` finished after 1206 s instead of 3898 s, because
+the miters of rows 3 and 26 no longer end it. ``make test`` finished last,
+its top-level build done after 2048 s instead of 3190 s, and ``coef_build``
+ended after 3386 s. ccache served 92 of 167 compilations, mostly the
+Verilator run-time library of the builds after the first.
+
+These were checked and left as they were:
+
+* The top-level testbench built with coverage and two jobs took 530 s of
+  CPU time, 477 s of it in gcc: 228 s for the two fast groups at -O1,
+  93 s for the file of the initial coroutine at -O0, 84 s for the slow
+  groups, 26 s for the two precompiled headers and 30 s for the run-time
+  library. The switched copy of ``make mutants`` took 281 s in gcc, and
+  ``make mutants`` on its three top-level rows took 348 s of CPU time in
+  all. Its model cannot come from the cache (see below), and -O0 was
+  measured before and not taken.
+* The top-level mutant rows run ``reset_core``, ``abort_rollback_done`` and
+  ``reset_in_apb_reset``, which take 1 to 8 s each, so stopping them at
+  their first mismatch would save nothing. The unit runs of a mutant
+  already stop at the first failing check.
+* The line and branch counters are already limited to ``rtl/`` by
+  ``dv/coverage.vlt``, and the cover points are needed in every file.
+* The float loop model took 104 s of CPU time with the default BLAS
+  threads and 106 s with one, so its threads waste nothing.
+* ``JOBS`` is the number of cores for each of the five targets that run
+  together, so two cores carry about ten jobs at the start. We left it,
+  because enough jobs keep both cores busy while other jobs share the
+  machine, and we have not measured what fewer jobs would change.
 
 The CPU time of each target, before the changes above (the branch before
 the merged ``coef_build``, the single-file skewcorr build and the new order

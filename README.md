@@ -141,8 +141,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of the stage of skew steps 2 and 3 at 2083 ps, same figures | 0, 0, +560 and +64.1 ps at WC, +1261 and +26.1 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_2` |
 | Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
 | `.ci/run` on a clean clone of 2e31dc6 on 8 cores, which three layouts and a `make synth` also used (load average 13 to 30) | lint 303 s, elab 369 s, test 1205 s, mutants 687 s and formal 1699 s side by side, then coverage 4 s, 1707 s in all, 5964 s CPU | about half an hour | `.ci/run` |
-| `.ci/run` of an earlier commit with 23 fewer mutant rows on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
-| `.ci/run` on a clean clone of the commit before the CPU-time limit of the proofs, pinned to cores 0 and 1, which other jobs also used (load average 14 to 36 on the 8 cores), 197 checks | 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit at step 50 of 60). Lint 614 s, elab 941 s, test 4616 s, mutants 3898 s and formal 3817 s side by side, coverage 4 s, 5207 s CPU (test 2320 s, mutants 2253 s, formal 547 s without the stopped solver) | under 60 minutes | `taskset -c 0-1 .ci/run` |
+| `.ci/run` on a clean clone of 7c31ef0 with an empty HOME, pinned to cores 0 and 1, which other jobs also used (load average 14 to 29 on the 8 cores), 209 checks | 3560 s, 209 passed, 0 failed. Lint 358 s, elab 667 s, test 3552 s, mutants 1206 s and formal 3386 s side by side, then coverage 3 s, 5137 s CPU (lint 25 s, elab 51 s, test 2435 s, mutants 1306 s, formal 1313 s, coverage 3 s) | under 60 minutes | `taskset -c 0-1 .ci/run` |
 
 ## Release 1.0
 
@@ -156,7 +155,7 @@ stage. What it has passed, and where:
 | Check | Outcome | Run by |
 |---|---|---|
 | Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | 209 passed, 0 failed on commit 2e31dc6 with an empty HOME, in 1707 s on 8 cores shared with layout and synthesis runs, 5964 s CPU. The commits after it change the README, `doc/timing.rst`, the layout config, two port budgets of the unit SDC (neither read by CI) and one comment of tic_lms | `.ci/run` |
-| Same, pinned to 2 cores | not met: 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit, which is now a CPU-time limit), see the known issues | `taskset -c 0-1 .ci/run` |
+| Same, pinned to 2 cores | met by 40 s: 3560 s, 209 passed, 0 failed on commit 7c31ef0 with an empty HOME, on cores 0 and 1 that other jobs also used, 5137 s CPU, see the known issues | `taskset -c 0-1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
@@ -228,13 +227,12 @@ a hang that a test shows.
   go unseen (`doc/verification.rst`).
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
-- `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
-  4119 s (6012 s of CPU time) on an earlier commit with 23 fewer mutant rows,
-  while other jobs took about a quarter of its two cores. The last pinned
-  run took 4643 s with 5207 s of CPU time, while other jobs took almost half
-  of its two cores, and failed `coef_build` on the 60-minute wall-clock
-  limit that the proofs had then. CI needs about 6,000 s of CPU time, so two
-  idle cores would need at least 50 minutes. The top-level runs, the
-  top-level builds of `make test` and `make mutants`, the bank-equals-store
-  proof and the `abc pdr` miters of mutant rows 3 and 26 are the largest
-  steps.
+- `.ci/run` meets 60 minutes on 2 cores by a small margin only. The last
+  pinned run of a clean clone took 3560 s on commit 7c31ef0 and got 5137 s
+  of CPU time in that time, about 1.4 of its two cores, because other jobs
+  on the machine (load average 14 to 29) used them too. `make test`
+  finished last, after 3552 s, and the `coef_build` proof (811 s of CPU
+  time in one solver) after 3386 s. The top-level runs, the top-level
+  builds of `make test` and `make mutants` and `coef_build` are the largest
+  steps now, and on a machine as loaded as this one a slower run of any of
+  them takes CI past 60 minutes.
