@@ -1601,8 +1601,8 @@ model ahead among the units, and the interference tests and ``duty`` with
 the convergence runs among the top-level tests.
 
 The figures before for rows 3, 26 and 74 are the process times that sby and
-eqy printed in the pinned run of 4643 s below, and those for rows 29 and 61 are runs
-alone on the loaded machine. ``abc scorr`` merges only registers that it
+eqy printed in the pinned run of 4643 s below, and those for rows 29 and 61
+are runs alone on the loaded machine. ``abc scorr`` merges only registers that it
 proves equal from the initial state, so a miter with it still fails on a copy
 that differs. Each was run on such copies, and each failed: the miter of row
 3 on row 47 and on reset values of 1 for ``est_en_q``, ``linger_q`` and
@@ -1806,8 +1806,9 @@ minutes for that, which leaves little margin.
 
 The largest consumers in the run after were the top-level runs (1063 s),
 the ``coef_build`` proof, the two ``abc pdr`` miters of rows 3 and 26 in
-``make mutants`` (each several hundred seconds), the top-level build of
-``make test`` and its switched copy in ``make mutants``, and the skewcorr
+``make mutants`` (each several hundred seconds then, 3 s and 11 s now),
+the top-level build of ``make test`` and its switched copy in
+``make mutants``, and the skewcorr
 builds (three per run, with the copy of row 78). Every top-level mutant
 row changes the RTL of the top-level build, so that build cannot be shared
 with ``make test``. ccache served 70 of 155 compilations in the run
