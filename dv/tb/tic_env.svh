@@ -254,6 +254,10 @@ class tic_env;
     end
     commit_write(write_cycle);
     commit_expect(what, write_cycle);
+    // with calibration off the model takes the request two clocks after its commit point
+    while (sb.idle_request_waiting() && vif.cycle < write_cycle + COMMIT_IDLE_CLOCKS + 8)
+      vif.wait_cycles(1);
+    last_clamp_count = sb.last_commit_clamps;
     if (check_status) begin
       apb.read(ADDR_STATUS, status);
       // either still pending with the old epoch, or already swapped

@@ -5,6 +5,8 @@
 // beats, so the banks of automatic updates are predicted from the output stream's own inputs.
 class tic_scoreboard;
 
+  localparam int unsigned NOT_SWAPPED = 32'hf000_0000;  // a swap the design has not made yet
+
   // one expected swap
   typedef struct {
     bank_t bank;
@@ -240,6 +242,9 @@ class tic_scoreboard;
   bit drain_load_due;
   request_t drain_load;
   int unsigned drain_load_clock;
+  int unsigned drain_load_from;  // writes logged after this clock reach the load, 0 for all
+  int unsigned drain_end;  // last clock of the last drain
+  int unsigned last_idle_point;  // commit point of the last request taken without a guard
   int unsigned drain_load_seq;  // swap that carries it
 
   // ABORT AND HOLD TIMING
@@ -599,6 +604,7 @@ class tic_scoreboard;
     end
     if (cycle >= 4096 && guard_probe.exists(cycle - 4096)) guard_probe.delete(cycle - 4096);
     if (drain_load_due && cycle >= drain_load_clock + 2) take_drain_load();
+    if (idle_request_waiting()) take_idle_requests();
 
     if (tvalid) begin
       take_beat(cycle, tdata, tuser);
@@ -949,6 +955,7 @@ class tic_scoreboard;
     end
     core_reset_state();
     drain_load_due = 1'b0;
+    drain_end = 0;
     pending = after_reset;
     after_reset.delete();
     while (design_swaps.size() != 0 && design_swaps[0].cycle <= old_run)
@@ -1067,41 +1074,77 @@ class tic_scoreboard;
                        applied.stages.skew == STAGE_OVERRIDE);
   endfunction
 
-  // Requests are taken in order. With calibration off the commit point follows the write, so a
-  // request is taken at once. While calibrating it waits for the next guard start, and while the
-  // framer is held off it is taken when the model reaches its write.
-  // While the framer is held, every request written before the commit point acts at that point
-  // with one swap, together with the rollback of an abort that finds them pending. The commit
-  // point is given for the idle bound, when it comes later than the writes.
-  protected function void take_idle_requests(int unsigned upto = 0, bit abort_rollback = 1'b0,
-                                             int unsigned point = 0);
-    while (requests.size() != 0 && !reset_pending &&
-           (!applied.cal_en || (held && requests[0].write_cycle < upto))) begin
-      request_t r = requests.pop_front();
-      if (held && applied.cal_en) begin
-        while (requests.size() != 0 && requests[0].write_cycle < upto) begin
-          request_t next = requests.pop_front();
-          next.what = {r.what, " + ", next.what};
-          if (next.apply) next.rollback |= r.rollback;
-          else begin
-            next.applied = r.applied;
-            next.ovr = r.ovr;
-            next.apply = r.apply;
-            next.rollback = 1'b1;
-            next.at_release = r.at_release;
-          end
-          r = next;
-        end
-        if (abort_rollback) r.what = {r.what, " + automatic rollback"};
-        r.rollback |= abort_rollback;
-        abort_rollback = 1'b0;
-        if (point > r.write_cycle) r.write_cycle = point;
-      end
-      take_one_request(r);
+  // REQUESTS WITHOUT A GUARD
+  // With calibration off the commit point of a request is the first clock from the one after its
+  // write on with no swap in flight and no drain running. Every request written before that clock
+  // merges into it. The model takes it two clocks after the point, once every write up to the
+  // point has been logged, so that the load takes the image of the commit point's clock.
+  protected function void take_idle_requests();
+    while (requests.size() != 0 && !reset_pending && !applied.cal_en) begin
+      int unsigned point = idle_point(requests[0].write_cycle + 1);
+      if (point == NOT_SWAPPED || last_cycle < point + 2) break;
+      take_one_request(merge_requests(point), point, point - 1);
     end
   endfunction
 
-  protected function void take_one_request(request_t r);
+  // an idle request waits for the model to take it
+  function bit idle_request_waiting();
+    return requests.size() != 0 && !reset_pending && !applied.cal_en;
+  endfunction
+
+  // first clock from t on with no swap in flight and no drain running
+  protected function int unsigned idle_point(int unsigned t);
+    int unsigned swap_clock = last_swap_clock();
+    int unsigned point = t;
+    if (swap_clock == NOT_SWAPPED) return NOT_SWAPPED;
+    if (swap_clock >= point) point = swap_clock + 1;
+    if (drain_end >= point) point = drain_end + 1;
+    return point;
+  endfunction
+
+  // Requests written before a clock as one, with the image of the last of them and the writes
+  // logged after it up to that clock.
+  protected function request_t merge_requests(int unsigned upto);
+    request_t r = requests.pop_front();
+    int unsigned image_from = r.write_cycle;
+    while (requests.size() != 0 && requests[0].write_cycle < upto) begin
+      request_t next = requests.pop_front();
+      r.what = {r.what, " + ", next.what};
+      r.rollback |= next.rollback;
+      r.apply |= next.apply;
+      r.at_release |= next.at_release;
+      r.applied = next.applied;
+      r.ovr = next.ovr;
+      image_from = next.write_cycle;
+    end
+    image_after(image_from, upto, r);
+    return r;
+  endfunction
+
+  // the requested settings and OVR_* as they are in clock point, from the writes logged after from
+  protected function void image_after(int unsigned from, int unsigned point, ref request_t r);
+    foreach (image_log[i])
+    if (image_log[i].cycle > from && image_log[i].cycle < point) begin
+      r.applied = image_log[i].applied;
+      r.ovr = image_log[i].ovr;
+    end
+  endfunction
+
+  // While the framer is held, every request written before the commit point acts at that point
+  // with one swap, together with the rollback of an abort that finds them pending.
+  protected function void take_held(int unsigned point, bit abort_rollback);
+    request_t r;
+    if (requests.size() == 0 || reset_pending || requests[0].write_cycle >= point) return;
+    r = merge_requests(point);
+    if (abort_rollback) r.what = {r.what, " + automatic rollback"};
+    r.rollback |= abort_rollback;
+    if (point > r.write_cycle) r.write_cycle = point;
+    take_one_request(r, point, 0);
+    take_idle_requests();
+  endfunction
+
+  protected function void take_one_request(request_t r, int unsigned point,
+                                           int unsigned bound_from);
     if (drain_load_due) take_drain_load();
     begin
       commit_t c = blank_commit();
@@ -1109,6 +1152,7 @@ class tic_scoreboard;
       bit was_on = fsm.state != CAL_OFF;
       bit mode_change = r.apply && r.applied.mode != applied.mode;
       c.write_cycle = r.write_cycle;
+      c.bound_from = bound_from;
       // while held, the idle bound counts from the swap of an update still running at the write
       if (held && was_enabled && running_update(r.write_cycle))
         c.bound_from = last_update_guard + INGEST_LATENCY + UPDATE_SWAP_CLOCKS;
@@ -1117,7 +1161,17 @@ class tic_scoreboard;
       c.rollback = r.rollback;
       c.mode_change = mode_change;
       c.what = r.what;
-      take_request(r);
+      last_idle_point = point;
+      // a mode change loads in the drain, LATENCY clocks on, with the OVR_* of that clock
+      if (mode_change) begin
+        applied = r.applied;
+        r.write_cycle = point;
+        drain_load_due = 1'b1;
+        drain_load = r;
+        drain_load_clock = point + LATENCY;
+        drain_load_from = point - 1;
+        drain_end = point + MODE_DRAIN_CLOCKS;
+      end else take_request(r);
       if (was_enabled && !applied.cal_en) begin
         // disabling ends the hold at once
         fsm.disable_cal();
@@ -1126,7 +1180,7 @@ class tic_scoreboard;
         origin_after_hold = 1'b0;
         hold_released = 1'b0;
         unfit_valid = 1'b1;
-        unfit_from = r.write_cycle;
+        unfit_from = point;
         unfit_seq = swaps_expected;
       end else if (applied.cal_en && (!was_enabled || mode_change)) begin
         // enabled, the first batch starts with the first beat after the commit point
@@ -1134,19 +1188,20 @@ class tic_scoreboard;
         duty.restart();
         sched_wait_origin = 1'b1;
         origin_after_gap = mode_change;
-        enable_cycle = r.write_cycle;
+        enable_cycle = point - 1;
       end
-      note_cal_on(was_on, r.write_cycle + 1);
+      note_cal_on(was_on, point + 1);
       if (mode_change) begin
         next_mode = applied.mode;
         mode_done_due = 1'b1;
-        allow_gap(r.write_cycle + 1000);
+        allow_gap(point + 1000);
       end
       c.state_after = fsm.state;
       c.store = store;
       c.bank = ref_build_bank(store, applied);
       set_fitness(c);
       push_swap(c);
+      if (mode_change) drain_load_seq = swaps_expected;
     end
   endfunction
 
@@ -1450,21 +1505,18 @@ class tic_scoreboard;
     return fsm.state != CAL_OFF;
   endfunction
 
-  // The specification leaves the clock of a change to or from off open by a few clocks, so the
-  // framer's abort and hold are not compared there.
-  protected function bit near_cal_change(int unsigned t);
-    return cal_on_change != 0 && t + 2 >= cal_on_change && t <= cal_on_change + 8;
-  endfunction
-
   // Aborts and holds up to the clock in which the framer shows the beat of input clock c. Every
   // beat that acts by then has been pushed, because a beat's causes take 13 clocks from its input
   // clock. A predicted abort acts on the framer from the next beat on, which the model takes at
   // the clock whose beat the framer shows after it.
   protected function void qual_timing(int unsigned c);
     int unsigned upto = c + INGEST_LATENCY;
-    int unsigned q;
     while (hold_time < upto) begin
       tic_ref_cal_pkg::ref_hold_step_t step;
+      // A commit point that turns calibration off drops the hold in the clock after it, so the
+      // aborts and held requests of the clocks before act before this clock is predicted.
+      take_aborts(c, hold_time);
+      if (held) take_held_requests(hold_time + 1);
       hold_time++;
       step = hold_model.step(longint'(hold_time), qual_connected && cal_on_at(hold_time));
       hold_expected[hold_time] = step.hold;
@@ -1488,7 +1540,7 @@ class tic_scoreboard;
     while (abort_scan < upto - 1) begin
       bit design_abort, model_abort;
       abort_scan++;
-      if (abort_scan < compare_from || near_cal_change(abort_scan)) continue;
+      if (abort_scan < compare_from) continue;
       design_abort = abort_probe.exists(abort_scan);
       model_abort  = abort_expected.exists(abort_scan);
       if (design_abort && !model_abort)
@@ -1504,8 +1556,8 @@ class tic_scoreboard;
     while (hold_scan < upto - 1) begin
       bit agree;
       hold_scan++;
-      if (hold_scan < compare_from || near_cal_change(hold_scan) ||
-          !hold_probe.exists(hold_scan) || !hold_expected.exists(hold_scan))
+      if (hold_scan < compare_from || !hold_probe.exists(hold_scan) ||
+          !hold_expected.exists(hold_scan))
         continue;
       agree = hold_probe[hold_scan] == hold_expected[hold_scan];
       if (!agree && !hold_mismatch)
@@ -1518,8 +1570,13 @@ class tic_scoreboard;
       hold_mismatch = !agree;
     end
 
-    // FRAMER
-    while (abort_due.first(q) && q <= upto - 1) begin
+    take_aborts(c, upto - 1);
+  endfunction
+
+  // FRAMER
+  protected function void take_aborts(int unsigned c, int unsigned last);
+    int unsigned q;
+    while (abort_due.first(q) && q <= last) begin
       cause_mask_t causes = abort_due[q];
       abort_due.delete(q);
       take_abort(c, q, causes);
@@ -1596,7 +1653,7 @@ class tic_scoreboard;
     // Requests written before the hold take their commit point at the abort, or after the swap of
     // an update still running then, and count their bound from there.
     need_rollback = applied.rollback_auto && !(running_update(q) && last_update_rolled_back);
-    point = held_commit_point(q);
+    point = held_point(q);
     waiting = 1'b0;
     foreach (requests[i]) if (requests[i].write_cycle < q) waiting = 1'b1;
     if (waiting && point > q) begin
@@ -1604,7 +1661,7 @@ class tic_scoreboard;
       return;
     end
     if (waiting) begin
-      commit_held(q, need_rollback, q);
+      commit_held(q, need_rollback);
       return;
     end
     if (need_rollback) begin
@@ -1623,11 +1680,11 @@ class tic_scoreboard;
 
   // Held requests written before the commit point, with the abort's rollback when it is due. The
   // rollback merges with a pending host rollback only, and otherwise swaps after the commit.
-  protected function void commit_held(int unsigned point, bit abort_rollback, int unsigned upto);
+  protected function void commit_held(int unsigned point, bit abort_rollback);
     bit merge = 1'b0;
-    foreach (requests[i]) if (requests[i].rollback && requests[i].write_cycle < upto) merge = 1'b1;
+    foreach (requests[i]) if (requests[i].rollback && requests[i].write_cycle < point) merge = 1'b1;
     merge &= abort_rollback;
-    take_idle_requests(upto, merge, point);
+    take_held(point, merge);
     if (abort_rollback && !merge) begin
       commit_t entry = blank_commit();
       entry.write_cycle = point;
@@ -1642,30 +1699,38 @@ class tic_scoreboard;
     end
   endfunction
 
-  // While held, a request takes its commit point when the model reaches it, or in the clock after
-  // the swap of an update still running then.
+  // While held, a request takes its commit point in the clock after its write, or in the clock
+  // after the swap of an update or commit still in flight then. A hold that has fallen by that
+  // clock leaves the request to the guard that follows.
   protected function void take_held_requests(int unsigned probe);
     int unsigned from;
     int unsigned point;
     if (!applied.cal_en || reset_pending) begin
-      take_idle_requests(probe);
+      take_idle_requests();
       return;
     end
     if (requests.size() == 0 || requests[0].write_cycle >= probe) return;
-    from = requests[0].write_cycle;
+    from = requests[0].write_cycle + 1;
     if (hold_from > from) from = hold_from;
-    point = held_commit_point(from);
-    if (earlier_swap_clock() >= point) point = earlier_swap_clock() + 1;
+    point = held_point(from);
     if (point >= probe) return;
-    commit_held(point, held_rollback_due, (point > from) ? point : point + 1);
+    if (hold_expected.exists(point) && !hold_expected[point]) return;
+    commit_held(point, held_rollback_due);
     held_rollback_due = 1'b0;
+  endfunction
+
+  // first clock from t on with no update running and no swap or drain in flight
+  protected function int unsigned held_point(int unsigned t);
+    int unsigned point = held_commit_point(t);
+    if (point >= NOT_SWAPPED) return NOT_SWAPPED;
+    return idle_point(point);
   endfunction
 
   // the requests written before an abort disable calibration or change the mode at its clock
   protected function bit held_point_restarts(int unsigned q);
     bit apply = 1'b0;
     applied_t requested;
-    if (update_ready || held_commit_point(q) != q) return 1'b0;
+    if (update_ready || held_point(q) != q) return 1'b0;
     foreach (requests[i])
     if (requests[i].write_cycle < q && requests[i].apply) begin
       apply = 1'b1;
@@ -1680,7 +1745,7 @@ class tic_scoreboard;
     foreach (pending[i])
     if (pending[i].update && pending[i].guard == last_update_guard) begin
       if (design_swaps.size() > i) return design_swaps[i].cycle - 1;
-      return 32'hf000_0000;
+      return NOT_SWAPPED;
     end
     return 0;
   endfunction
@@ -1691,7 +1756,18 @@ class tic_scoreboard;
     int last = pending.size() - 1;
     if (last < 0 || pending[last].cal_en) return 0;
     if (design_swaps.size() > last) return design_swaps[last].cycle - 1;
-    return 32'hf000_0000;
+    return NOT_SWAPPED;
+  endfunction
+
+  // Clock of the last swap, or NOT_SWAPPED while the design has not made it yet. The model takes
+  // a held request up to LATENCY clocks late, so a swap that the output has already shown still
+  // counts. A gate-level run has no swap probe, so there it waits for the output to show the swap
+  // and then takes the clock after the write.
+  protected function int unsigned last_swap_clock();
+    int last = pending.size() - 1;
+    if (last < 0) return popped_swap;
+    if (design_swaps.size() > last) return design_swaps[last].cycle - 1;
+    return NOT_SWAPPED;
   endfunction
 
   // a commit point in the hold at clock t waits for the swap of an update still running
@@ -1864,6 +1940,8 @@ class tic_scoreboard;
         drain_load_due = 1'b1;
         drain_load = merged;
         drain_load_clock = point + LATENCY;
+        drain_load_from = 0;
+        drain_end = point + MODE_DRAIN_CLOCKS;
       end else take_request(merged);
       rolled_back = merged.rollback;
       applied_commit = merged.apply;
@@ -1975,7 +2053,8 @@ class tic_scoreboard;
   protected function void take_drain_load();
     request_t image = drain_load;
     drain_load_due = 1'b0;
-    image_at(drain_load_clock, image);
+    if (drain_load_from != 0) image_after(drain_load_from, drain_load_clock, image);
+    else image_at(drain_load_clock, image);
     drain_load.ovr = image.ovr;
     take_request(drain_load);
     foreach (pending[i])
