@@ -226,7 +226,7 @@ class tic_drain_steps;
   endtask
 
   // One switch with calibration off, its write completing in clock at. The commit point is
-  // taken from the first beat after a gap of more than one beat slot.
+  // found from the first beat after a gap of more than one beat slot.
   task automatic switch_idle(mode_e mode, int unsigned at, string what);
     mode_e old_mode = (mode == MODE_8WAY) ? MODE_16WAY : MODE_8WAY;
     int unsigned origin = env.sb.segment_first_clock;
@@ -262,9 +262,10 @@ class tic_drain_steps;
     end
     $display("%s: %s, commit point C = write + %0d from the first new beat%s", name, what,
              int'(point) - int'(at), clock_text);
-    tb_check(point > at && point <= at + COMMIT_IDLE_CLOCKS, $sformatf(
-             "%s: %s, commit point %0d clocks after the write", name, what, int'(point) - int'(at)
-             ));
+    // nothing is in flight, so the commit point is the clock after the write
+    tb_check(point == at + 1, $sformatf(
+             "%s: %s, commit point %0d clocks after the write, the rule gives 1", name, what,
+             int'(point) - int'(at)));
     check_tvalid(point, old_mode, mode, row, what);
     check_irq(point, what);
     check_mode(mode, what);

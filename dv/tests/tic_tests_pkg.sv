@@ -143,6 +143,7 @@ package tic_tests_pkg;
   `include "test_counter_strobe.svh"
   `include "test_clamp_count.svh"
   `include "test_held_update.svh"
+  `include "test_commit_idle_ovr.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -237,6 +238,9 @@ package tic_tests_pkg;
       "clamp_count": test_clamp_count(env);
       "held_update_rollback", "held_update_mode", "held_update_disable", "held_update_apply":
       test_held_update(env, name);
+      "commit_off_ovr": test_commit_off_ovr(env);
+      "commit_behind_ovr": test_commit_behind_ovr(env);
+      "commit_held_ovr": test_commit_held_ovr(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
