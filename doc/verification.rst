@@ -482,12 +482,11 @@ Top-level tests
        of a pair. ``IRQ_STATUS.MODE_DONE`` is read with setup clocks C + 129
        and C + 131 on the first switch and C + 128 and C + 130 on the second,
        so it must read 0 up to C + 129 and 1 from C + 130. With calibration
-       off the specification bounds C only to within 128 clocks of the write,
-       so C is taken from the first new beat and the rest of the row must
-       agree with it. The two 8-to-16 writes are one clock apart relative to
-       the pairs, and the test fails unless C falls on the first clock of a
-       pair in one and on the second in the other, so all three rows are
-       checked.
+       off C is found from the first new beat, and it must be the clock after
+       the write, as nothing is in flight, with the rest of the row in
+       agreement. The two 8-to-16 writes are one clock apart relative to the
+       pairs, and the test fails unless C falls on the first clock of a pair
+       in one and on the second in the other, so all three rows are checked.
    * - ``commit_mode_ovr``
      - every stage in override while calibrating, and four commits that
        alternate the mode at guard starts. Each has three ``OVR_GAIN`` writes
@@ -496,6 +495,31 @@ Top-level tests
        to C + 52 must be taken and a later one must not, checked in the
        model, in ``LIVE_GAIN``, and by the scoreboard in the store and bank
        of the swap and in the output beats.
+   * - ``commit_off_ovr``
+     - with calibration off and every stage in override, an ``APPLY`` with
+       nothing in flight, whose commit point P is the clock after its write,
+       with ``OVR_*`` writes in P - 3, P + 1 and P + 3, and an ``APPLY``
+       written in the drain of a mode commit with calibration off, whose
+       commit point is C + 129. Over a switch to 8-way mode and one back the
+       writes fall on every clock from P - 3 to P + 3, and the test fails
+       unless the mode commit swaps before C + 129.
+   * - ``commit_behind_ovr``
+     - with calibration off and every stage in override, an ``APPLY`` two or
+       three clocks after another, so that it waits for the first one's swap,
+       and an ``OVR_*`` write on each of the next 40 transfers, every one to
+       another register. The test takes the swap clock from ``swap_o`` of
+       u_coef, so P is the clock after it, and fails unless the two passes
+       have writes in P - 1, P and P + 1.
+   * - ``commit_held_ovr``
+     - the cases of ``commit_off_ovr`` (nothing in flight) and
+       ``commit_behind_ovr`` with calibration on at depth 2^12, every stage in
+       override, while an interference train holds the framer off, and the
+       loop resumes after the train.
+       In these three tests a write whose access clock is before P must be
+       taken and a later one must not. The whole store is checked against
+       that rule at ``LIVE_*`` and in the model, whose commit point must be
+       the test's, and the scoreboard checks the store and bank of every swap
+       against u_coef and every output beat.
    * - ``drain_clip_8way``
      - calibration from reset in 8-way mode and a commit to 16-way mode at a
        guard start, with full-scale codes on clocks from C - 4 to C + 140.
@@ -735,9 +759,8 @@ specification leaves a clock open.
 * The framer abandons the period in progress from the first beat that it
   shows after the abort, and starts a guard with the first beat that it shows
   after the hold has fallen.
-* Within eight clocks of a change of the state to or from off the two are not
-  compared, because the commit point of a commit while calibration is off or
-  held can fall one or two clocks after the write.
+* A commit's change of the state to or from off acts on qualification from
+  the clock after its commit point, with or without a guard.
 
 The first guard after a hold is also checked against the bound of the
 specification, at least one sub-block and at most ``GOCORR_LATENCY + 523``
@@ -754,23 +777,37 @@ beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
 image of that clock. A commit that changes the mode takes its settings there
 too, but the model loads the store ``LATENCY`` clocks later, with the
 ``OVR_*`` values of that clock, and builds the bank of the swap from that
-store. With calibration off or while held, the commit point of a request is
-not modelled to the clock, and the model loads the ``OVR_*`` values of the
-write. A request that meets a guard start while a commit taken with
-calibration off or while held is still in flight has its commit point in the
-clock after that commit's swap as u_coef shows it, and takes the register
-image of that clock (see "Commits" in ``doc/interface.rst``). While held, a
-request waits for that swap in the same way. The model runs ``LATENCY``
-clocks behind the input, so it fails the case where that swap has not yet
-been seen when it reaches the guard start. An update's outcome is placed in
-the clock after the swap that u_coef shows, because the specification bounds that
-swap but does not fix it. An abort whose clock is not later than that swap
-comes first, so the state the hold returns to is the one before the update. An
-abort in the clock of a commit point that disables calibration or changes the
-mode leaves the state to the commit, and no abort may follow a disabling
-commit point. The rollback that an abort requests under ``ROLLBACK_AUTO``
-merges with a pending host rollback, while a pending commit without one swaps
-first and the rollback then swaps on its own.
+store.
+
+Without a guard, the commit point of a request is the first clock from the one
+after its write on in which calibration is off or the hold is high, no swap is
+in flight and no drain runs ("Commits" in ``doc/interface.rst``), and every
+request written before it merges into it. The model takes the swap clocks from
+u_coef, because the specification bounds a build but does not fix it. It takes
+such a request two clocks after its commit point, once every register write up
+to that point has been logged, so that the load takes the settings and
+``OVR_*`` of the commit point's clock, and a mode change loads ``LATENCY``
+clocks later as at a guard. While held, the model reaches a commit point up to
+``LATENCY`` clocks late, so the last swap counts even after the output has
+shown it, and a request whose hold has fallen by its commit point is left to
+the guard that follows. A gate-level run has no swap probe, so there a request
+behind a swap takes the clock after its write once the output has shown that
+swap. A request that meets a guard start while a commit taken with calibration
+off or while held is still in flight has its commit point in the clock after
+that commit's swap as u_coef shows it, and takes the register image of that
+clock (see "Commits" in ``doc/interface.rst``). While held, a request waits
+for that swap in the same way. The model runs ``LATENCY`` clocks behind the
+input, so it fails the case where that swap has not yet been seen when it
+reaches the guard start.
+
+An update's outcome is placed in the clock after the swap that u_coef shows,
+because the specification bounds that swap but does not fix it. An abort whose
+clock is not later than that swap comes first, so the state the hold returns
+to is the one before the update. An abort in the clock of a commit point that
+disables calibration or changes the mode leaves the state to the commit, and
+no abort may follow a disabling commit point. The rollback that an abort
+requests under ``ROLLBACK_AUTO`` merges with a pending host rollback, while a
+pending commit without one swaps first and the rollback then swaps on its own.
 
 The duty cycle is predicted from the rules of "Duty cycle" in
 ``doc/calibration.rst``. The model decides at every guard start whether the

@@ -226,11 +226,6 @@ a hang that a test shows.
   tic_coef now takes its settings from the registered `coef_applied_o`.
   Core control should give the other units only the mode, enable and stage
   controls that they read.
-- The scoreboard does not know to the clock the commit point of a commit
-  taken with calibration off or while the framer is held, so for those it
-  takes the `OVR_*` values as they were at the write. No test writes
-  `OVR_*` between such a write and its commit point, so a fault there would
-  go unseen (`doc/verification.rst`).
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes.
 - `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
