@@ -1152,7 +1152,7 @@ class tic_scoreboard;
       bit was_on = fsm.state != CAL_OFF;
       bit mode_change = r.apply && r.applied.mode != applied.mode;
       c.write_cycle = r.write_cycle;
-      c.bound_from = bound_from;
+      c.bound_from  = bound_from;
       // while held, the idle bound counts from the swap of an update still running at the write
       if (held && was_enabled && running_update(r.write_cycle))
         c.bound_from = last_update_guard + INGEST_LATENCY + UPDATE_SWAP_CLOCKS;

@@ -127,16 +127,24 @@ class tic_idle_ovr_steps;
     int taken = 0;
     env.wait_swaps_seen(4000);
     watching = 1'b0;
-    collide.expect_model(env.sb.last_idle_point == point, 1'b1, $sformatf(
-                         "%s, model commit point %0d, the rule gives %0d", what,
-                         env.sb.last_idle_point, point));
+    collide.expect_model(
+        env.sb.last_idle_point == point, 1'b1, $sformatf(
+        "%s, model commit point %0d, the rule gives %0d", what, env.sb.last_idle_point, point));
     model = env.sb.model_store();
     cal.read_live(live);
     foreach (ovr[m]) begin
       chan_param_t expected = ref_clamp_param(ovr[m], bounds);
       tb_check(live[m] == expected, $sformatf(
-               "%s: LIVE_* of channel %0d %s, the rule gives %s", what, m, param_text(live[m]),
-               param_text(expected)));
+               "%s: LIVE_* of channel %0d %s, the rule gives %s",
+               what,
+               m,
+               param_text(
+                   live[m]
+               ),
+               param_text(
+                   expected
+               )
+               ));
       collide.expect_model(model[m] == expected, 1'b1, $sformatf(
                            "%s, model store of channel %0d %s", what, m, param_text(model[m])));
     end
@@ -230,8 +238,11 @@ task automatic test_commit_off_ovr(tic_env env);
     env.wait_swaps_seen(4000);
     swap_clock = steps.swap_after(drain_point);
     tb_check(swap_clock < point, $sformatf(
-             "%s: the mode commit swapped in clock %0d, after its drain, which ends in %0d", what,
-             swap_clock, point - 1));
+             "%s: the mode commit swapped in clock %0d, after its drain, which ends in %0d",
+             what,
+             swap_clock,
+             point - 1
+             ));
     if (swap_clock >= point) point = swap_clock + 1;
     steps.check(point, what);
   end

@@ -264,8 +264,11 @@ class tic_drain_steps;
              int'(point) - int'(at), clock_text);
     // nothing is in flight, so the commit point is the clock after the write
     tb_check(point == at + 1, $sformatf(
-             "%s: %s, commit point %0d clocks after the write, the rule gives 1", name, what,
-             int'(point) - int'(at)));
+             "%s: %s, commit point %0d clocks after the write, the rule gives 1",
+             name,
+             what,
+             int'(point) - int'(at)
+             ));
     check_tvalid(point, old_mode, mode, row, what);
     check_irq(point, what);
     check_mode(mode, what);
