@@ -840,6 +840,14 @@ its input rules, and drive it with one free input bundle
 (``coef_inputs_t``). Every proved assertion also runs as a concurrent
 assertion in Verilator, as listed under "Concurrent twins" below.
 
+The harnesses and their twins share one copy of every reference model. The
+expected lane of a swap (clamp, bypass and the 8-way ``r``) and the range
+checks are functions of ``tic_formal_coef_pkg``. The beats in flight
+(``tic_formal_flight``), the build state seen from the ports
+(``tic_formal_build_state``), the fields written since a build started
+(``tic_formal_built_fields``) and the settings held through a build
+(``tic_formal_settled``) are small modules of ``dv/formal``.
+
 .. list-table::
    :header-rows: 1
 

@@ -6,7 +6,7 @@ depth 48
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_formal_builder.sv --top tic_formal_builder
+read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_formal_coef_pkg.sv tic_formal_settled.sv tic_formal_builder.sv --top tic_formal_builder
 hierarchy -top tic_formal_builder
 cutpoint w:u_builder.prod_q
 prep -top tic_formal_builder
@@ -15,4 +15,6 @@ prep -top tic_formal_builder
 rtl/tic_assert.svh
 rtl/tic_pkg.sv
 rtl/tic_coef_builder.sv
+dv/formal/tic_formal_coef_pkg.sv
+dv/formal/tic_formal_settled.sv
 dv/formal/tic_formal_builder.sv

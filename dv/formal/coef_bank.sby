@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_coef_bank.sv --top tic_formal_coef_bank
+read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_build_state.sv tic_formal_flight.sv tic_formal_coef_bank.sv --top tic_formal_coef_bank
 hierarchy -top tic_formal_coef_bank
 cutpoint w:u_unit.u_coef.built_bank w:u_unit.u_coef.build_done
 prep -top tic_formal_coef_bank
@@ -18,4 +18,6 @@ rtl/tic_coef.sv
 dv/formal/tic_formal_coef_pkg.sv
 dv/formal/tic_formal_coef_rules.sv
 dv/formal/tic_formal_coef_unit.sv
+dv/formal/tic_formal_build_state.sv
+dv/formal/tic_formal_flight.sv
 dv/formal/tic_formal_coef_bank.sv

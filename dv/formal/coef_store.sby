@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_coef_store.sv --top tic_formal_coef_store
+read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_build_state.sv tic_formal_coef_store.sv --top tic_formal_coef_store
 prep -top tic_formal_coef_store
 
 [files]
@@ -17,4 +17,5 @@ rtl/tic_coef.sv
 dv/formal/tic_formal_coef_pkg.sv
 dv/formal/tic_formal_coef_rules.sv
 dv/formal/tic_formal_coef_unit.sv
+dv/formal/tic_formal_build_state.sv
 dv/formal/tic_formal_coef_store.sv

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_coef_whole.sv --top tic_formal_coef_whole
+read_slang -D SYNTHESIS +incdir+. tic_pkg.sv tic_coef_builder.sv tic_coef.sv tic_formal_coef_pkg.sv tic_formal_coef_rules.sv tic_formal_coef_unit.sv tic_formal_build_state.sv tic_formal_built_fields.sv tic_formal_coef_whole.sv --top tic_formal_coef_whole
 hierarchy -top tic_formal_coef_whole
 cutpoint w:u_unit.u_coef.u_builder.prod_q w:u_unit.u_coef.good_q
 prep -top tic_formal_coef_whole
@@ -18,4 +18,6 @@ rtl/tic_coef.sv
 dv/formal/tic_formal_coef_pkg.sv
 dv/formal/tic_formal_coef_rules.sv
 dv/formal/tic_formal_coef_unit.sv
+dv/formal/tic_formal_build_state.sv
+dv/formal/tic_formal_built_fields.sv
 dv/formal/tic_formal_coef_whole.sv

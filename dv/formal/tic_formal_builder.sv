@@ -1,6 +1,7 @@
 // Proof harness of the bank builder clamp, for any store content.
 module tic_formal_builder
   import tic_pkg::*;
+  import tic_formal_coef_pkg::*;
 (
     input logic         clk_i,
     input logic         rst_ni,
@@ -10,12 +11,6 @@ module tic_formal_builder
     input stage_ctrls_t stages_i,
     input bounds_t      bounds_i
 );
-
-  typedef struct packed {
-    mode_e        mode;
-    stage_ctrls_t stages;
-    bounds_t      bounds;
-  } settings_t;
 
   logic  done;
   bank_t bank;
@@ -55,35 +50,25 @@ module tic_formal_builder
   end
 
   // SETTLED SETTINGS
-  // Set while mode, stages and bounds have held since the clock of the last start. The store
-  // is left free in every clock.
-  settings_t settings;
-  settings_t settings_q;
-  logic settled_q;
+  // Only the settings must hold through a build. The store input is free in every clock.
   logic settled;
 
-  assign settings = '{mode: mode_i, stages: stages_i, bounds: bounds_i};
-  assign settled  = settled_q && settings == settings_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settled_q  <= 1'b0;
-      settings_q <= '0;
-    end else begin
-      settled_q  <= start_i || settled;
-      settings_q <= settings;
-    end
-  end
+  tic_formal_settled u_settled (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (start_i),
+      .mode_i   (mode_i),
+      .stages_i (stages_i),
+      .bounds_i (bounds_i),
+      .settled_o(settled)
+  );
 
   // BANK RANGE
   lane_mask_t lane_inside;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_inside[lane] = bank[lane].gain >= bounds_i.gain_min &&
-          bank[lane].gain <= bounds_i.gain_max && bank[lane].offset >= bounds_i.offset_min &&
-          bank[lane].offset <= bounds_i.offset_max && bank[lane].r >= bounds_i.skew_min &&
-          bank[lane].r <= bounds_i.skew_max;
+      lane_inside[lane] = lane_within(bank[lane], bounds_i);
     end
   end
 

@@ -8,12 +8,6 @@ module tic_formal_coef_bank
     input coef_inputs_t inputs_i
 );
 
-  // Clocks a beat spends in gocorr and skewcorr after its stamp
-  localparam int FLIGHT_CLOCKS = GOCORR_LATENCY + SKEWCORR_LATENCY;
-  localparam int AGE_W = $clog2(FLIGHT_CLOCKS + 1);
-
-  typedef logic [AGE_W-1:0] age_t;
-
   logic  swap;
   logic  bank_sel;
   bank_t bank_a;
@@ -34,28 +28,14 @@ module tic_formal_coef_bank
   );
 
   // STAMPED BEATS
-  // gocorr stamps a beat with bank_sel_o in every clock. stamp_age_q counts the clocks since
-  // the last beat stamped with each bank, and in_flight_q says that such a beat is still
-  // inside gocorr or skewcorr across the edge that starts the present clock. After a reset
-  // the pipeline holds bubbles stamped with bank A.
-  age_t [1:0] stamp_age_q;
-  logic [1:0] in_flight_q;
+  logic [1:0] in_flight;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stamp_age_q <= {age_t'(FLIGHT_CLOCKS), age_t'(0)};
-      in_flight_q <= 2'b01;
-    end else begin
-      for (int bank = 0; bank < 2; bank++) begin
-        in_flight_q[bank] <= stamp_age_q[bank] <= age_t'(FLIGHT_CLOCKS - 2);
-        if (bank_sel == 1'(bank)) begin
-          stamp_age_q[bank] <= '0;
-        end else if (stamp_age_q[bank] != age_t'(FLIGHT_CLOCKS)) begin
-          stamp_age_q[bank] <= stamp_age_q[bank] + 1'b1;
-        end
-      end
-    end
-  end
+  tic_formal_flight u_flight (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .bank_sel_i (bank_sel),
+      .in_flight_o(in_flight)
+  );
 
   // BANK MARKS
   // The builder output is cut to a free value in this proof, so any write can change any
@@ -107,8 +87,8 @@ module tic_formal_coef_bank
 
   always_comb begin
     if (check) begin
-      if (in_flight_q[0]) bank_a_stable_in_flight : assert (marks_a == prev_marks_a_q);
-      if (in_flight_q[1]) bank_b_stable_in_flight : assert (marks_b == prev_marks_b_q);
+      if (in_flight[0]) bank_a_stable_in_flight : assert (marks_a == prev_marks_a_q);
+      if (in_flight[1]) bank_b_stable_in_flight : assert (marks_b == prev_marks_b_q);
       if (marks_a != prev_marks_a_q) bank_a_written_by_swap : assert (swap && !bank_sel);
       if (marks_b != prev_marks_b_q) bank_b_written_by_swap : assert (swap && bank_sel);
       select_flips_on_swap : assert ((bank_sel != prev_sel_q) == swap);

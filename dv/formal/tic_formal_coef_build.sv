@@ -57,44 +57,12 @@ module tic_formal_coef_build
     localparam int LANE = (index == 0) ? FIRST_LANE : LAST_LANE;
 
     lane_coef_t active;
-    chan_param_t source;
-    gain_t gain;
-    offset_t offset;
-    skew_t skew;
-    skew_t r;
-    logic signed [SKEW_W:0] skew_plus_one;
     logic lane_built;
     logic lane_inside;
 
     assign active = bank_sel ? bank_b[LANE] : bank_a[LANE];
-    assign source = prev_store_q[lane_channel(prev_applied_q.mode, LANE)];
-
-    always_comb begin
-      gain = source.gain;
-      if (gain < prev_applied_q.bounds.gain_min) gain = prev_applied_q.bounds.gain_min;
-      if (gain > prev_applied_q.bounds.gain_max) gain = prev_applied_q.bounds.gain_max;
-      if (prev_applied_q.stages.gain == STAGE_BYPASS) gain = GAIN_ONE;
-
-      offset = source.offset;
-      if (offset < prev_applied_q.bounds.offset_min) offset = prev_applied_q.bounds.offset_min;
-      if (offset > prev_applied_q.bounds.offset_max) offset = prev_applied_q.bounds.offset_max;
-      if (prev_applied_q.stages.offset == STAGE_BYPASS) offset = OFFSET_ZERO;
-
-      skew = source.skew;
-      if (skew < prev_applied_q.bounds.skew_min) skew = prev_applied_q.bounds.skew_min;
-      if (skew > prev_applied_q.bounds.skew_max) skew = prev_applied_q.bounds.skew_max;
-      if (prev_applied_q.stages.skew == STAGE_BYPASS) skew = SKEW_ZERO;
-
-      skew_plus_one = (SKEW_W + 1)'(skew) + (SKEW_W + 1)'(1);
-      r = (prev_applied_q.mode == MODE_8WAY) ? skew_t'(skew_plus_one >>> 1) : skew;
-    end
-
-    assign lane_built = active.gain == gain && active.offset == offset && active.r == r;
-    assign lane_inside = active.gain >= prev_applied_q.bounds.gain_min &&
-        active.gain <= prev_applied_q.bounds.gain_max &&
-        active.offset >= prev_applied_q.bounds.offset_min &&
-        active.offset <= prev_applied_q.bounds.offset_max &&
-        active.r >= prev_applied_q.bounds.skew_min && active.r <= prev_applied_q.bounds.skew_max;
+    assign lane_built = lane_matches(active, expected_lane(prev_store_q, prev_applied_q, LANE));
+    assign lane_inside = lane_within(active, prev_applied_q.bounds);
 
     always_comb begin
       if (rst_ni && prev_valid_q && swap) begin

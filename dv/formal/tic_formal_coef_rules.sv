@@ -24,24 +24,29 @@ module tic_formal_coef_rules
   end
 
   // BUILD TRACKING
-  // Mirrors the unit's building state from its ports. The swap pulse follows the clock that
-  // ends a build, so the build is over in the clock of swap_o.
-  logic building_q;
   logic building_now;
   logic build_start;
+
+  tic_formal_build_state u_build_state (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (load_i),
+      .rollback_i   (rollback_i),
+      .build_i      (build_i),
+      .swap_i       (swap_o),
+      .building_o   (building_now),
+      .build_start_o(build_start)
+  );
+
+  // REGISTERED INPUTS
   logic cand_valid_q;
   applied_t applied_q;
 
-  assign building_now = building_q && !swap_o;
-  assign build_start  = build_i || ((load_i || rollback_i) && building_now);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      building_q <= 1'b0;
       cand_valid_q <= 1'b0;
       applied_q <= '0;
     end else begin
-      building_q <= build_start || building_now;
       cand_valid_q <= cand_valid_i;
       applied_q <= applied_i;
     end

@@ -49,12 +49,7 @@ module tic_formal_coef_store
 
   always_comb begin
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      store_inside[chan] = store[chan].gain >= inputs_i.applied.bounds.gain_min &&
-          store[chan].gain <= inputs_i.applied.bounds.gain_max &&
-          store[chan].offset >= inputs_i.applied.bounds.offset_min &&
-          store[chan].offset <= inputs_i.applied.bounds.offset_max &&
-          store[chan].skew >= inputs_i.applied.bounds.skew_min &&
-          store[chan].skew <= inputs_i.applied.bounds.skew_max;
+      store_inside[chan] = channel_within(store[chan], inputs_i.applied.bounds);
     end
   end
 

@@ -21,7 +21,10 @@ build_variant() {
     -Irtl \
     "$@" \
     dv/unit/coef/lint.vlt \
-    rtl/tic_pkg.sv rtl/tic_coef_builder.sv rtl/tic_coef.sv dv/formal/tic_coef_checks.sv \
+    rtl/tic_pkg.sv rtl/tic_coef_builder.sv rtl/tic_coef.sv dv/formal/tic_formal_coef_pkg.sv \
+    dv/formal/tic_formal_flight.sv dv/formal/tic_formal_build_state.sv \
+    dv/formal/tic_formal_built_fields.sv dv/formal/tic_formal_settled.sv \
+    dv/formal/tic_coef_checks.sv \
     dv/formal/tic_coef_bind.sv dv/unit/coef/tb_coef.sv
 }
 
