@@ -73,8 +73,8 @@ module tic_formal_coef_build
   end
 
   // BUILD STATE
-  // This assertion ties the rules' copy of the build state to the unit's own, which the
-  // induction needs because it starts from states that no reset reaches.
+  // The input rules hold the settings through the rules' copy of the build state, so that
+  // copy must follow the unit's own.
   logic unit_building;
 
   assign unit_building = u_unit.u_coef.state_q == 2'd2;
