@@ -928,9 +928,13 @@ only adds behaviour, or the comparison was narrowed:
   strobes through hierarchical references.
 * ``coef_build`` compares two lanes, 0 and 15, in one model, and leaves out
   ``q`` and ``c``. The comparison of all 16 lanes did not pass the first
-  possible swap of its base case in ten minutes. ``coef_whole`` covers every
-  lane, and the concurrent form in ``tic_coef_checks`` compares all 16 lanes
-  in simulation.
+  possible swap of its base case in ten minutes. We also gave the harness
+  a free lane index, so that one proof covers whichever lane the solver
+  picks. With the same engine, cut points and depth, run with ``sby`` on a
+  copy of the harness, it was stopped at a CPU-time limit of 1,500 s in
+  step 53 of 60, while ``make formal`` proves lanes 0 and 15 to 60 clocks
+  in 774 s. ``coef_whole`` covers every lane, and the concurrent form in
+  ``tic_coef_checks`` compares all 16 lanes in simulation.
 * ``builder_bounds`` cuts the multiplier product, and the store input is free
   in every clock.
 

@@ -232,7 +232,10 @@ a hang that a test shows.
   `OVR_*` between such a write and its commit point, so a fault there would
   go unseen (`doc/verification.rst`).
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
-  lanes 0 and 15 only. Simulation checks all lanes.
+  lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
+  would cover every lane in one proof, was stopped at 1,500 s of CPU time in
+  step 53 of 60, against 774 s for the present proof ("Reductions" in
+  `doc/verification.rst`).
 - `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
   4119 s (6012 s of CPU time) on an earlier commit with 23 fewer mutant rows,
   while other jobs took about a quarter of its two cores. The last pinned
