@@ -877,6 +877,14 @@ its input rules, and drive it with one free input bundle
 (``coef_inputs_t``). Every proved assertion also runs as a concurrent
 assertion in Verilator, as listed under "Concurrent twins" below.
 
+The harnesses and their twins share one copy of every reference model. The
+expected lane of a swap (clamp, bypass and the 8-way ``r``) and the range
+checks are functions of ``tic_formal_coef_pkg``. The beats in flight
+(``tic_formal_flight``), the build state seen from the ports
+(``tic_formal_build_state``), the fields written since a build started
+(``tic_formal_built_fields``) and the settings held through a build
+(``tic_formal_settled``) are small modules of ``dv/formal``.
+
 .. list-table::
    :header-rows: 1
 
@@ -957,9 +965,13 @@ only adds behaviour, or the comparison was narrowed:
   strobes through hierarchical references.
 * ``coef_build`` compares two lanes, 0 and 15, in one model, and leaves out
   ``q`` and ``c``. The comparison of all 16 lanes did not pass the first
-  possible swap of its base case in ten minutes. ``coef_whole`` covers every
-  lane, and the concurrent form in ``tic_coef_checks`` compares all 16 lanes
-  in simulation.
+  possible swap of its base case in ten minutes. We also gave the harness
+  a free lane index, so that one proof covers whichever lane the solver
+  picks. With the same engine, cut points and depth, run with ``sby`` on a
+  copy of the harness, it was stopped at a CPU-time limit of 1,500 s in
+  step 53 of 60, while ``make formal`` proves lanes 0 and 15 to 60 clocks
+  in 774 s. ``coef_whole`` covers every lane, and the concurrent form in
+  ``tic_coef_checks`` compares all 16 lanes in simulation.
 * ``builder_bounds`` cuts the multiplier product, and the store input is free
   in every clock.
 
