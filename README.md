@@ -220,13 +220,11 @@ a hang that a test shows.
   the normal RTL run fires none. The libraries of the build disturb the
   design themselves, so the failure is not yet laid on the netlist and
   there is no valid gate-level test result.
-- The scoreboard does not know to the clock the commit point of a commit
-  taken with calibration off or while the framer is held, so for those it
-  takes the `OVR_*` values as they were at the write. No test writes
-  `OVR_*` between such a write and its commit point, so a fault there would
-  go unseen (`doc/verification.rst`).
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
-  lanes 0 and 15 only. Simulation checks all lanes.
+  lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
+  would cover every lane in one proof, was stopped at 1,500 s of CPU time in
+  step 53 of 60, against 774 s for the present proof ("Reductions" in
+  `doc/verification.rst`).
 - `.ci/run` meets 60 minutes on 2 cores by a small margin only. The last
   pinned run of a clean clone took 3560 s on commit 7c31ef0 and got 5137 s
   of CPU time in that time, about 1.4 of its two cores, because other jobs
