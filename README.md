@@ -155,7 +155,7 @@ stage. What it has passed, and where:
 | Check | Outcome | Run by |
 |---|---|---|
 | Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | 209 passed, 0 failed on commit 2e31dc6 with an empty HOME, in 1707 s on 8 cores shared with layout and synthesis runs, 5964 s CPU. The commits after it change the README, `doc/timing.rst`, the layout config, two port budgets of the unit SDC (neither read by CI) and one comment of tic_lms | `.ci/run` |
-| Same, pinned to 2 cores | met by 40 s: 3560 s, 209 passed, 0 failed on commit 7c31ef0 with an empty HOME, on cores 0 and 1 that other jobs also used, 5137 s CPU, see the known issues | `taskset -c 0-1 .ci/run` |
+| Same, pinned to 2 cores | met by 40 s: 3560 s, 209 passed, 0 failed on commit 7c31ef0 with an empty HOME, on cores 0 and 1 that other jobs also used, 5137 s CPU, see the known issues. The commits after it add three top-level tests and rework the tic_coef proofs, and were not run pinned | `taskset -c 0-1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
