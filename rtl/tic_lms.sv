@@ -4,9 +4,9 @@
 module tic_lms
   import tic_pkg::*;
 #(
-    localparam int                KIND_W       = 2,
-    parameter  logic [KIND_W-1:0] SKEW_KIND    = KIND_W'(1),  // divider tag of a skew_est request
-    parameter  logic [KIND_W-1:0] GAIN_KIND    = KIND_W'(2),  // divider tag of a gain request
+    localparam int                KIND_W       = DIV_KIND_W,
+    parameter  logic [KIND_W-1:0] SKEW_KIND    = DIV_KIND_SKEW,  // tag of a skew_est request
+    parameter  logic [KIND_W-1:0] GAIN_KIND    = DIV_KIND_GAIN,  // tag of a gain request
     localparam int                POWER_W      = 49,
     localparam int                OFFSET_SUM_W = 34,
     localparam int                DIV_W        = 49,
@@ -554,14 +554,19 @@ module tic_lms
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
   localparam int SINCE_W = $clog2(DONE_CLOCKS_MAX + 2);
+  localparam int MU_MAX = (1 << SHIFT_CODE_W) - 1;
 
   logic [SINCE_W-1:0] since_input_q;
   logic input_event;
   logic depth_ok;
+  logic request_waits;
+  logic [DIV_W+LANE_IDX_W+POWER_W-1:0] request_word;
 
   assign input_event = open_pulse || gain_result || skew_result;
   assign depth_ok = batch_cfg_i.depth_log2 >= DEPTH_LOG2_W'(DEPTH_LOG2_MIN) &&
       batch_cfg_i.depth_log2 <= DEPTH_LOG2_W'(DEPTH_LOG2_MAX);
+  assign request_waits = issue_pending_q && !issue_fire;
+  assign request_word = {num_q, req_chan_q, power_ref_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -574,10 +579,11 @@ module tic_lms
   end
 
   `TIC_ASSERT_INIT(done_delay_holds_convergence, DONE_DELAY >= 2)
-  `TIC_ASSERT_INIT(depth_fits_shift, DEPTH_LOG2_MAX + 15 - OFFSET_FRAC < (1 << SHIFT_W))
+  `TIC_ASSERT_INIT(depth_fits_shift, DEPTH_LOG2_MAX + MU_MAX - OFFSET_FRAC < (1 << SHIFT_W))
   `TIC_ASSERT(done_within_bound, clk_i, rst_ni,
               update_done_o |-> since_input_q <= SINCE_W'(DONE_CLOCKS_MAX))
-  `TIC_ASSERT(no_request_collision, clk_i, rst_ni, div_req_valid_o |-> !skew_req_i)
+  `TIC_ASSERT(request_held_while_waiting, clk_i, rst_ni,
+              request_waits |=> issue_pending_q && $stable(request_word))
   `TIC_ASSERT(depth_in_range, clk_i, rst_ni, state_q == LMS_IDLE && open_pulse |-> depth_ok)
   `TIC_ASSERT(one_gain_sum_per_update, clk_i, rst_ni, gain_valid_i |-> !arrived_q.gain_seen)
   `TIC_ASSERT(one_offset_sum_per_update, clk_i, rst_ni, offset_valid_i |-> !arrived_q.offset_seen)
