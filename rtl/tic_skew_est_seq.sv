@@ -4,11 +4,11 @@
 module tic_skew_est_seq
   import tic_pkg::*;
 #(
-    parameter  logic [1:0] DIV_KIND  = 2'd1,
-    localparam int         SUM_W     = 48,
-    localparam int         COUNT_W   = DEPTH_LOG2_MAX + LANE_IDX_W + 1,
-    localparam int         DIV_W     = 49,
-    localparam int         DIV_TAG_W = LANE_IDX_W + 2
+    parameter  logic [DIV_KIND_W-1:0] DIV_KIND  = DIV_KIND_SKEW,
+    localparam int                    SUM_W     = 48,
+    localparam int                    COUNT_W   = DEPTH_LOG2_MAX + LANE_IDX_W + 1,
+    localparam int                    DIV_W     = 49,
+    localparam int                    DIV_TAG_W = LANE_IDX_W + DIV_KIND_W
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -46,23 +46,25 @@ module tic_skew_est_seq
   //   S and ref    C+1
   //   base         C+2
   //   numerators   C+4 .. 2C+3
-  logic  busy_q;
+  logic busy_q;
   step_t step_q;
   step_t count;
   step_t read_index;
-  logic  read_first;
-  logic  read_second;
-  logic  chain_first;
-  logic  chain_second;
-  logic  sum_step;
-  logic  total_step;
-  logic  base_step;
-  logic  offset_load;
-  logic  offset_step;
-  logic  issue_step;
+  logic read_first;
+  logic read_second;
+  logic chain_first;
+  logic chain_second;
+  logic sum_step;
+  logic total_step;
+  logic base_step;
+  logic offset_load;
+  logic offset_step;
+  logic issue_step;
   step_t issue_index;
+  logic [SHIFT_W-1:0] count_log2;
 
   assign count = (mode_i == MODE_8WAY) ? step_t'(NUM_CHANNELS / 2) : step_t'(NUM_CHANNELS);
+  assign count_log2 = (mode_i == MODE_8WAY) ? SHIFT_W'(LANE_IDX_W - 1) : SHIFT_W'(LANE_IDX_W);
 
   always_comb begin
     read_first = busy_q && (step_q < count);
@@ -196,7 +198,7 @@ module tic_skew_est_seq
         ok_q <= 1'b0;
       end
       if (total_step) begin
-        scaled_total_q <= (position_q <<< ((mode_i == MODE_8WAY) ? 3 : 4)) - position_q;
+        scaled_total_q <= (position_q <<< count_log2) - position_q;
         ok_q <= usable_i;
         ref_update_q <= usable_i && complete_i && pow2_q && (mean != '0);
         ref_q <= mean;
@@ -233,7 +235,7 @@ module tic_skew_est_seq
     end else begin
       req_valid_q <= issue_step && ok_q;
       if (issue_step) begin
-        num_q <= (position_q <<< ((mode_i == MODE_8WAY) ? 4 : 5)) + offset_q;
+        num_q <= (position_q <<< (count_log2 + SHIFT_W'(1))) + offset_q;
         den_q <= (mode_i == MODE_8WAY) ? total_q : (total_q <<< 1);
         tag_chan_q <= LANE_IDX_W'(issue_index << (mode_i == MODE_8WAY));
       end
