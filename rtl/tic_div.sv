@@ -5,7 +5,7 @@ module tic_div
   import tic_pkg::*;
 #(
     localparam int OPERAND_W = 49,
-    localparam int KIND_W = 2,
+    localparam int KIND_W = DIV_KIND_W,
     localparam int QUOT_W = 18,
     localparam int QUOT_FRAC = 17
 ) (
