@@ -22,7 +22,7 @@ module tic_framer
   localparam int COUNT_W = DEPTH_LOG2_MAX;
   localparam int GUARD_BEATS_16WAY = GUARD_CLOCKS;
   localparam int GUARD_BEATS_8WAY = GUARD_CLOCKS / 2;
-  localparam int DUTY_W = 4;
+  localparam int DUTY_W = SHIFT_CODE_W;
   localparam int LINGER_CLOCKS = GUARD_CLOCKS;  // enable kept after an active period ends
   localparam int LINGER_W = $clog2(LINGER_CLOCKS + 1);
 
