@@ -1,4 +1,6 @@
 // Two-flop synchronizer for a single asynchronous level.
+`include "tic_assert.svh"
+
 module tic_sync2 (
     input  logic clk_i,
     input  logic rst_ni,
@@ -20,5 +22,10 @@ module tic_sync2 (
   end
 
   assign q_o = sync_q;
+
+  // ASSERTIONS
+  /* verilator lint_off SYNCASYNCNET */  // the check reads the reset as data
+  `TIC_ASSERT(two_clock_delay, clk_i, rst_ni, $past(rst_ni, 2) |-> q_o == $past(d_i, 2))
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
