@@ -4,10 +4,10 @@
 module tic_div
   import tic_pkg::*;
 #(
-    localparam int OPERAND_W = 49,
+    localparam int OPERAND_W = DIV_OPERAND_W,
     localparam int KIND_W = DIV_KIND_W,
-    localparam int QUOT_W = 18,
-    localparam int QUOT_FRAC = 17
+    localparam int QUOT_W = DIV_QUOT_W,
+    localparam int QUOT_FRAC = DIV_QUOT_FRAC
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,

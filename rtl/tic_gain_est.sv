@@ -4,8 +4,8 @@
 module tic_gain_est
   import tic_pkg::*;
 #(
-    localparam int POWER_W   = 49,
-    localparam int DIFF_SQ_W = 2 * SAMPLE_W  // (x - x_prev)^2 < 2^32
+    localparam int POWER_W   = STAT_POWER_W,
+    localparam int DIFF_SQ_W = 2 * SAMPLE_W   // (x - x_prev)^2 < 2^32
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,

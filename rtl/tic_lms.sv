@@ -7,10 +7,10 @@ module tic_lms
     localparam int                KIND_W       = DIV_KIND_W,
     parameter  logic [KIND_W-1:0] SKEW_KIND    = DIV_KIND_SKEW,  // tag of a skew_est request
     parameter  logic [KIND_W-1:0] GAIN_KIND    = DIV_KIND_GAIN,  // tag of a gain request
-    localparam int                POWER_W      = 49,
-    localparam int                OFFSET_SUM_W = 34,
-    localparam int                DIV_W        = 49,
-    localparam int                QUOT_W       = 18
+    localparam int                POWER_W      = STAT_POWER_W,
+    localparam int                OFFSET_SUM_W = STAT_OFFSET_W,
+    localparam int                DIV_W        = DIV_OPERAND_W,
+    localparam int                QUOT_W       = DIV_QUOT_W
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,

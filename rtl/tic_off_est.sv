@@ -4,7 +4,7 @@
 module tic_off_est
   import tic_pkg::*;
 #(
-    localparam int OFFSET_SUM_W = 34
+    localparam int OFFSET_SUM_W = STAT_OFFSET_W
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,

@@ -68,6 +68,14 @@ package tic_pkg;
   localparam int COMMIT_IDLE_CLOCKS = 128;  // bound on a commit while no batch accumulates
   localparam int QUAL_REACH_BEATS = 6;
 
+  // STATISTICS AND DIVISIONS
+  localparam int STAT_POWER_W = 49;  // highpass power sum of one channel
+  localparam int STAT_OFFSET_W = 34;  // sample sum of one channel
+  localparam int STAT_SKEW_W = 48;  // interval sum of one channel
+  localparam int DIV_OPERAND_W = 49;
+  localparam int DIV_QUOT_W = 18;
+  localparam int DIV_QUOT_FRAC = 17;
+
   // DIVIDER REQUEST KINDS (tag bits above the channel)
   localparam int DIV_KIND_W = 2;
   localparam logic [DIV_KIND_W-1:0] DIV_KIND_SKEW = DIV_KIND_W'(1);

@@ -5,9 +5,9 @@ module tic_qual
   import tic_pkg::*;
   import tic_qual_pkg::*;
 #(
-    localparam int POWER_W = 49,
-    localparam int OFFSET_SUM_W = 34,
-    localparam int SKEW_SUM_W = 48,
+    localparam int POWER_W = STAT_POWER_W,
+    localparam int OFFSET_SUM_W = STAT_OFFSET_W,
+    localparam int SKEW_SUM_W = STAT_SKEW_W,
     localparam int COUNT_W = $clog2(NUM_LANES + 1),
     localparam int DIFF_SQ_W = 2 * SAMPLE_W
 ) (

@@ -5,9 +5,9 @@ module tic_qual_reject
   import tic_pkg::*;
   import tic_qual_pkg::*;
 #(
-    parameter int POWER_W      = 49,
-    parameter int OFFSET_SUM_W = 34,
-    parameter int SKEW_SUM_W   = 48
+    parameter int POWER_W      = STAT_POWER_W,
+    parameter int OFFSET_SUM_W = STAT_OFFSET_W,
+    parameter int SKEW_SUM_W   = STAT_SKEW_W
 ) (
     input logic clk_i,
     input logic rst_ni,

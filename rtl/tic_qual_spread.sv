@@ -4,7 +4,7 @@
 module tic_qual_spread
   import tic_pkg::*;
 #(
-    parameter  int VALUE_W = 49,
+    parameter  int VALUE_W = STAT_POWER_W,
     parameter  bit SIGNED  = 1'b0,
     localparam int SUM_W   = VALUE_W + LANE_IDX_W
 ) (

@@ -7,10 +7,10 @@ module tic_skew_est
     parameter int WINDOW_SHIFT = 1,  // half window is the reference >> WINDOW_SHIFT
     parameter int SLIP_RUN_LIMIT = 2,  // slipped batches in a row that drop the reference
     parameter logic [DIV_KIND_W-1:0] DIV_KIND = DIV_KIND_SKEW,  // divider tag kind of a skew request
-    localparam int SUM_W = 48,
+    localparam int SUM_W = STAT_SKEW_W,
     localparam int COUNT_W = DEPTH_LOG2_MAX + LANE_IDX_W + 1,
     localparam int SLIP_COUNT_W = DEPTH_LOG2_MAX + 1,
-    localparam int DIV_W = 49,
+    localparam int DIV_W = DIV_OPERAND_W,
     localparam int DIV_TAG_W = LANE_IDX_W + DIV_KIND_W
 ) (
     input  logic                                      clk_i,

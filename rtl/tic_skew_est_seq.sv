@@ -5,9 +5,9 @@ module tic_skew_est_seq
   import tic_pkg::*;
 #(
     parameter  logic [DIV_KIND_W-1:0] DIV_KIND  = DIV_KIND_SKEW,
-    localparam int                    SUM_W     = 48,
+    localparam int                    SUM_W     = STAT_SKEW_W,
     localparam int                    COUNT_W   = DEPTH_LOG2_MAX + LANE_IDX_W + 1,
-    localparam int                    DIV_W     = 49,
+    localparam int                    DIV_W     = DIV_OPERAND_W,
     localparam int                    DIV_TAG_W = LANE_IDX_W + DIV_KIND_W
 ) (
     input  logic                                      clk_i,

@@ -88,12 +88,12 @@ module tic_top
   cal_state_e cal_state;
 
   // CALIBRATION LOOP
-  localparam int POWER_W = 49;
-  localparam int OFFSET_SUM_W = 34;
-  localparam int DIV_W = 49;
-  localparam int QUOT_W = 18;
+  localparam int POWER_W = STAT_POWER_W;
+  localparam int OFFSET_SUM_W = STAT_OFFSET_W;
+  localparam int DIV_W = DIV_OPERAND_W;
+  localparam int QUOT_W = DIV_QUOT_W;
   localparam int DIV_TAG_W = LANE_IDX_W + DIV_KIND_W;
-  localparam int SKEW_SUM_W = 48;
+  localparam int SKEW_SUM_W = STAT_SKEW_W;
 
   phase_vec_t phase;
   batch_cfg_t batch_cfg_framed;
