@@ -62,8 +62,8 @@ module tic_lms
   localparam int OFFSET_ERROR_W = OFFSET_SUM_W + 1;
   localparam int SKEW_ERROR_W = SKEW_W + 2;  // T + mean - r
   localparam int SHIFT_W = 6;
-  localparam int LEAK_W = 4;
-  localparam int CONV_W = 16;
+  localparam int LEAK_W = SHIFT_CODE_W;
+  localparam int CONV_W = CONV_THRESH_W;
   localparam int GAIN_SHIFT_BASE = 2;  // E is twice the relative gain error
   localparam int READ_STAGES = 2;
   localparam int STEP_LATENCY = 7;  // stages of tic_lms_step

@@ -4,13 +4,13 @@
 module tic_lms_step
   import tic_pkg::*;
 #(
-    parameter  int   ERROR_W = 18,
-    parameter  int   VALUE_W = 18,
-    parameter  logic NEGATE  = 1'b1,  // step is -rnd(error) instead of rnd(error)
-    parameter  int   NEUTRAL = 0,
-    localparam int   SHIFT_W = 6,
-    localparam int   LEAK_W  = 4,
-    localparam int   CONV_W  = 16
+    parameter int ERROR_W = 18,
+    parameter int VALUE_W = 18,
+    parameter logic NEGATE = 1'b1,  // step is -rnd(error) instead of rnd(error)
+    parameter int NEUTRAL = 0,
+    localparam int SHIFT_W = 6,
+    localparam int LEAK_W = SHIFT_CODE_W,
+    localparam int CONV_W = CONV_THRESH_W
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -143,24 +143,27 @@ module tic_lms_step
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the assertion macro reads the reset as data
   localparam int LEAK_STAGE = 4;  // clock edges from error_i to leak_biased_q
+  localparam int PRIMED_W = $clog2(LEAK_STAGE + 1);
 
   // The stages have no reset and the clock may be gated from power-up, so the width check
   // waits until the first input has reached the stage it checks.
-  logic [2:0] primed_q;
+  logic [PRIMED_W-1:0] primed_q;
+  logic primed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       primed_q <= '0;
-    end else if (primed_q != 3'(LEAK_STAGE)) begin
-      primed_q <= primed_q + 3'(1);
+    end else if (!primed) begin
+      primed_q <= primed_q + PRIMED_W'(1);
     end
   end
 
+  assign primed = primed_q == PRIMED_W'(LEAK_STAGE);
+
   `TIC_ASSERT_INIT(shift_covers_error, (1 << SHIFT_W) > BIASED_W)
   `TIC_ASSERT_INIT(sum_holds_neutral, $clog2(NEUTRAL + 1) < SUM_W - 1)
-  `TIC_ASSERT(
-      leak_sum_fits, clk_i, rst_ni,
-      primed_q == 3'(LEAK_STAGE) |-> leak_biased_q[LEAK_SUM_W-1] == leak_biased_q[LEAK_SUM_W-2])
+  `TIC_ASSERT(leak_sum_fits, clk_i, rst_ni,
+              primed |-> leak_biased_q[LEAK_SUM_W-1] == leak_biased_q[LEAK_SUM_W-2])
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
