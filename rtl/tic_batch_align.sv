@@ -1,4 +1,4 @@
-// Framed batches carried to the skew estimator, and their settings and rejects to the update engine.
+// Framed batches to the skew estimator, with their settings and rejects for the update engine.
 `include "tic_assert.svh"
 
 module tic_batch_align
