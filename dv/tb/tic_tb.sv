@@ -96,10 +96,10 @@ module tic_tb;
   assert property (@(posedge clk) disable iff (!started) !dut_if.presetn [* 4] |-> !dut_if.pready)
   else tb_fail("pready high during register file reset");
 
-`ifndef TIC_GATE_LEVEL
   // DESIGN ASSERTIONS FROM RESET
   // Flops start random and the synchronized resets assert three clocks after the pins fall, so
-  // the design's assertions are armed only once both pins have been low for four clocks.
+  // the design's assertions are armed only once both pins have been low for four clocks. This
+  // holds in the gate-level run as well, where it also reaches the libraries of the RTL units.
   initial begin
     int low_clocks = 0;
     $assertoff(0, u_dut);
@@ -109,7 +109,6 @@ module tic_tb;
     end
     $asserton(0, u_dut);
   end
-`endif
 
   // WATCHDOG
   initial begin
