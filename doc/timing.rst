@@ -645,8 +645,12 @@ Neither simulator holds the whole netlist. Icarus reached 9.45 GB in
 elaboration of an earlier netlist and was still growing, a flat Verilator
 build stopped at 10 GB, and Verilator's own hierarchical mode, which first
 elaborates the whole design, stopped with ``std::bad_alloc`` at the 6 GB
-limit of ``make gatesim``. Each target therefore runs a part of the
-netlist at cell level, as listed below, and takes the rest from the same RTL.
+limit of ``make gatesim``. A flat Verilator build of the netlist of commit
+06223ff with the skew filters and stages at word level, as in
+``make gatesim-x`` (0.38 million cells), was stopped after 51 minutes (27
+minutes of CPU on the shared machine), in which Verilator had held 4.3 GB and
+written no C++ yet. Each target therefore runs a part of the netlist at
+cell level, as listed below, and takes the rest from the same RTL.
 
 ``make gatesim``
 ~~~~~~~~~~~~~~~~
@@ -676,6 +680,18 @@ the comparison with the store of u_coef. The calibration model follows the
 guard starts of the framer, so only tests under host control run at gate
 level. A run fails on a failing test and on any assertion of the design,
 as in ``dv/run_tests.sh``.
+
+The design's assertions are armed as in the RTL run, once both reset pins
+have been low for four clocks. ``$assertoff`` in the testbench reaches the
+assertions inside the libraries too, which a small case of one library
+confirmed. Earlier gate-level runs armed the assertions from time 0, so the
+RTL units checked the random state of their flops before any reset and
+fired. This is what disturbed the build in which every unit came from RTL
+(49 assertions). With the assertions armed from reset the same build fires
+none and gives the stream of the RTL run. The order of evaluation across
+the libraries was also tried on a small case, a library holding a flop
+chain across two child libraries and a flop on the gated clock of a third,
+and it gave the same values as a flat build.
 
 ``make gatesim-x``
 ~~~~~~~~~~~~~~~~~~
@@ -722,11 +738,10 @@ held to 10 GB of address space.
 Results
 ~~~~~~~
 
-The netlist of ``make synth`` is of commit 7d3a496. ``make gatesim-x`` also
-ran on the netlist of commit 4256932, which differs in tic_core_ctrl,
-tic_lms, tic_capture and the logic of tic_top itself. The build time of
-``make gatesim`` is given for the libraries and then the testbench, with
-the libraries of unchanged modules kept from the run before.
+``make gatesim-x`` ran on the netlists of commits 7d3a496 and 4256932.
+``make gatesim`` ran on the netlists of commits 06223ff and e8af83f, with
+the design's assertions armed from reset. The build time of
+``make gatesim`` is given for the libraries and then the testbench.
 
 .. list-table:: Gate-level runs
    :header-rows: 1
@@ -746,31 +761,20 @@ the libraries of unchanged modules kept from the run before.
      - PASS, the same reads and values
      - 391 s
      - 583 s
-   * - ``make gatesim``, tic_reg_file, tic_core_ctrl, tic_core_cfg,
-       tic_ingest, tic_batch_align, tic_capture, tic_lms, the reset
-       synchronizers, the clock gate and tic_top itself (48,710 cells)
-     - 7d3a496
-     - FAIL ``bypass``, see below
-     - 422 s and 156 s
-     - 11 s
-   * - Same part
-     - 4256932
-     - FAIL ``bypass``, the same errors
-     - 520 s and 223 s
-     - not timed
    * - ``make gatesim``, tic_top itself, the reset synchronizers and the
        clock gate only, every unit from RTL
-     - 7d3a496
-     - FAIL ``bypass``: the stream matches the model (2,304 beats, 6
-       swaps), but 49 assertions of the RTL units fire
-     - 106 s and 244 s
-     - 3 s
-   * - The RTL of tic_top built as one library, no netlist
-     - none (RTL of 4256932)
-     - FAIL ``bypass``: the stream matches the model, but 5 assertions fire
-       at the first two clock edges
-     - 266 s and 377 s
-     - 0.5 s
+     - 06223ff
+     - PASS ``bypass``, no assertion, 2,304 beats and 6 swaps as in the RTL
+       run
+     - 573 s and 281 s
+     - 5 s
+   * - ``make gatesim``, every unit but tic_qual, tic_coef, tic_gocorr and
+       tic_skewcorr, with tic_top itself, the reset synchronizers and the
+       clock gate (115,994 cells)
+     - e8af83f
+     - FAIL ``bypass``, no assertion, one output beat wrong, see below
+     - 1,350 s and 174 s
+     - not timed
 
 In ``make gatesim-x`` every read was answered, and ``CTRL`` read its reset
 value of 1 after each register file reset. The read of ``LIVE_GAIN[0]`` in
@@ -781,30 +785,33 @@ read waited for the register file and returned the neutral gain without
 PSLVERR. The target checks only that these values are known, not the
 values themselves.
 
-``make gatesim`` with seven units at cell level fails ``bypass``. At the
-first clock edge (1,042 ps) three assertions of tic_coef, which runs from
-RTL, fire together (``select_holds_otherwise``, ``active_bank_stable`` and
-``epoch_holds_otherwise``), the scoreboard finds one output beat (output
-cycle 170, lane 0) at 0 where the model expects -17,824, and it counts
-2,305 beats where the RTL run has 2,304. The six swaps and their epochs
-come at the same output cycles as in the RTL run.
+``make gatesim`` with every unit but tic_qual, tic_coef, tic_gocorr and
+tic_skewcorr at cell level fails ``bypass`` (seed 41). No assertion of the
+RTL units fires. The scoreboard finds one output beat wrong (output cycle
+170, lane 0, epoch 0) at 0 where the model expects -17,824, and it counts
+2,305 beats where the RTL run and the all-RTL build count 2,304. The six
+swaps and their epochs come at the same output cycles as in the RTL run.
+Earlier runs with seven units at cell level (tic_reg_file, tic_core_ctrl,
+tic_core_cfg, tic_ingest, tic_batch_align, tic_capture and tic_lms) on the
+netlists of 7d3a496 and 4256932 gave the same beat, besides three
+assertions of tic_coef at the first clock edge, before any reset, when the
+assertions were still armed from time 0.
 
-This failure cannot yet be laid on the netlist. The same build with every
-unit from RTL also fires assertions of the design (49, from time 0 on, in
-tic_reg_file, tic_lms, tic_batch_align, tic_coef and tic_core_ctrl), and so
-does the RTL of tic_top built as a single library (5, in tic_ram_sp,
-tic_coef and tic_core_cfg, at 1,042 and 3,126 ps), while the normal RTL run
-of ``bypass`` fires none. The libraries themselves therefore disturb at
-least the first clocks. A likely cause is that Verilator evaluates each
-library on its own, so that a flop in one can see the new value of a flop
-in another on the same edge, and the estimator clock, gated in one library,
-reaches the flops of another after their data. This has not been
-confirmed. ``make gatesim`` has no valid result on the netlist.
+The same seven units at cell level in one flat Verilator build, without
+libraries and with the rest from RTL (48,748 cells, built outside the make
+targets), give the same failure. Output cycle 169, lane 0, is 0 where the
+model expects -15,328, and the scoreboard counts 2,305 beats. The whole run
+is one clock earlier in that build. The libraries are therefore not the
+cause. The extra beat comes just after the core reset, before the first
+swap, so the difference lies in the netlist of one of the seven units or in
+how their cells start from a random state. Which unit it is has not been
+found.
 
-Not run at all: the 128 skew filters and 48 stages at cell level in either
-simulator, tic_qual, tic_coef, tic_gocorr, tic_div and the three
-estimators at cell level in Verilator, and any test other than ``bypass``
-on the netlist.
+Not run: the skew filters and stages at cell level in either simulator,
+tic_qual, tic_coef and tic_gocorr at cell level in Verilator, and any test
+other than ``bypass`` on the netlist. The testbench sees the netlist
+through the ports of tic_top only, so a calibration test, whose model
+follows the guard starts of the framer, cannot run at gate level.
 
 Layout
 ------

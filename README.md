@@ -125,8 +125,8 @@ uninitialized variables start from random values drawn from the test's seed.
 | Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included, commit 06223ff | +195 ps (tic_qual), +505 ps in the skew corrector (filters D2, D3 and E3), +1,269 ps from a reset synchronizer, no data pin on a reset tree root, hold at least 22.7 ps | not negative | `make synth` |
 | Connections between blocks, output and input figure of each side plus 300 ps of wire, worst, commit 06223ff | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 187 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
 | Port budgets of the unit SDC, own side of every port of a laid-out block and composition of every connection with a budget of its own, netlist of commit 06223ff | 244 ports within their share, 61 connections within one period, after the budget of `cause_o` of tic_qual was moved by 10 ps towards tic_qual (it needed 1,035 ps against a share of 1,033 ps) | every port within its share, every connection at most one period | `make synth` (budget check) |
-| Gate-level `bypass` test, tic_reg_file, tic_core_ctrl, tic_core_cfg, tic_ingest, tic_batch_align, tic_capture and tic_lms at cell level, the other units from RTL, commit 7d3a496 | FAIL: three assertions of tic_coef at the first clock edge, one output beat 0 instead of -17,824 | passes | `make gatesim GATE_RTL="..."` |
-| Same, every unit from RTL, the logic of tic_top, the reset synchronizers and the clock gate at cell level | FAIL: the stream matches the model, but 49 assertions of the RTL units fire, so the build method itself disturbs the design and the result above is not laid on the netlist | passes | `make gatesim GATE_RTL="..."` |
+| Gate-level `bypass` test, seed 41, every unit but tic_qual, tic_coef, tic_gocorr and tic_skewcorr at cell level (115,994 cells), the rest from RTL, netlist of commit e8af83f | FAIL: no assertion, but output cycle 170 lane 0 at 0 instead of -17,824 and 2,305 beats instead of 2,304 | passes | `make gatesim GATE_RTL="tic_qual tic_coef tic_gocorr tic_skewcorr"` |
+| Same build with every unit from RTL (the logic of tic_top, the reset synchronizers and the clock gate at cell level), netlist of commit 06223ff, the check of the method | PASS: no assertion, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim GATE_RTL="..."` (all 15 units) |
 | Control outputs from X through four resets, netlist with the skew filters and stages at word level | PASS on commit 7d3a496 and on 4256932: no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, commit 2e31dc6. The two lines left are the body of a constant function of tic_reg_file that only localparams call, so it runs at elaboration | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
@@ -161,14 +161,15 @@ stage. What it has passed, and where:
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
-| One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
+| One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, while the same build with every unit from RTL passes | `make gatesim` |
 | Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a third of the
-blocks only, and the gate-level test has no valid result. These and the
-other known issues are listed below. No known issue is a data corruption or
-a hang that a test shows.
+blocks only, and the gate-level test fails on one output beat just after
+the core reset, which a flat build without libraries shows as well. These
+and the other known issues are listed below. Apart from that beat, no
+known issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
@@ -205,21 +206,29 @@ a hang that a test shows.
 - Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
   runs it with the skew filters and stages (82 % of the cells) at word
   level, and `make gatesim` builds each module as a library of its own and
-  takes the larger units from RTL (`GATE_RTL`). The skew filters and stages
-  are not simulated at cell level, and tic_qual, tic_coef, tic_gocorr,
-  tic_div and the estimators only in `make gatesim-x`.
-- `make gatesim` fails `bypass` with tic_reg_file, tic_core_ctrl,
-  tic_core_cfg, tic_ingest, tic_batch_align, tic_capture and tic_lms at cell
-  level. Stimulus: `bypass`, seed 41, the other units from RTL. Expected: the
-  RTL run's 2,304 beats matching the model and no assertion. Seen: three
-  assertions of tic_coef at the first clock edge (`select_holds_otherwise`,
-  `active_bank_stable`, `epoch_holds_otherwise`), output cycle 170 lane 0 at
-  0 instead of -17,824, and 2,305 beats. The same build with every unit
-  from RTL matches the stream but fires 49 assertions, and the RTL of
-  tic_top built as one library fires 5 at the first two clock edges, where
-  the normal RTL run fires none. The libraries of the build disturb the
-  design themselves, so the failure is not yet laid on the netlist and
-  there is no valid gate-level test result.
+  takes the larger units from RTL (`GATE_RTL`). A flat Verilator build with
+  the filters and stages at word level (0.38 million cells) was stopped
+  after 51 minutes without output. The skew filters and stages are not
+  simulated at cell level, and tic_qual, tic_coef and tic_gocorr only in
+  `make gatesim-x`. The gate-level testbench sees the ports of tic_top only,
+  so no calibration test runs on the netlist.
+- `make gatesim` fails `bypass` with every unit but tic_qual, tic_coef,
+  tic_gocorr and tic_skewcorr at cell level, on the netlist of commit
+  e8af83f. Stimulus: `bypass`, seed 41, those four units from RTL. Expected:
+  the RTL run's 2,304 beats matching the model and no assertion. Seen: no
+  assertion, output cycle 170 lane 0 at 0 instead of -17,824, and 2,305
+  beats. Runs with seven of these units at cell level on older netlists gave
+  the same beat. The same build with every unit from RTL passes with no
+  assertion, now that the gate-level testbench arms the design's assertions
+  from reset as the RTL run does. They used to be armed from time 0 and
+  fired on the random state of the flops, which had been taken for a
+  disturbance of the libraries. A flat Verilator build without libraries
+  (not a make target), with tic_reg_file, tic_core_ctrl, tic_core_cfg,
+  tic_ingest, tic_batch_align, tic_capture and tic_lms at cell level and the
+  rest from RTL, gives the same wrong beat (output cycle 169 lane 0 at 0
+  instead of -15,328, 2,305 beats), so the libraries are not the cause. The
+  difference lies in the netlist of these seven units or in how their cells
+  start from a random state, and which unit has not yet been found.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
   would cover every lane in one proof, was stopped at 1,500 s of CPU time in
