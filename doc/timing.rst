@@ -797,15 +797,20 @@ netlists of 7d3a496 and 4256932 gave the same beat, besides three
 assertions of tic_coef at the first clock edge, before any reset, when the
 assertions were still armed from time 0.
 
-The same seven units at cell level in one flat Verilator build, without
-libraries and with the rest from RTL (48,748 cells, built outside the make
-targets), give the same failure. Output cycle 169, lane 0, is 0 where the
-model expects -15,328, and the scoreboard counts 2,305 beats. The whole run
-is one clock earlier in that build. The libraries are therefore not the
-cause. The extra beat comes just after the core reset, before the first
-swap, so the difference lies in the netlist of one of the seven units or in
-how their cells start from a random state. Which unit it is has not been
-found.
+Flat Verilator builds, without libraries and with the rest from RTL, were
+run outside the make targets to tell the netlist from the method. The
+seven units at cell level (48,748 cells) and tic_ingest alone at cell level
+(4,071 cells, with the logic of tic_top, the reset synchronizers and the
+clock gate) give the same failure. Output cycle 169 or 170, lane 0, is 0
+where the model expects -15,328 or -17,824 for that cycle, and the
+scoreboard counts 2,305 beats. Which of the two cycles depends on the
+start state, which moves the whole run by one clock. The tic_ingest build
+fails in the same way with every flop starting at 0, at 1 or random, and
+the RTL build passes with each of these starts. The libraries and the start
+state are therefore not the cause. The netlist of tic_ingest, as Verilator
+runs it with the cell models, does not match its RTL in the first beats
+after the core reset, where it gives one beat more. The mismatch itself has
+not been found.
 
 Not run: the skew filters and stages at cell level in either simulator,
 tic_qual, tic_coef and tic_gocorr at cell level in Verilator, and any test

@@ -161,13 +161,13 @@ stage. What it has passed, and where:
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
-| One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, while the same build with every unit from RTL passes | `make gatesim` |
+| One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, which tic_ingest alone at cell level gives too, while the same build with every unit from RTL passes | `make gatesim` |
 | Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a third of the
 blocks only, and the gate-level test fails on one output beat just after
-the core reset, which a flat build without libraries shows as well. These
+the core reset, which comes from the netlist of tic_ingest. These
 and the other known issues are listed below. Apart from that beat, no
 known issue is a data corruption or a hang that a test shows.
 
@@ -222,13 +222,16 @@ known issue is a data corruption or a hang that a test shows.
   assertion, now that the gate-level testbench arms the design's assertions
   from reset as the RTL run does. They used to be armed from time 0 and
   fired on the random state of the flops, which had been taken for a
-  disturbance of the libraries. A flat Verilator build without libraries
-  (not a make target), with tic_reg_file, tic_core_ctrl, tic_core_cfg,
-  tic_ingest, tic_batch_align, tic_capture and tic_lms at cell level and the
-  rest from RTL, gives the same wrong beat (output cycle 169 lane 0 at 0
-  instead of -15,328, 2,305 beats), so the libraries are not the cause. The
-  difference lies in the netlist of these seven units or in how their cells
-  start from a random state, and which unit has not yet been found.
+  disturbance of the libraries. Flat Verilator builds without libraries
+  (not a make target), with the rest from RTL, give the same wrong beat
+  with the seven units of the older runs at cell level, and with tic_ingest
+  alone at cell level (output cycle 169 lane 0 at 0 instead of -15,328, or
+  cycle 170 as above, 2,305 beats), whether the flops start at 0, at 1 or
+  random. The RTL build passes in all three starts. The libraries and the
+  start state are therefore not the cause. The netlist of tic_ingest
+  (4,071 cells), as Verilator runs it with the cell models, does not match
+  its RTL in the first beats after the core reset. The mismatch itself has
+  not yet been found.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
   would cover every lane in one proof, was stopped at 1,500 s of CPU time in
