@@ -807,10 +807,21 @@ scoreboard counts 2,305 beats. Which of the two cycles depends on the
 start state, which moves the whole run by one clock. The tic_ingest build
 fails in the same way with every flop starting at 0, at 1 or random, and
 the RTL build passes with each of these starts. The libraries and the start
-state are therefore not the cause. The netlist of tic_ingest, as Verilator
-runs it with the cell models, does not match its RTL in the first beats
-after the core reset, where it gives one beat more. The mismatch itself has
-not been found.
+state are therefore not the cause.
+
+A third flat build ran the RTL of tic_ingest beside its netlist on the same
+inputs and compared their outputs on every falling edge after the reset.
+The netlist leaves the core reset one clock early. In the first clock after
+the release (cycle 119 of that run) it gives the ``phase_o`` that the RTL
+gives a clock later, the ten printed after it lead by a clock as well, and
+bits 320 and 319 of ``beat_o`` are set where the RTL gives 0. The 1,534
+flops of tic_ingest are DFFASRHQNx1 cells, whose reset pin is released by a
+flop of the reset synchronizer on the same clock edge. Without delays in
+the cell models, the flops can see that release before the edge, which
+would give exactly this. Whether that, or a difference in the synthesized
+logic, is the cause has not been decided. A run with a delay on the
+synchronized reset, or a formal equivalence check of tic_ingest, would
+tell them apart.
 
 Not run: the skew filters and stages at cell level in either simulator,
 tic_qual, tic_coef and tic_gocorr at cell level in Verilator, and any test

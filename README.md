@@ -161,13 +161,13 @@ stage. What it has passed, and where:
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
-| One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, which tic_ingest alone at cell level gives too, while the same build with every unit from RTL passes | `make gatesim` |
+| One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, which tic_ingest alone at cell level gives too (its netlist leaves reset one clock early), while the same build with every unit from RTL passes | `make gatesim` |
 | Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a third of the
 blocks only, and the gate-level test fails on one output beat just after
-the core reset, which comes from the netlist of tic_ingest. These
+the core reset, which comes from tic_ingest at cell level. These
 and the other known issues are listed below. Apart from that beat, no
 known issue is a data corruption or a hang that a test shows.
 
@@ -228,10 +228,15 @@ known issue is a data corruption or a hang that a test shows.
   alone at cell level (output cycle 169 lane 0 at 0 instead of -15,328, or
   cycle 170 as above, 2,305 beats), whether the flops start at 0, at 1 or
   random. The RTL build passes in all three starts. The libraries and the
-  start state are therefore not the cause. The netlist of tic_ingest
-  (4,071 cells), as Verilator runs it with the cell models, does not match
-  its RTL in the first beats after the core reset. The mismatch itself has
-  not yet been found.
+  start state are therefore not the cause. With the RTL of tic_ingest run
+  beside its netlist on the same inputs, the netlist leaves the core reset
+  one clock early. In the first clock after the release it already gives
+  the `phase_o` that the RTL gives a clock later, and bits 320 and 319 of
+  `beat_o` are set where the RTL gives 0. Its 1,534 flops are
+  DFFASRHQNx1 cells, whose reset pin is released by a flop of the reset
+  synchronizer on the same clock edge. Whether the synthesized logic
+  differs, or the cell models without delays let the flops see the release
+  before the edge, has not been decided.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
   would cover every lane in one proof, was stopped at 1,500 s of CPU time in
