@@ -818,10 +818,13 @@ bits 320 and 319 of ``beat_o`` are set where the RTL gives 0. The 1,534
 flops of tic_ingest are DFFASRHQNx1 cells, whose reset pin is released by a
 flop of the reset synchronizer on the same clock edge. Without delays in
 the cell models, the flops can see that release before the edge, which
-would give exactly this. Whether that, or a difference in the synthesized
-logic, is the cause has not been decided. A run with a delay on the
-synchronized reset, or a formal equivalence check of tic_ingest, would
-tell them apart.
+would give part of this. With a delay of 1 ps on the reset pin of the
+netlist alone, the scoreboard counts 2,304 beats, but output cycle 170,
+lane 0, is still 0 instead of -17,824, and ``phase_o`` of the netlist still
+leads the RTL by a clock. The race at the release therefore does not
+explain the whole difference, and whether the synthesized logic of
+tic_ingest differs from its RTL has not been decided. A formal equivalence
+check of tic_ingest would settle it.
 
 Not run: the skew filters and stages at cell level in either simulator,
 tic_qual, tic_coef and tic_gocorr at cell level in Verilator, and any test

@@ -234,9 +234,11 @@ known issue is a data corruption or a hang that a test shows.
   the `phase_o` that the RTL gives a clock later, and bits 320 and 319 of
   `beat_o` are set where the RTL gives 0. Its 1,534 flops are
   DFFASRHQNx1 cells, whose reset pin is released by a flop of the reset
-  synchronizer on the same clock edge. Whether the synthesized logic
-  differs, or the cell models without delays let the flops see the release
-  before the edge, has not been decided.
+  synchronizer on the same clock edge. With 1 ps of delay on that pin the
+  beat count matches, but the wrong beat and the lead of `phase_o` remain,
+  so the zero-delay release does not explain it all. Whether the
+  synthesized logic of tic_ingest differs from its RTL has not been
+  decided.
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
   would cover every lane in one proof, was stopped at 1,500 s of CPU time in
