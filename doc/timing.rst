@@ -3,8 +3,8 @@ Timing at 480 MHz
 
 The core runs on one 480 MHz clock (2083 ps) on ASAP7. We synthesize the
 whole of tic_top with the stock OpenROAD flow and time the netlist at the
-slow (WC) corner, block by block. The netlist of commit 06223ff, the RTL
-of main, has 2.09 million cells, 84 % of them in the skew corrector. No path
+slow (WC) corner, block by block. The netlist of commit e8af83f has 2.08
+million cells, 84 % of them in the skew corrector. No path
 fails, the paths from the reset synchronizers included, and the tightest
 margin is 195 ps, in tic_qual. Every connection between two blocks is also
 checked against one period with an allowance for the wire between them, and
@@ -578,8 +578,23 @@ end of the failure nor this budget has been checked on a netlist.
 Run on the present RTL
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` ran again on commit 06223ff, whose RTL differs from main
-only in one comment, on a machine shared with a CI run and three layouts.
+The last ``make synth`` ran on commit e8af83f, on a machine shared with
+four layouts and test runs. It took 79 minutes of synthesis at a peak of
+1.70 GB, then 17 minutes of block timing. The netlist has 2,079,508 cells
+and 292,128 um\ :sup:`2` of cell area. No path fails at WC. The worst setup
+slack is 195 ps in tic_qual (``square_side_o`` into ``bb_snap_q``) and
+482 ps in the corrector (filter D3 of step 2, with D2 at 494 ps and D and
+E3 at 505 ps). The worst path from a reset synchronizer has 1,269 ps, the
+two reset tree roots drive 17,634 reset pins and no data pin, and the worst
+hold slack is 22.7 ps. The budget check passes with 187 connections, 61 of
+them with budgets of their own, and 244 ports. The worst connection is
+``square_side_o`` of tic_qual into tic_gain_est, 1,682 ps with the wire
+allowance, and the tightest budgeted one is ``cause_o`` of tic_qual into
+``events_i`` of tic_reg_file, 2,076 ps. Main has since replaced
+``applied_o`` of core control by the narrower ``run_cfg_o`` and named some
+widths, and ``make synth`` has not been run on that RTL.
+
+The run before it, on commit 06223ff, is described next.
 The netlist has 2,085,316 cells and 293,028 um\ :sup:`2` of cell area. No
 path fails at WC. The worst setup slack is 195 ps in tic_qual (from
 ``square_side_o`` into its broadband snapshot) and 505 ps in the filters

@@ -121,10 +121,10 @@ uninitialized variables start from random values drawn from the test's seed.
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
 | Update path, last accumulated beat to the swap, worst case stated and asserted | 178 clocks, asserted in every top-level run | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
-| Cells and cell area of tic_top after synthesis, commit 06223ff | 2,085,316 cells, 293,028 um2 | past 40,000, laid out unit by unit | `make synth` |
-| Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included, commit 06223ff | +195 ps (tic_qual), +505 ps in the skew corrector (filters D2, D3 and E3), +1,269 ps from a reset synchronizer, no data pin on a reset tree root, hold at least 22.7 ps | not negative | `make synth` |
-| Connections between blocks, output and input figure of each side plus 300 ps of wire, worst, commit 06223ff | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 187 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
-| Port budgets of the unit SDC, own side of every port of a laid-out block and composition of every connection with a budget of its own, netlist of commit 06223ff | 244 ports within their share, 61 connections within one period, after the budget of `cause_o` of tic_qual was moved by 10 ps towards tic_qual (it needed 1,035 ps against a share of 1,033 ps) | every port within its share, every connection at most one period | `make synth` (budget check) |
+| Cells and cell area of tic_top after synthesis, commit e8af83f | 2,079,508 cells, 292,128 um2 | past 40,000, laid out unit by unit | `make synth` |
+| Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included, commit e8af83f | +195 ps (tic_qual), +482 ps in the skew corrector (filter D3 of step 2), +1,269 ps from a reset synchronizer, no data pin on a reset tree root, hold at least 22.7 ps | not negative | `make synth` |
+| Connections between blocks, output and input figure of each side plus 300 ps of wire, worst, commit e8af83f | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 187 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
+| Port budgets of the unit SDC, own side of every port of a laid-out block and composition of every connection with a budget of its own, netlist of commit e8af83f | 244 ports within their share, 61 connections within one period, the tightest `cause_o` of tic_qual into tic_reg_file at 2,076 ps | every port within its share, every connection at most one period | `make synth` (budget check) |
 | Gate-level `bypass` test, seed 41, every unit but tic_qual, tic_coef, tic_gocorr and tic_skewcorr at cell level (115,994 cells), the rest from RTL, netlist of commit e8af83f | FAIL: no assertion, but output cycle 170 lane 0 at 0 instead of -17,824 and 2,305 beats instead of 2,304 | passes | `make gatesim GATE_RTL="tic_qual tic_coef tic_gocorr tic_skewcorr"` |
 | Same build with every unit from RTL (the logic of tic_top, the reset synchronizers and the clock gate at cell level), netlist of commit 06223ff, the check of the method | PASS: no assertion, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim GATE_RTL="..."` (all 15 units) |
 | Control outputs from X through four resets, netlist with the skew filters and stages at word level | PASS on commit 7d3a496 and on 4256932: no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
@@ -159,7 +159,7 @@ stage. What it has passed, and where:
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
 | Coverage of `rtl/` | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
-| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
+| Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit e8af83f (main has since narrowed one output of core control and named some widths) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, which tic_ingest alone at cell level gives too (its netlist leaves reset one clock early), while the same build with every unit from RTL passes | `make gatesim` |
 | Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
