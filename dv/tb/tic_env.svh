@@ -14,6 +14,7 @@ class tic_env;
   int unsigned commits_expected;  // host commits, resets included
   int last_clamp_count;  // values clamped by the last host commit the model has taken
   bit test_mode;
+  bit log_images;  // every write goes to the scoreboard's image log
 
   // CALIBRATION CHECKPOINTS
   logic [31:0] counter_seen[NUM_COUNTERS];
@@ -125,6 +126,7 @@ class tic_env;
     refused = predict_write(addr, data, strb, value);
     apb.write(12'(addr), data, strb, refused);
     if (!refused) image[addr] = value;
+    if (!refused && log_images) sb.image_write(apb.last_end_cycle, requested(), ovr_values());
     if (!refused && (addr == ADDR_BATCH || addr == ADDR_MU || addr == ADDR_CONV ||
                      addr == ADDR_NOMINAL || (addr >= ADDR_QUAL_CLIP && addr <= ADDR_QUAL_SPREAD)))
     begin
@@ -421,6 +423,7 @@ class tic_env;
     vif.presetn = 1'b1;
     sb.register_reset(vif.cycle + 3);
     reset_image();
+    if (log_images) sb.image_write(vif.cycle + 3, requested(), ovr_values());
     applied = requested();
     sb.host_commit(applied, ovr_values(), vif.cycle + 3, "register file reset release");
     commits_expected++;

@@ -1096,6 +1096,8 @@ class tic_scoreboard;
         r.rollback |= abort_rollback;
         abort_rollback = 1'b0;
         if (point > r.write_cycle) r.write_cycle = point;
+        // the held commit point takes the settings and OVR_* of its own clock
+        if (r.apply) image_at(r.write_cycle, r);
       end
       take_one_request(r);
     end
@@ -1112,6 +1114,7 @@ class tic_scoreboard;
       // while held, the idle bound counts from the swap of an update still running at the write
       if (held && was_enabled && running_update(r.write_cycle))
         c.bound_from = last_update_guard + INGEST_LATENCY + UPDATE_SWAP_CLOCKS;
+      if (drain_end_ahead() > c.bound_from) c.bound_from = drain_end_ahead();
       c.host = 1'b1;
       c.commit_done = r.apply;
       c.rollback = r.rollback;
@@ -1610,6 +1613,7 @@ class tic_scoreboard;
     if (need_rollback) begin
       commit_t entry = blank_commit();
       entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
+      entry.bound_from = drain_end_ahead();
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
       rollback_store(applied, q);
@@ -1631,6 +1635,7 @@ class tic_scoreboard;
     if (abort_rollback && !merge) begin
       commit_t entry = blank_commit();
       entry.write_cycle = point;
+      entry.bound_from = drain_end_ahead();
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", hold_from);
       rollback_store(applied, point);
@@ -1692,6 +1697,18 @@ class tic_scoreboard;
     if (last < 0 || pending[last].cal_en) return 0;
     if (design_swaps.size() > last) return design_swaps[last].cycle - 1;
     return 32'hf000_0000;
+  endfunction
+
+  // A commit without a guard waits for the end of a mode drain ahead of it, which ends with
+  // clock C + 128 of its commit point C, and counts its bound from there. The commit point of
+  // a drain taken without a guard is at most one clock after its write.
+  protected function int unsigned drain_end_ahead();
+    int unsigned last_end = 0;
+    foreach (pending[i])
+    if (pending[i].mode_change && !pending[i].cal_en &&
+        pending[i].write_cycle + 1 + MODE_DRAIN_CLOCKS > last_end)
+      last_end = pending[i].write_cycle + 1 + MODE_DRAIN_CLOCKS;
+    return last_end;
   endfunction
 
   // a commit point in the hold at clock t waits for the swap of an update still running

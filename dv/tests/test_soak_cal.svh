@@ -89,6 +89,9 @@ class tic_soak_cal_run;
     env.drv.conv.randomize_errors(0.02, 0.004, 0.05);
     env.drv.conv.noise_rms = 0.5;
     env.apb.wait_limit = CAP_READ_WAIT_MAX;
+    // A hold can start while the settings of a merged commit are being written, and then moves
+    // the commit point in among them, so the scoreboard takes each commit point's own image.
+    env.log_images = 1'b1;
     env.start();
     env.write_reg(ADDR_BATCH, SOAK_DEPTH);
     env.release_core("core release, calibration from reset");
