@@ -71,6 +71,7 @@ TESTS=(
   "converge_8way 783"
   "skew_error 747"
   "skew_limit 751"
+  "skew_limit_8way 757"
   "interf_tone1 801"
   "interf_tone3 803"
   "interf_clip 809"
@@ -121,6 +122,16 @@ TESTS=(
   "soak_cal 53"
   "soak_cal 61"
   "soak_cal 84"
+  "soak_cal 1101"
+  "soak_cal 1109"
+  "held_rollback_apply 1051"
+  "held_rollback_mode 1053"
+  "held_rollback_disable 1061"
+  "cal_commit_guard_rollback 1063"
+  "apb_reset_edge 1069"
+  "core_release_clip 1087"
+  "capture_apb_reset 1091"
+  "held_mode_write 1093"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY
@@ -217,7 +228,7 @@ run_one() {
   start=$(date +%s)
   # calibration runs from reset need about 135,000 clocks, and tests write files under +OUT
   local cycles=()
-  [[ " converge converge_8way skew_error skew_limit " == *" ${name} "* ]] && cycles=(+MAX_CYCLES=300000)
+  [[ " converge converge_8way skew_error skew_limit skew_limit_8way " == *" ${name} "* ]] && cycles=(+MAX_CYCLES=300000)
   # Design assertions must not stop the run, they are counted from the log. The run is limited
   # in CPU time rather than wall-clock time, so that a loaded machine does not fail a test.
   (
@@ -236,7 +247,7 @@ export BUILD LOGS TIMEOUT WALL_TIMEOUT TEST_TAG TEST_PLUSARGS
 
 # Longest runs first, so that the last ones to finish are short. The interference tests and
 # duty take as long as a convergence run, with the spur checks they run in Python.
-LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_error cal_states"
+LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_limit_8way skew_error cal_states"
 LONG_TESTS+=" interf_tone1 interf_tone3 interf_clip interf_impulse interf_off interf_slip"
 LONG_TESTS+=" interf_fs16_reset duty cal_collide cal_collide_abort mode_switch converge_8way_reset "
 for entry in "${TESTS[@]}"; do

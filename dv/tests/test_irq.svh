@@ -231,6 +231,9 @@ class tic_irq_steps;
     tb_check(first > 0, "irq: STATUS.CORE_RESET still set 8 clocks after the release");
     if (first <= 0) return;
     $display("irq: STATUS.CORE_RESET reads 0 from release clock + %0d", first);
+    // the core domain leaves its reset three clocks after the pin rises
+    tb_check(first == 3, $sformatf(
+             "irq: STATUS.CORE_RESET reads 0 from release clock + %0d, expected + 3", first));
     core_reset_probe(first, 12'(ADDR_LIVE_GAIN + 4 * 5), data, err);
     tb_check(!err && data == 32'(65536), $sformatf(
              "irq: LIVE_GAIN in the first clock after the core reset, pslverr %0d, value %0d",

@@ -143,6 +143,11 @@ package tic_tests_pkg;
   `include "test_counter_strobe.svh"
   `include "test_clamp_count.svh"
   `include "test_held_update.svh"
+  `include "test_held_rollback.svh"
+  `include "test_cal_commit_guard_rollback.svh"
+  `include "test_reset_edge.svh"
+  `include "test_capture_apb_reset.svh"
+  `include "test_held_mode_write.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -192,6 +197,7 @@ package tic_tests_pkg;
       "converge_8way": test_converge_8way(env);
       "skew_error": test_skew_error(env);
       "skew_limit": test_skew_limit(env);
+      "skew_limit_8way": test_skew_limit_8way(env);
       "interf_tone1": test_interf(env, name, INTERF_TONE, 1);
       "interf_tone3": test_interf(env, name, INTERF_TONE, 3);
       "interf_clip": test_interf(env, name, INTERF_CLIP);
@@ -237,6 +243,13 @@ package tic_tests_pkg;
       "clamp_count": test_clamp_count(env);
       "held_update_rollback", "held_update_mode", "held_update_disable", "held_update_apply":
       test_held_update(env, name);
+      "held_rollback_apply", "held_rollback_mode", "held_rollback_disable":
+      test_held_rollback(env, name);
+      "cal_commit_guard_rollback": test_cal_commit_guard_rollback(env);
+      "apb_reset_edge": test_apb_reset_edge(env);
+      "core_release_clip": test_core_release_clip(env);
+      "capture_apb_reset": test_capture_apb_reset(env);
+      "held_mode_write": test_held_mode_write(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
