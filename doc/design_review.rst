@@ -146,7 +146,9 @@ only by one of these, the row says so.
        ``test_cal_collide`` (commits, rollbacks and override and stage writes
        around the commit point, each with the outcome of its own clock),
        ``test_cal_commit_enable_guard`` (a commit pending at the first guard
-       while the enabling commit still builds)
+       while the enabling commit still builds), ``test_cal_commit_guard_rollback``
+       (a host rollback in the clock before and in the commit point of such a
+       commit)
    * - 12
      - An impulse spreads through the cascade into neighbours sent as
        qualified.
@@ -241,7 +243,10 @@ only by one of these, the row says so.
      - ``dv/unit/lib`` (synchronizer timing and isolation order),
        ``test_reset_core``, ``test_reset_apb``, ``test_reset_track``,
        ``test_reset_track_8way``, ``test_soak_cal`` (each reset alone while
-       the loop runs)
+       the loop runs), ``test_apb_reset_edge`` (transfers set up in every
+       clock from the register file reset's release to three clocks after
+       its end), ``test_core_release_clip`` (the first beat and the clips
+       counted after a core release, in both modes)
    * - 22
      - While a disturbance holds the framer off there is no guard, so host
        commits and rollbacks wait for the whole disturbance.
@@ -252,7 +257,11 @@ only by one of these, the row says so.
        framer), ``test_soak_cal`` (random commits and rollbacks during
        random disturbances), ``test_cal_collide_merge`` (an abort's rollback
        merged with a pending host rollback), ``test_cal_commit_held_guard``
-       (a commit pending when the hold falls during an earlier commit's build)
+       (a commit pending when the hold falls during an earlier commit's build),
+       ``test_held_rollback_apply``, ``test_held_rollback_mode`` and
+       ``test_held_rollback_disable`` (an abort's automatic rollback behind a
+       held commit, also one that drains), ``test_held_mode_write`` (mode
+       changes written while held)
    * - 23
      - Duty cycling gates the impulse detector, so impulses in idle periods
        leave as qualified.

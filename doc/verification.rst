@@ -513,6 +513,60 @@ Top-level tests
        slew limit and bound both act and when the store already held the
        bound.
 
+   * - ``held_rollback_apply``, ``held_rollback_mode``,
+       ``held_rollback_disable``
+     - with ``ROLLBACK_AUTO`` at depth 2^12, a plain ``APPLY``, a commit to
+       8-way mode or a disabling commit written in the middle of a batch, and
+       an interference abort 300 clocks later. The hold gives the commit its
+       commit point at the abort, and the abort's rollback swaps after it.
+       Exactly two swaps of u_coef must follow, the second within 128 clocks
+       of the first, or of the end of the drain (128 clocks after the abort)
+       for the mode change, and the store, state and counters match the
+       model.
+   * - ``held_mode_write``
+     - an interference train that holds the framer off for three batch
+       periods at depth 2^12, and a commit to 8-way mode and one back to
+       16-way mode written while it is held and no update runs. Each must
+       take its commit point at once and drain, so ``COMMIT_PENDING`` clears
+       with the new mode in ``STATUS`` within the idle commit bound and the
+       drain, ``MODE_DONE`` is set, and the store matches the model.
+   * - ``cal_commit_guard_rollback``
+     - the enabling commit and second ``APPLY`` of
+       ``cal_commit_enable_guard``, with every stage in override and new
+       values before each enable so that the store differs from last-good,
+       and a host ``ROLLBACK`` placed on a clock measured from the enabling
+       swap of the round before. A rollback whose access clock is the swap
+       clock or earlier must act in the second commit, so ``CNT_ROLLBACK``
+       has risen by the time ``STATUS`` shows both swaps, and one in the
+       commit point or later must wait for the next guard and drop the first
+       batch's update. The rounds go on until the swap clock and the clock
+       after it have both been hit.
+   * - ``apb_reset_edge``
+     - six register file resets while the core streams, each with an
+       ``IRQ_ENABLE`` read set up in clock r + 1 to r + 6 of the release
+       clock r. The register file leaves its reset in r + 3, so reads set up
+       before it must complete in r + 4 and later ones one clock after their
+       setup, all with the reset value. A last reset has a ``CTRL`` write set
+       up in r + 3, in the access clock of the automatic commit, which must
+       take it and leave calibration off with one swap.
+   * - ``core_release_clip``
+     - clipped codes on every input clock from r - 4 to r + 11 around a core
+       release in clock r, in 16-way and then in 8-way mode. ``CNT_CLIP``
+       must count exactly the clips of the clocks from r + 3 on (the even
+       channels in 8-way mode), and the first valid beat must be that of
+       clock r + 3, or of the pair that it starts.
+   * - ``capture_apb_reset``
+     - a register file reset 30 clocks after a host trigger, under a raw
+       ``CAP_DATA`` read that waits for the fill, which the host gives up in
+       the reset. The next read, of another word, must return its own slice
+       of the new capture, once requested during the fill (completing four
+       clocks after the last raw word) and once after the capture has ended
+       (with five wait states).
+   * - ``skew_limit_8way``
+     - the split pattern at +-0.15 Ts (16-way periods) over the even channels
+       and a tone at 0.9 of the 8-way Nyquist, reached as in
+       ``converge_8way``. Every interleaving spur of the window must be below
+       -60 dBc and the SNDR within 1.0 dB of the float loop model.
 Corner cases and invariants
 ---------------------------
 
@@ -543,7 +597,7 @@ and the latency of every beat.
      -
    * - skew at its limit near 0.9 of Nyquist
      - ``skew_limit`` (against the float loop model, -60 dBc is not met, see
-       the known issues of the README)
+       the known issues of the README), ``skew_limit_8way``
      - ``make spur`` (float and bit-accurate cascade)
    * - a change to ``MU`` in the middle of a batch
      - ``cal_mu_midbatch``, ``cal_mu_midbatch_8way``
@@ -577,7 +631,12 @@ and the latency of every beat.
      - ``make converge`` (7 tones by 5 patterns in each mode, not in CI)
    * - each reset alone in mid-traffic, an access in the first clock after it
      - ``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``,
-       ``irq``, ``capture_reset``, ``soak_cal``, ``reset_apb_commit``
+       ``irq`` (core resources set up in release clock + 3, the first clock
+       after the core reset), ``capture_reset``, ``capture_apb_reset``,
+       ``soak_cal``, ``reset_apb_commit``,
+       ``apb_reset_edge`` (setup in the first clock after the register file
+       reset), ``core_release_clip`` (beats and clips of the first clock
+       after the core reset)
      - ``dv/unit/lib`` (synchronizers)
 
 Convergence sweep
@@ -810,7 +869,11 @@ the mix leaves the case out:
 * A commit is written while another is pending only while batches run and at
   least 400 clocks before the next guard start, so that the register writes
   before it cannot straddle the commit point. With calibration off or while
-  held, the next commit waits for the swap of the last.
+  held, the next commit waits for the swap of the last. No such merge is
+  tried within 600 clocks of a scheduled disturbance or 300 clocks after an
+  abort, because an abort during the writes moves the commit point of the
+  pending commit into them. Seeds 1109 and 1114 found this, and 1109 runs in
+  CI since.
 * The register file reset is placed only with no commit pending and no guard
   start within 72 clocks, because it changes the batch settings at once.
 * Capture words are compared only when no commit is pending and no clock of
