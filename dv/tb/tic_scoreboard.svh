@@ -241,6 +241,8 @@ class tic_scoreboard;
   request_t drain_load;
   int unsigned drain_load_clock;
   int unsigned drain_load_seq;  // swap that carries it
+  bit drain_rollback_due;  // an abort's rollback that acts after that load
+  int unsigned drain_rollback_seq;
 
   // ABORT AND HOLD TIMING
   // tic_qual's clocks equal the framer's, and its abort_o and hold_o are the framer's inputs.
@@ -947,8 +949,18 @@ class tic_scoreboard;
         log_event(EV_HOLD, lo, old_run, longint'(pending[i].entered_hold), 1'b1);
       end
     end
+    // A batch whose last beat left the framer before the reset may have been counted, though
+    // the reset kept its beats from the output and so from the model.
+    if (sched_on && duty.active && model_cycle < last_at && last_at + INGEST_LATENCY < old_run)
+      log_event(EV_BATCH, last_at, old_run, 1, 1'b1);
+    // A drain that the reset cuts off before its beats resume may or may not have set MODE_DONE,
+    // and the release takes the requested mode without one.
+    if (mode_done_due) log_event(EV_MODE_DONE, (reset_cycle > 400) ? reset_cycle - 400 : 0, old_run,
+                                 1, 1'b1);
+    mode_done_due = 1'b0;
     core_reset_state();
     drain_load_due = 1'b0;
+    drain_rollback_due = 1'b0;
     pending = after_reset;
     after_reset.delete();
     while (design_swaps.size() != 0 && design_swaps[0].cycle <= old_run)
@@ -1120,7 +1132,14 @@ class tic_scoreboard;
       c.rollback = r.rollback;
       c.mode_change = mode_change;
       c.what = r.what;
-      take_request(r);
+      // A held commit that changes the mode loads at its switch, LATENCY clocks after its commit
+      // point, with the OVR_* of that clock, as one taken at a guard start does.
+      if (mode_change && held && was_enabled) begin
+        applied = r.applied;
+        drain_load_due = 1'b1;
+        drain_load = r;
+        drain_load_clock = r.write_cycle + LATENCY;
+      end else take_request(r);
       if (was_enabled && !applied.cal_en) begin
         // disabling ends the hold at once
         fsm.disable_cal();
@@ -1150,6 +1169,8 @@ class tic_scoreboard;
       c.bank = ref_build_bank(store, applied);
       set_fitness(c);
       push_swap(c);
+      if (drain_load_due && drain_load_clock == r.write_cycle + LATENCY)
+        drain_load_seq = swaps_expected;
     end
   endfunction
 
@@ -1610,19 +1631,8 @@ class tic_scoreboard;
       commit_held(q, need_rollback, q);
       return;
     end
-    if (need_rollback) begin
-      commit_t entry = blank_commit();
-      entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
-      entry.bound_from = drain_end_ahead();
-      entry.rollback = 1'b1;
-      entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
-      rollback_store(applied, q);
-      entry.state_after = fsm.state;
-      entry.store = store;
-      entry.bank = ref_build_bank(store, applied);
-      set_fitness(entry);
-      push_swap(entry);
-    end
+    if (need_rollback)
+      push_abort_rollback(q, running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q, q);
   endfunction
 
   // Held requests written before the commit point, with the abort's rollback when it is due. The
@@ -1632,18 +1642,27 @@ class tic_scoreboard;
     foreach (requests[i]) if (requests[i].rollback && requests[i].write_cycle < upto) merge = 1'b1;
     merge &= abort_rollback;
     take_idle_requests(upto, merge, point);
-    if (abort_rollback && !merge) begin
-      commit_t entry = blank_commit();
-      entry.write_cycle = point;
-      entry.bound_from = drain_end_ahead();
-      entry.rollback = 1'b1;
-      entry.what = $sformatf("automatic rollback after the abort in cycle %0d", hold_from);
-      rollback_store(applied, point);
-      entry.state_after = fsm.state;
-      entry.store = store;
-      entry.bank = ref_build_bank(store, applied);
-      set_fitness(entry);
-      push_swap(entry);
+    if (abort_rollback && !merge) push_abort_rollback(hold_from, point, point);
+  endfunction
+
+  // An abort's rollback with a swap of its own. Behind a commit whose load waits in a drain it
+  // acts after that load, so its store is taken there.
+  protected function void push_abort_rollback(int unsigned abort_cycle, int unsigned write_cycle,
+                                              int unsigned clamp_from);
+    commit_t entry = blank_commit();
+    entry.write_cycle = write_cycle;
+    entry.bound_from = drain_end_ahead();
+    entry.rollback = 1'b1;
+    entry.what = $sformatf("automatic rollback after the abort in cycle %0d", abort_cycle);
+    if (!drain_load_due) rollback_store(applied, clamp_from);
+    entry.state_after = fsm.state;
+    entry.store = store;
+    entry.bank = ref_build_bank(store, applied);
+    set_fitness(entry);
+    push_swap(entry);
+    if (drain_load_due) begin
+      drain_rollback_due = 1'b1;
+      drain_rollback_seq = swaps_expected;
     end
   endfunction
 
@@ -1701,13 +1720,16 @@ class tic_scoreboard;
 
   // A commit without a guard waits for the end of a mode drain ahead of it, which ends with
   // clock C + 128 of its commit point C, and counts its bound from there. The commit point of
-  // a drain taken without a guard is at most one clock after its write.
+  // a drain taken without a guard is at most one clock after its write, and one taken at a guard
+  // start is the clock in which the first guard beat leaves the framer.
   protected function int unsigned drain_end_ahead();
     int unsigned last_end = 0;
     foreach (pending[i])
-    if (pending[i].mode_change && !pending[i].cal_en &&
-        pending[i].write_cycle + 1 + MODE_DRAIN_CLOCKS > last_end)
-      last_end = pending[i].write_cycle + 1 + MODE_DRAIN_CLOCKS;
+    if (pending[i].mode_change) begin
+      int unsigned point = pending[i].cal_en ? pending[i].guard + INGEST_LATENCY + 1 :
+          pending[i].write_cycle + 1;
+      if (point + MODE_DRAIN_CLOCKS > last_end) last_end = point + MODE_DRAIN_CLOCKS;
+    end
     return last_end;
   endfunction
 
@@ -1999,6 +2021,15 @@ class tic_scoreboard;
     if (pending[i].seq == drain_load_seq) begin
       pending[i].store = store;
       pending[i].bank  = ref_build_bank(store, applied);
+    end
+    if (drain_rollback_due) begin
+      drain_rollback_due = 1'b0;
+      rollback_store(applied, drain_load_clock);
+      foreach (pending[i])
+      if (pending[i].seq == drain_rollback_seq) begin
+        pending[i].store = store;
+        pending[i].bank  = ref_build_bank(store, applied);
+      end
     end
   endfunction
 
