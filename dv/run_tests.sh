@@ -132,6 +132,7 @@ TESTS=(
   "core_release_clip 1087"
   "capture_apb_reset 1091"
   "held_mode_write 1093"
+  "capture_reset_edge 1097"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -148,6 +148,7 @@ package tic_tests_pkg;
   `include "test_reset_edge.svh"
   `include "test_capture_apb_reset.svh"
   `include "test_held_mode_write.svh"
+  `include "test_capture_reset_edge.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -250,6 +251,7 @@ package tic_tests_pkg;
       "core_release_clip": test_core_release_clip(env);
       "capture_apb_reset": test_capture_apb_reset(env);
       "held_mode_write": test_held_mode_write(env);
+      "capture_reset_edge": test_capture_reset_edge(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
