@@ -555,6 +555,14 @@ Top-level tests
        must count exactly the clips of the clocks from r + 3 on (the even
        channels in 8-way mode), and the first valid beat must be that of
        clock r + 3, or of the pair that it starts.
+   * - ``capture_reset_edge``
+     - a core reset under a raw ``CAP_DATA`` read that waits for a fill. The
+       first clock of the core's reset, in which ``STATUS.CORE_RESET`` first
+       reads 1, is found with ``STATUS`` reads set up one to four clocks
+       after the pin falls, each in a reset of its own. The pin then falls
+       200 clocks after a trigger, and once so that this first clock is the
+       clock before the read's data would arrive. The read must complete with
+       PSLVERR in the clock after that first clock.
    * - ``capture_apb_reset``
      - a register file reset 30 clocks after a host trigger, under a raw
        ``CAP_DATA`` read that waits for the fill, which the host gives up in
@@ -844,8 +852,8 @@ Calibration soak
 ----------------
 
 ``soak_cal`` runs 100,000 clocks after the reset commit, which takes about
-15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds
-(8, 53, 61 and 84). Longer runs on many seeds are made by calling the
+15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs six seeds
+(8, 53, 61, 84, 1101 and 1109). Longer runs on many seeds are made by calling the
 testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO`` leaves
 ``CTRL.ROLLBACK_AUTO`` clear for the whole run.
 
@@ -869,7 +877,10 @@ the mix leaves the case out:
 * A commit is written while another is pending only while batches run and at
   least 400 clocks before the next guard start, so that the register writes
   before it cannot straddle the commit point. With calibration off or while
-  held, the next commit waits for the swap of the last. No such merge is
+  held, the next commit waits for the swap of the last. An abort can still
+  fall among those writes and give the pending commit its commit point there,
+  so every write of the soak goes to the scoreboard's image log, and a commit
+  point while held takes the image of its own clock. No such merge is
   tried within 600 clocks of a scheduled disturbance or 300 clocks after an
   abort, because an abort during the writes moves the commit point of the
   pending commit into them. Seeds 1109 and 1114 found this, and 1109 runs in
@@ -880,6 +891,30 @@ the mix leaves the case out:
   the capture's span has ``adc_valid`` low.
 * ``LIVE_*`` is compared only with no commit, rollback or update in flight,
   no disturbance within 600 clocks and no guard start near the reads.
+
+Seed sweep
+~~~~~~~~~~
+
+The random tests were also run on new seeds outside CI, with a ``LIST`` file
+of ``name seed`` lines, ``JOBS=2`` and ``COVERAGE=0``: ``soak_cal`` on seeds
+1101 to 1140, ``soak`` on 2101 to 2120, ``host_banks`` on 3001 to 3020 and
+``bounds`` on 3101 to 3120. The seeds are not part of CI, except 1101 and
+1109 of ``soak_cal``, which found faults of the scoreboard.
+
+A first pass on 1101 to 1120, before the commit point without a guard was
+given in ``doc/interface.rst``, failed six ``soak_cal`` seeds. In 1101, 1111,
+1118 and 1119 an abort's automatic rollback behind a held commit that changed
+the mode swapped about 175 clocks after the abort, later than the 128 clocks
+that the specification gave then. The specification now lets such a rollback
+wait for the end of the drain, and the scoreboard counts its bound from there.
+In 1109 and 1114 an abort fell while the settings of a merged commit were
+being written, and the commit point that the hold gave the pending commit
+took some of them, while the scoreboard had taken the image of the commit's
+own write. The later seeds found three more faults of the scoreboard: a held
+commit that changes the mode must load at its switch with the ``OVR_*`` of
+that clock (1130), a core reset must drop a ``MODE_DONE`` of a drain that it
+cuts off (1109), and a batch whose last beat left the framer just before a
+core reset may have been counted in ``CNT_BATCH`` (1127).
 
 Formal proofs
 -------------
