@@ -916,6 +916,27 @@ that clock (1130), a core reset must drop a ``MODE_DONE`` of a drain that it
 cuts off (1109), and a batch whose last beat left the framer just before a
 core reset may have been counted in ``CNT_BATCH`` (1127).
 
+With these fixed, the last pass on the merged RTL of 86c963c passed every
+``soak``, ``host_banks`` and ``bounds`` seed and 37 of the 40 new
+``soak_cal`` seeds, with CI's six. Three failures are open:
+
+* 1111 finds only one quiet point in its 100,000 clocks, below the three that
+  the soak requires, because its disturbances hold the framer for most of the
+  run. Nothing disagrees with the model.
+* 1130 has an abort in clock 25436 while a commit to another mode is pending,
+  and a host commit written 10 clocks later. The design swaps the mode commit
+  in 25535, the host commit in 25611 and the abort's rollback in 25741 with
+  ``LIVE_SKEW[0]`` at 32768, while the model expects the rollback within 128
+  clocks of the drain's end and ``LIVE_SKEW[0]`` at -3632. The order of an
+  abort's rollback and a later host commit that both wait for a drain is not
+  given in ``doc/interface.rst``, so we have not decided whether the design
+  or the model is wrong.
+* 1138 counts 14,233 impulses in ``CNT_IMPULSE`` against 14,221 to 14,224 in
+  the model, over 78,000 clocks that include changes of
+  ``QUAL_IMPULSE.THRESH`` with calibration off. Such a change takes effect
+  within four clocks, and the model takes it in a fixed clock, so the
+  difference may be the model's.
+
 Formal proofs
 -------------
 
