@@ -482,12 +482,11 @@ Top-level tests
        of a pair. ``IRQ_STATUS.MODE_DONE`` is read with setup clocks C + 129
        and C + 131 on the first switch and C + 128 and C + 130 on the second,
        so it must read 0 up to C + 129 and 1 from C + 130. With calibration
-       off the specification bounds C only to within 128 clocks of the write,
-       so C is taken from the first new beat and the rest of the row must
-       agree with it. The two 8-to-16 writes are one clock apart relative to
-       the pairs, and the test fails unless C falls on the first clock of a
-       pair in one and on the second in the other, so all three rows are
-       checked.
+       off C is found from the first new beat, and it must be the clock after
+       the write, as nothing is in flight, with the rest of the row in
+       agreement. The two 8-to-16 writes are one clock apart relative to the
+       pairs, and the test fails unless C falls on the first clock of a pair
+       in one and on the second in the other, so all three rows are checked.
    * - ``commit_mode_ovr``
      - every stage in override while calibrating, and four commits that
        alternate the mode at guard starts. Each has three ``OVR_GAIN`` writes
@@ -496,6 +495,31 @@ Top-level tests
        to C + 52 must be taken and a later one must not, checked in the
        model, in ``LIVE_GAIN``, and by the scoreboard in the store and bank
        of the swap and in the output beats.
+   * - ``commit_off_ovr``
+     - with calibration off and every stage in override, an ``APPLY`` with
+       nothing in flight, whose commit point P is the clock after its write,
+       with ``OVR_*`` writes in P - 3, P + 1 and P + 3, and an ``APPLY``
+       written in the drain of a mode commit with calibration off, whose
+       commit point is C + 129. Over a switch to 8-way mode and one back the
+       writes fall on every clock from P - 3 to P + 3, and the test fails
+       unless the mode commit swaps before C + 129.
+   * - ``commit_behind_ovr``
+     - with calibration off and every stage in override, an ``APPLY`` two or
+       three clocks after another, so that it waits for the first one's swap,
+       and an ``OVR_*`` write on each of the next 40 transfers, every one to
+       another register. The test takes the swap clock from ``swap_o`` of
+       u_coef, so P is the clock after it, and fails unless the two passes
+       have writes in P - 1, P and P + 1.
+   * - ``commit_held_ovr``
+     - the cases of ``commit_off_ovr`` (nothing in flight) and
+       ``commit_behind_ovr`` with calibration on at depth 2^12, every stage in
+       override, while an interference train holds the framer off, and the
+       loop resumes after the train.
+       In these three tests a write whose access clock is before P must be
+       taken and a later one must not. The whole store is checked against
+       that rule at ``LIVE_*`` and in the model, whose commit point must be
+       the test's, and the scoreboard checks the store and bank of every swap
+       against u_coef and every output beat.
    * - ``drain_clip_8way``
      - calibration from reset in 8-way mode and a commit to 16-way mode at a
        guard start, with full-scale codes on clocks from C - 4 to C + 140.
@@ -802,9 +826,8 @@ specification leaves a clock open.
 * The framer abandons the period in progress from the first beat that it
   shows after the abort, and starts a guard with the first beat that it shows
   after the hold has fallen.
-* Within eight clocks of a change of the state to or from off the two are not
-  compared, because the commit point of a commit while calibration is off or
-  held can fall one or two clocks after the write.
+* A commit's change of the state to or from off acts on qualification from
+  the clock after its commit point, with or without a guard.
 
 The first guard after a hold is also checked against the bound of the
 specification, at least one sub-block and at most ``GOCORR_LATENCY + 523``
@@ -821,23 +844,37 @@ beat's input clock, one more in 8-way mode), and it takes every ``APPLY`` and
 image of that clock. A commit that changes the mode takes its settings there
 too, but the model loads the store ``LATENCY`` clocks later, with the
 ``OVR_*`` values of that clock, and builds the bank of the swap from that
-store. With calibration off or while held, the commit point of a request is
-not modelled to the clock, and the model loads the ``OVR_*`` values of the
-write. A request that meets a guard start while a commit taken with
-calibration off or while held is still in flight has its commit point in the
-clock after that commit's swap as u_coef shows it, and takes the register
-image of that clock (see "Commits" in ``doc/interface.rst``). While held, a
-request waits for that swap in the same way. The model runs ``LATENCY``
-clocks behind the input, so it fails the case where that swap has not yet
-been seen when it reaches the guard start. An update's outcome is placed in
-the clock after the swap that u_coef shows, because the specification bounds that
-swap but does not fix it. An abort whose clock is not later than that swap
-comes first, so the state the hold returns to is the one before the update. An
-abort in the clock of a commit point that disables calibration or changes the
-mode leaves the state to the commit, and no abort may follow a disabling
-commit point. The rollback that an abort requests under ``ROLLBACK_AUTO``
-merges with a pending host rollback, while a pending commit without one swaps
-first and the rollback then swaps on its own.
+store.
+
+Without a guard, the commit point of a request is the first clock from the one
+after its write on in which calibration is off or the hold is high, no swap is
+in flight and no drain runs ("Commits" in ``doc/interface.rst``), and every
+request written before it merges into it. The model takes the swap clocks from
+u_coef, because the specification bounds a build but does not fix it. It takes
+such a request two clocks after its commit point, once every register write up
+to that point has been logged, so that the load takes the settings and
+``OVR_*`` of the commit point's clock, and a mode change loads ``LATENCY``
+clocks later as at a guard. While held, the model reaches a commit point up to
+``LATENCY`` clocks late, so the last swap counts even after the output has
+shown it, and a request whose hold has fallen by its commit point is left to
+the guard that follows. A gate-level run has no swap probe, so there a request
+behind a swap takes the clock after its write once the output has shown that
+swap. A request that meets a guard start while a commit taken with calibration
+off or while held is still in flight has its commit point in the clock after
+that commit's swap as u_coef shows it, and takes the register image of that
+clock (see "Commits" in ``doc/interface.rst``). While held, a request waits
+for that swap in the same way. The model runs ``LATENCY`` clocks behind the
+input, so it fails the case where that swap has not yet been seen when it
+reaches the guard start.
+
+An update's outcome is placed in the clock after the swap that u_coef shows,
+because the specification bounds that swap but does not fix it. An abort whose
+clock is not later than that swap comes first, so the state the hold returns
+to is the one before the update. An abort in the clock of a commit point that
+disables calibration or changes the mode leaves the state to the commit, and
+no abort may follow a disabling commit point. The rollback that an abort
+requests under ``ROLLBACK_AUTO`` merges with a pending host rollback, while a
+pending commit without one swaps first and the rollback then swaps on its own.
 
 The duty cycle is predicted from the rules of "Duty cycle" in
 ``doc/calibration.rst``. The model decides at every guard start whether the
@@ -959,6 +996,14 @@ its input rules, and drive it with one free input bundle
 (``coef_inputs_t``). Every proved assertion also runs as a concurrent
 assertion in Verilator, as listed under "Concurrent twins" below.
 
+The harnesses and their twins share one copy of every reference model. The
+expected lane of a swap (clamp, bypass and the 8-way ``r``) and the range
+checks are functions of ``tic_formal_coef_pkg``. The beats in flight
+(``tic_formal_flight``), the build state seen from the ports
+(``tic_formal_build_state``), the fields written since a build started
+(``tic_formal_built_fields``) and the settings held through a build
+(``tic_formal_settled``) are small modules of ``dv/formal``.
+
 .. list-table::
    :header-rows: 1
 
@@ -1039,9 +1084,13 @@ only adds behaviour, or the comparison was narrowed:
   strobes through hierarchical references.
 * ``coef_build`` compares two lanes, 0 and 15, in one model, and leaves out
   ``q`` and ``c``. The comparison of all 16 lanes did not pass the first
-  possible swap of its base case in ten minutes. ``coef_whole`` covers every
-  lane, and the concurrent form in ``tic_coef_checks`` compares all 16 lanes
-  in simulation.
+  possible swap of its base case in ten minutes. We also gave the harness
+  a free lane index, so that one proof covers whichever lane the solver
+  picks. With the same engine, cut points and depth, run with ``sby`` on a
+  copy of the harness, it was stopped at a CPU-time limit of 1,500 s in
+  step 53 of 60, while ``make formal`` proves lanes 0 and 15 to 60 clocks
+  in 774 s. ``coef_whole`` covers every lane, and the concurrent form in
+  ``tic_coef_checks`` compares all 16 lanes in simulation.
 * ``builder_bounds`` cuts the multiplier product, and the store input is free
   in every clock.
 
@@ -1503,13 +1552,13 @@ rows:
   The eqy partitions do not see reset values, and row 62, a reset value that
   the regs unit test kills, passes eqy.
 * ``sby FILE`` is a SymbiYosys miter of the unmodified and the mutated
-  module. Both start from one state, the reset may come in any clock, and
+  module. Both start from one state, the reset may come in any clock,
+  ``abc scorr`` merges the registers that the two copies share, and
   ``abc pdr`` proves the outputs equal. The miter of row 61 fails on row 62
   and passes on two copies of the unmodified module. A fault that shows at
   the ports of its module but not at the pins is proved with the units that
   read the changed signal in the miter, wired as in tic_top, and every other
-  input free. There ``abc scorr`` first merges the registers that the two
-  copies share. A reset value whose effect dies out a few clocks after reset
+  input free. A reset value whose effect dies out a few clocks after reset
   can instead be proved by convergence. Both copies start from reset with
   the same inputs, and a bounded check asserts the outputs equal in every
   clock and every register equal in the clock by which the effect is gone
@@ -1526,7 +1575,7 @@ fails its row.
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
 ``accum_last_q`` in tic_framer and is proved by a miter of tic_framer
-(``dv/mutants/sby/3.sby``, about 150 s of CPU time), which fails when the
+(``dv/mutants/sby/3.sby``, about 2 s of CPU time), which fails when the
 reset value of ``beat_q`` is changed instead. Row 2 changes the reset value
 of ``word_q`` in tic_reg_file, which is read only with ``write_q``. The two
 copies hold different words until the first setup phase after a reset, so
@@ -1544,8 +1593,8 @@ Results
 ~~~~~~~
 
 Of the 23 rows of the last draw, 19 are killed by their tests (row 65 by
-``reset_in_apb_reset``), and rows 57, 61 and 68 (``sby``) and 74 (``eqy``)
-are proved equivalent. Rows 64, 66 and 69 are killed
+``reset_in_apb_reset``), and rows 57, 61, 68 and 74 are proved equivalent
+by their miters. Rows 64, 66 and 69 are killed
 by design assertions (tic_core_ctrl ``idle_commit_bound`` and
 ``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
 the testbench's own checks see them.
@@ -1599,7 +1648,8 @@ the three survivors built again on copies of their own (about 95 s each with
 a warm ccache) and the proofs of rows 61 (50 s) and 74 (113 s). In
 ``make mutants`` the unit copies are built for the older rows anyway, so the
 rows add about the top-level builds, their runs and the two proofs. The miter
-of row 26 takes 274 s of CPU time in every run. The whole ``make mutants``
+of row 26 took 274 s of CPU time in every run before ``abc scorr`` was added
+to it, and takes 8 s now. The whole ``make mutants``
 with ``JOBS=2`` on the same loaded machine took 1,262 s and 2,010 s of CPU
 time, and ended with 74 rows passed and rows 57, 65 and 68 failed.
 That run came before the proof of row 57. With it,
@@ -1667,6 +1717,19 @@ measured and kept:
      - 652 s of CPU time for lane 0 in a task of its own, the same again
        for lane 15
      - 798 s for both
+   * - ``abc scorr`` ahead of ``abc pdr`` in the miters of mutant rows 3, 26
+       and 61
+     - 345 s, 347 s and 46 s of CPU time
+     - 2 s, 8 s and 2 s
+   * - miters with ``abc scorr`` and ``abc pdr`` in place of the eqy
+       partitions of rows 29 and 74
+     - 228 s and 110 s
+     - 60 s and 1 s
+   * - each equivalence proof of ``make mutants`` started in the job pool as
+       soon as its row survives
+     - all proofs at once after the last run, with the miters of rows 3 and
+       26 the last to finish
+     - proofs among the runs
 
 Verilator inlines a task at every call, so a testbench whose per-clock model
 sits in a task called from many places compiles the model many times over.
@@ -1705,6 +1768,18 @@ longest checks first, now with the coef builds, skewcorr and the float loop
 model ahead among the units, and the interference tests and ``duty`` with
 the convergence runs among the top-level tests.
 
+The figures before for rows 3, 26 and 74 are the process times that sby and
+eqy printed in the pinned run of 4643 s below, and those for rows 29 and 61
+are runs alone on the loaded machine. ``abc scorr`` merges only registers that it
+proves equal from the initial state, so a miter with it still fails on a copy
+that differs. Each was run on such copies, and each failed: the miter of row
+3 on row 47 and on reset values of 1 for ``est_en_q``, ``linger_q`` and
+``beat_q``, that of row 26 on row 28, that of row 61 on row 62, that of row
+29 on row 27 and that of row 74 on row 73. ``python3 scripts/mutants.py run
+--jobs 2 framer ingest coef gocorr regs skew_est`` then passed all 53 rows of
+those units in 280 s and 405 s of CPU time on the loaded machine, of which
+the seven proofs took 114 s.
+
 The following were measured and not taken:
 
 * Other engines for lane 0 of ``coef_build`` at the same depth and with the
@@ -1733,7 +1808,7 @@ The following were measured and not taken:
 * ``smtbmc yices`` for ``builder_bounds`` was slower than bitwuzla in both
   its base case and its induction, and k-induction (smtbmc bitwuzla) for the
   miter of mutant 26 fails its induction step at 20 clocks, so that miter
-  keeps abc pdr.
+  keeps abc pdr, now after ``abc scorr``.
 * The transfer of tb_regs in one process shrinks its C++ only from 5.7 MB to
   4.2 MB, because its checks are inlined at every call as well.
 * Verilator with four threads took no more CPU time than with one for the
@@ -1786,6 +1861,16 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - 3817
      - 4
      - 4643
+   * - commit 7c31ef0, with the scorr miters of the mutant proofs and the
+       proofs started as rows survive, cores 0 and 1, which other jobs also
+       used (load average 14 to 29 on the eight cores)
+     - 358
+     - 667
+     - 3552
+     - 1206
+     - 3386
+     - 3
+     - 3560
 
 The run with the changes passed all 166 checks and used 6012 s of CPU time
 against 6667 s before, but it took 4119 s because the other jobs left it
@@ -1801,6 +1886,43 @@ build finished only after 3190 s, because it shared the two cores with
 about ten other jobs, and the top-level runs (1063 s of CPU time) came after
 it. The 60 minutes are not met, and no run on two otherwise idle cores has
 been made.
+
+The run of 7c31ef0 passed all 209 checks in 3560 s, within the 60 minutes
+by 40 s, and got 5137 s of CPU time in that time, about 1.4 of its two
+cores. Its CPU time by target was 25 s for lint, 51 s for elab, 2435 s for
+test, 1306 s for mutants, 1313 s for formal (811 s of them in
+``coef_build``) and 3 s for coverage. Against the 8-core run of 2e31dc6
+(24, 46, 2580, 2056, 1249 and 3 s, 5964 s in all) the mutants saved 750 s,
+and against the pinned run before (2253 s) 947 s. The nine proofs of
+``make mutants`` took 151 s of CPU time, against 1,154 s in the pinned run
+before. ``make mutants`` finished after 1206 s instead of 3898 s, because
+the miters of rows 3 and 26 no longer end it. ``make test`` finished last,
+its top-level build done after 2048 s instead of 3190 s, and ``coef_build``
+ended after 3386 s. ccache served 92 of 167 compilations, mostly the
+Verilator run-time library of the builds after the first.
+
+These were checked and left as they were:
+
+* The top-level testbench built with coverage and two jobs took 530 s of
+  CPU time, 477 s of it in gcc: 228 s for the two fast groups at -O1,
+  93 s for the file of the initial coroutine at -O0, 84 s for the slow
+  groups, 26 s for the two precompiled headers and 30 s for the run-time
+  library. The switched copy of ``make mutants`` took 281 s in gcc, and
+  ``make mutants`` on its three top-level rows took 348 s of CPU time in
+  all. Its model cannot come from the cache (see below), and -O0 was
+  measured before and not taken.
+* The top-level mutant rows run ``reset_core``, ``abort_rollback_done`` and
+  ``reset_in_apb_reset``, which take 1 to 8 s each, so stopping them at
+  their first mismatch would save nothing. The unit runs of a mutant
+  already stop at the first failing check.
+* The line and branch counters are already limited to ``rtl/`` by
+  ``dv/coverage.vlt``, and the cover points are needed in every file.
+* The float loop model took 104 s of CPU time with the default BLAS
+  threads and 106 s with one, so its threads waste nothing.
+* ``JOBS`` is the number of cores for each of the five targets that run
+  together, so two cores carry about ten jobs at the start. We left it,
+  because enough jobs keep both cores busy while other jobs share the
+  machine, and we have not measured what fewer jobs would change.
 
 The CPU time of each target, before the changes above (the branch before
 the merged ``coef_build``, the single-file skewcorr build and the new order
@@ -1852,8 +1974,9 @@ minutes for that, which leaves little margin.
 
 The largest consumers in the run after were the top-level runs (1063 s),
 the ``coef_build`` proof, the two ``abc pdr`` miters of rows 3 and 26 in
-``make mutants`` (each several hundred seconds), the top-level build of
-``make test`` and its switched copy in ``make mutants``, and the skewcorr
+``make mutants`` (each several hundred seconds then, 3 s and 11 s now),
+the top-level build of ``make test`` and its switched copy in
+``make mutants``, and the skewcorr
 builds (three per run, with the copy of row 78). Every top-level mutant
 row changes the RTL of the top-level build, so that build cannot be shared
 with ``make test``. ccache served 70 of 155 compilations in the run

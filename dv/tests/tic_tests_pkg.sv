@@ -149,6 +149,7 @@ package tic_tests_pkg;
   `include "test_capture_apb_reset.svh"
   `include "test_held_mode_write.svh"
   `include "test_capture_reset_edge.svh"
+  `include "test_commit_idle_ovr.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -252,6 +253,9 @@ package tic_tests_pkg;
       "capture_apb_reset": test_capture_apb_reset(env);
       "held_mode_write": test_held_mode_write(env);
       "capture_reset_edge": test_capture_reset_edge(env);
+      "commit_off_ovr": test_commit_off_ovr(env);
+      "commit_behind_ovr": test_commit_behind_ovr(env);
+      "commit_held_ovr": test_commit_held_ovr(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
