@@ -1676,6 +1676,8 @@ class tic_scoreboard;
     if (need_rollback) begin
       commit_t entry = blank_commit();
       entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
+      // behind a drain the rollback waits for its end, and counts its bound from there
+      if (drain_end >= entry.write_cycle) entry.bound_from = drain_end;
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
       rollback_store(applied, q);
@@ -1697,6 +1699,7 @@ class tic_scoreboard;
     if (abort_rollback && !merge) begin
       commit_t entry = blank_commit();
       entry.write_cycle = point;
+      if (drain_end >= point) entry.bound_from = drain_end;
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", hold_from);
       rollback_store(applied, point);
