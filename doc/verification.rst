@@ -916,8 +916,8 @@ the mix leaves the case out:
   before it cannot straddle the commit point. With calibration off or while
   held, the next commit waits for the swap of the last. An abort can still
   fall among those writes and give the pending commit its commit point there,
-  so every write of the soak goes to the scoreboard's image log, and a commit
-  point while held takes the image of its own clock. No such merge is
+  so every write of the soak goes to the scoreboard's image log, from which
+  the model takes the settings of each commit point's own clock. No such merge is
   tried within 600 clocks of a scheduled disturbance or 300 clocks after an
   abort, because an abort during the writes moves the commit point of the
   pending commit into them. Seeds 1109 and 1114 found this, and 1109 runs in
@@ -947,27 +947,30 @@ wait for the end of the drain, and the scoreboard counts its bound from there.
 In 1109 and 1114 an abort fell while the settings of a merged commit were
 being written, and the commit point that the hold gave the pending commit
 took some of them, while the scoreboard had taken the image of the commit's
-own write. The later seeds found three more faults of the scoreboard: a held
-commit that changes the mode must load at its switch with the ``OVR_*`` of
-that clock (1130), a core reset must drop a ``MODE_DONE`` of a drain that it
-cuts off (1109), and a batch whose last beat left the framer just before a
-core reset may have been counted in ``CNT_BATCH`` (1127).
+own write. ``soak_cal`` therefore logs every write in the scoreboard's image
+log. The later seeds found that a core reset must drop ``MODE_DONE`` of a
+drain that it cuts off (1109), and that a batch whose last beat left the
+framer just before a core reset may have been counted in ``CNT_BATCH``
+(1127).
 
-With these fixed, the last pass on the merged RTL of 86c963c passed every
-``soak``, ``host_banks`` and ``bounds`` seed and 37 of the 40 new
-``soak_cal`` seeds, with CI's six. Three failures are open:
+The last pass ran on the merge of main at 9615c9f, with the scoreboard's
+commit point without a guard, and the seeds whose failure the drain bound
+explained were run again once it was in. Every ``soak``, ``host_banks`` and
+``bounds`` seed passed, as did CI's six ``soak_cal`` seeds and 37 of the 40
+new ones. Three are open:
 
 * 1111 finds only one quiet point in its 100,000 clocks, below the three that
   the soak requires, because its disturbances hold the framer for most of the
   run. Nothing disagrees with the model.
-* 1130 has an abort in clock 25436 while a commit to another mode is pending,
-  and a host commit written 10 clocks later. The design swaps the mode commit
-  in 25535, the host commit in 25611 and the abort's rollback in 25741 with
-  ``LIVE_SKEW[0]`` at 32768, while the model expects the rollback within 128
-  clocks of the drain's end and ``LIVE_SKEW[0]`` at -3632. The order of an
-  abort's rollback and a later host commit that both wait for a drain is not
-  given in ``doc/interface.rst``, so we have not decided whether the design
-  or the model is wrong.
+* 1130 has an abort in clock 25436, which gives a pending commit to another
+  mode its commit point, and a host commit written in 25446. The abort's
+  rollback and the host commit both wait for the drain. The design swaps the
+  host commit first (25611) and the rollback 130 clocks later, while the
+  model takes the rollback first, so the stores of both swaps differ and the
+  model's later enable never swaps. ``doc/interface.rst`` does not give the
+  order of an abort's rollback and a later host commit that wait for the
+  same drain, so we have not decided whether the design or the model is
+  wrong.
 * 1138 counts 14,233 impulses in ``CNT_IMPULSE`` against 14,221 to 14,224 in
   the model, over 78,000 clocks that include changes of
   ``QUAL_IMPULSE.THRESH`` with calibration off. Such a change takes effect
