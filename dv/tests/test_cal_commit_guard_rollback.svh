@@ -57,8 +57,9 @@ task automatic test_cal_commit_guard_rollback(tic_env env);
   env.wait_swaps_seen(2000);
   env.vif.wait_cycles(200);
 
-  for (int round = 0; round < GUARD_ROLLBACK_ROUNDS && !(merged_edge && separate_edge); round++)
-  begin
+  for (
+      int round = 0; round < GUARD_ROLLBACK_ROUNDS && !(merged_edge && separate_edge); round++
+  ) begin
     string what = $sformatf("round %0d", round);
     int offset = offsets[round%offsets.size()];
     int unsigned first_write;
@@ -94,12 +95,11 @@ task automatic test_cal_commit_guard_rollback(tic_env env);
     fork
       steps.watch_swap(first_write);
     join_none
-    if (lag < 0) steps.rollback_at(second_write + COMMIT_IDLE_CLOCKS + 64, {what, ": rollback"},
-                                   write_cycle);
-    else
-      steps.rollback_at(first_write + lag + offset, {what, ": rollback"}, write_cycle);
+    if (lag < 0)
+      steps.rollback_at(second_write + COMMIT_IDLE_CLOCKS + 64, {what, ": rollback"}, write_cycle);
+    else steps.rollback_at(first_write + lag + offset, {what, ": rollback"}, write_cycle);
     while (steps.swap_clock == 0 && env.vif.cycle < first_write + 4 * COMMIT_IDLE_CLOCKS)
-      env.vif.wait_cycles(1);
+    env.vif.wait_cycles(1);
     tb_check(steps.swap_clock != 0, $sformatf("%s: no swap after the enabling commit", what));
     if (steps.swap_clock == 0) return;
     lag = int'(steps.swap_clock - first_write);
@@ -108,23 +108,34 @@ task automatic test_cal_commit_guard_rollback(tic_env env);
     // The rule: a rollback written up to the swap clock joins the second commit, so its swap
     // counts in CNT_ROLLBACK before the first batch ends. A later one waits for the next guard.
     merged = (write_cycle <= steps.swap_clock);
-    do env.apb.read(ADDR_STATUS, status);
+    do
+    env.apb.read(ADDR_STATUS, status);
     while ((status[3] || int'(status[15:8]) != (epoch + 2) % 256) &&
            env.vif.cycle < second_write + GUARD_CLOCKS + 8);
     tb_check(!status[3] && int'(status[15:8]) == (epoch + 2) % 256, $sformatf(
              "%s: STATUS 0x%08h after the second commit, expected epoch %0d and no commit pending",
-             what, status, (epoch + 2) % 256));
+             what,
+             status,
+             (epoch + 2) % 256
+             ));
     env.read_counter(CNT_ROLLBACK, rollbacks_after);
-    $display("[%0d] test: %s, enabling write %0d, swap %0d, rollback written %0d (%0d from the swap), merged %0d",
-             env.vif.cycle, what, first_write, steps.swap_clock, write_cycle,
-             int'(write_cycle) - int'(steps.swap_clock), merged);
+    $display(
+        "[%0d] test: %s, enabling write %0d, swap %0d, rollback written %0d (%0d from the swap), merged %0d",
+        env.vif.cycle, what, first_write, steps.swap_clock, write_cycle,
+        int'(write_cycle) - int'(steps.swap_clock), merged);
     tb_check(rollbacks_after - rollbacks_before == 32'(merged), $sformatf(
              "%s: CNT_ROLLBACK rose by %0d by the second swap, rollback written %0d clocks from the enabling swap",
-             what, rollbacks_after - rollbacks_before, int'(write_cycle) - int'(steps.swap_clock)));
+             what,
+             rollbacks_after - rollbacks_before,
+             int'(write_cycle) - int'(steps.swap_clock)
+             ));
     cal.wait_model(steps.swap_clock + 8);
     tb_check(env.sb.last_point == steps.swap_clock + 1, $sformatf(
              "%s: model commit point %0d, not the clock after the swap in %0d, stimulus is wrong",
-             what, env.sb.last_point, steps.swap_clock));
+             what,
+             env.sb.last_point,
+             steps.swap_clock
+             ));
     env.wait_swaps_seen(2 * env.sb.batch_period + 2000);
     if (write_cycle == steps.swap_clock) merged_edge = 1'b1;
     if (write_cycle == steps.swap_clock + 1) separate_edge = 1'b1;
@@ -132,6 +143,8 @@ task automatic test_cal_commit_guard_rollback(tic_env env);
   end
   tb_check(merged_edge && separate_edge, $sformatf(
            "no rollback in the swap clock (%0d) or in the commit point (%0d), stimulus is weak",
-           merged_edge, separate_edge));
+           merged_edge,
+           separate_edge
+           ));
   cal.check_final("commit guard rollback end");
 endtask

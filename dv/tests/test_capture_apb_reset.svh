@@ -11,7 +11,7 @@ class tic_capture_apb_reset_steps;
   tic_capture_steps steps;
 
   function new(tic_env env, tic_capture_steps steps);
-    this.env = env;
+    this.env   = env;
     this.steps = steps;
   endfunction
 
@@ -19,8 +19,8 @@ class tic_capture_apb_reset_steps;
   // register file reset follows the trigger, and the bus goes idle while it is low.
   task automatic abandoned_read(output int unsigned trigger);
     cap_sel_t sel;
-    sel.ram = CAP_RAM_RAW;
-    sel.word = CAP_ADDR_W'(9);
+    sel.ram   = CAP_RAM_RAW;
+    sel.word  = CAP_ADDR_W'(9);
     sel.slice = CAP_SLICE_IDX_W'(0);
     env.apb.write(ADDR_CAP_ADDR, 32'(sel));
     steps.trigger(trigger);
@@ -35,7 +35,8 @@ class tic_capture_apb_reset_steps;
     env.vif.penable = 1'b1;
     while (env.vif.cycle < trigger + CAP_APB_RESET_AT) begin
       env.vif.wait_cycles(1);
-      tb_check(env.vif.pready !== 1'b1, "capture_apb_reset: the raw read did not wait for the fill");
+      tb_check(env.vif.pready !== 1'b1,
+               "capture_apb_reset: the raw read did not wait for the fill");
     end
     fork
       env.apb_reset_pulse(CAP_APB_RESET_LOW);
@@ -69,12 +70,17 @@ task automatic test_capture_apb_reset(tic_env env);
   steps.read_slice(CAP_RAM_RAW, 200, 5, data, waits);
   tb_check(env.apb.last_end_cycle == trigger + CAP_WORDS + 4, $sformatf(
            "capture_apb_reset: raw read after the reset completed in clock %0d, expected %0d",
-           env.apb.last_end_cycle, trigger + CAP_WORDS + 4));
+           env.apb.last_end_cycle,
+           trigger + CAP_WORDS + 4
+           ));
   steps.finish_capture(trigger, MODE_16WAY, cap, "capture under a register file reset");
   expected = cap.raw[200][5*CAP_SLICE_W+:CAP_SLICE_W];
   tb_check(data == expected, $sformatf(
            "capture_apb_reset: raw word 200 slice 5 read during the fill after the reset is 0x%08h, expected 0x%08h (word 9 slice 0 is 0x%08h)",
-           data, expected, cap.raw[9][CAP_SLICE_W-1:0]));
+           data,
+           expected,
+           cap.raw[9][CAP_SLICE_W-1:0]
+           ));
   steps.check_some_words(cap, "capture under a register file reset");
   env.wait_swaps_seen(2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)) + 2000);
 
@@ -88,7 +94,11 @@ task automatic test_capture_apb_reset(tic_env env);
   expected = cap.corrected[77][3*CAP_SLICE_W+:CAP_SLICE_W];
   tb_check(data == expected && waits == CAP_FAST_WAITS, $sformatf(
            "capture_apb_reset: corrected word 77 slice 3 read after the capture is 0x%08h with %0d wait states, expected 0x%08h with %0d",
-           data, waits, expected, CAP_FAST_WAITS));
+           data,
+           waits,
+           expected,
+           CAP_FAST_WAITS
+           ));
   steps.check_some_words(cap, "capture ended after a register file reset");
   env.wait_swaps_seen(2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)) + 2000);
   env.vif.wait_cycles(200);

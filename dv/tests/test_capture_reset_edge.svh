@@ -43,8 +43,10 @@ class tic_capture_reset_edge_steps;
       while (env.vif.cycle + 1 < fall + k) env.vif.wait_cycles(1);
       env.apb.read(ADDR_STATUS, status);
       tb_check(env.apb.last_end_cycle == fall + k + 1, $sformatf(
-               "capture_reset_edge: STATUS probe set up in clock %0d completed in %0d", fall + k,
-               env.apb.last_end_cycle));
+               "capture_reset_edge: STATUS probe set up in clock %0d completed in %0d",
+               fall + k,
+               env.apb.last_end_cycle
+               ));
       if (status[16]) entry = k;
       release_after($sformatf("release after the STATUS probe %0d", k));
     end
@@ -85,10 +87,14 @@ task automatic test_capture_reset_edge(tic_env env);
     $display("capture_reset_edge: %s, read completed in clock %0d, the pin fell in %0d", what,
              env.apb.last_end_cycle, fall);
     tb_check(env.apb.last_end_cycle == fall + entry + 1, $sformatf(
-             "capture_reset_edge: %s, the read completed in clock %0d, expected %0d", what,
-             env.apb.last_end_cycle, fall + entry + 1));
-    tb_check(fall + entry + 1 <= trigger + CAP_WORDS + 4, $sformatf(
-             "capture_reset_edge: %s, the reset comes after the read's data, stimulus is wrong", what));
+             "capture_reset_edge: %s, the read completed in clock %0d, expected %0d",
+             what,
+             env.apb.last_end_cycle,
+             fall + entry + 1
+             ));
+    tb_check(
+        fall + entry + 1 <= trigger + CAP_WORDS + 4, $sformatf(
+        "capture_reset_edge: %s, the reset comes after the read's data, stimulus is wrong", what));
     edge_steps.release_after({what, ", release"});
   end
 endtask

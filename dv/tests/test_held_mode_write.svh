@@ -34,11 +34,15 @@ task automatic test_held_mode_write(tic_env env);
     start = env.apb.last_end_cycle;
     tb_check(env.vif.framer_hold === 1'b1, $sformatf(
              "held_mode_write: %s, the framer is not held at the write, stimulus is wrong", what));
-    do env.apb.read(ADDR_STATUS, status);
+    do
+    env.apb.read(ADDR_STATUS, status);
     while (status[3] && env.vif.cycle < start + COMMIT_IDLE_CLOCKS + MODE_DRAIN_CLOCKS + 16);
     tb_check(!status[3] && status[2] == modes[i], $sformatf(
              "held_mode_write: %s, STATUS 0x%08h %0d clocks after the write, expected the mode applied and no commit pending",
-             what, status, env.vif.cycle - start));
+             what,
+             status,
+             env.vif.cycle - start
+             ));
     env.wait_swaps_seen(2000);
     env.vif.wait_cycles(LATENCY + 16);
     env.apb.read(ADDR_IRQ_STATUS, irq);

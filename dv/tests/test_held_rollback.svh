@@ -38,8 +38,8 @@ task automatic test_held_rollback(tic_env env, string name);
   env.drv.pulse_interf(at, 2);
   while (env.vif.framer_abort !== 1'b1) begin
     if (env.vif.cycle > at + 2 * GUARD_CLOCKS) begin
-      tb_fail($sformatf("%s: no abort at the framer within %0d clocks of the pulse", name,
-                        2 * GUARD_CLOCKS));
+      tb_fail($sformatf(
+              "%s: no abort at the framer within %0d clocks of the pulse", name, 2 * GUARD_CLOCKS));
       return;
     end
     env.vif.wait_cycles(1);
@@ -55,25 +55,35 @@ task automatic test_held_rollback(tic_env env, string name);
   tb_check(env.sb.aborts_seen == aborts + 1, $sformatf(
            "%s: model took %0d aborts, stimulus is wrong", name, env.sb.aborts_seen - aborts));
   tb_check(env.sb.rollbacks_modelled == rollbacks + 1, $sformatf(
-           "%s: model has %0d rollbacks after the abort, stimulus is wrong", name,
-           env.sb.rollbacks_modelled - rollbacks));
+           "%s: model has %0d rollbacks after the abort, stimulus is wrong",
+           name,
+           env.sb.rollbacks_modelled - rollbacks
+           ));
   tb_check(env.sb.swaps_expected == swaps_before + 2, $sformatf(
-           "%s: model has %0d swaps after the abort, expected the commit and the rollback", name,
-           env.sb.swaps_expected - swaps_before));
+           "%s: model has %0d swaps after the abort, expected the commit and the rollback",
+           name,
+           env.sb.swaps_expected - swaps_before
+           ));
 
   // SWAPS AFTER THE ABORT
   // The scoreboard checks each swap against its own bound on the output. Here the swap clocks of
   // u_coef are held to the bound of the rollback, counted from the abort at the framer.
   $display("%s: abort at the framer in clock %0d, u_coef swaps %p", name, abort_clock, swap_clock);
   tb_check(swap_clock.size() == 2, $sformatf(
-           "%s: %0d swaps of u_coef within %0d clocks of the abort, expected 2", name,
-           swap_clock.size(), HELD_ROLLBACK_WATCH));
+           "%s: %0d swaps of u_coef within %0d clocks of the abort, expected 2",
+           name,
+           swap_clock.size(),
+           HELD_ROLLBACK_WATCH
+           ));
   // The commit point of the commit is the abort's clock, and its drain ends 128 clocks on.
   if (swap_clock.size() != 0) begin
     int unsigned from = (mode != MODE_16WAY) ? abort_clock + MODE_DRAIN_CLOCKS : swap_clock[0];
     tb_check(swap_clock[$] <= from + COMMIT_IDLE_CLOCKS + INGEST_LATENCY, $sformatf(
-             "%s: the rollback swapped %0d clocks after the abort, the bound is %0d", name,
-             swap_clock[$] - abort_clock, from + COMMIT_IDLE_CLOCKS - abort_clock));
+             "%s: the rollback swapped %0d clocks after the abort, the bound is %0d",
+             name,
+             swap_clock[$] - abort_clock,
+             from + COMMIT_IDLE_CLOCKS - abort_clock
+             ));
   end
   cal.check_store($sformatf("%s: store after the rollback", name));
   env.vif.wait_cycles(2 * GUARD_CLOCKS);

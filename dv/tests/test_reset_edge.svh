@@ -36,10 +36,16 @@ task automatic test_apb_reset_edge(tic_env env);
              env.apb.last_end_cycle - r);
     tb_check(!err && data == 32'h0, $sformatf(
              "apb_reset_edge: IRQ_ENABLE set up in release clock + %0d, pslverr %0d, value 0x%08h, expected the reset value",
-             k, err, data));
+             k,
+             err,
+             data
+             ));
     tb_check(env.apb.last_end_cycle == expected_end, $sformatf(
              "apb_reset_edge: read set up in release clock + %0d completed in + %0d, expected + %0d",
-             k, env.apb.last_end_cycle - r, expected_end - r));
+             k,
+             env.apb.last_end_cycle - r,
+             expected_end - r
+             ));
     env.wait_swaps_seen(2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)) + 2000);
   end
 
@@ -48,7 +54,8 @@ task automatic test_apb_reset_edge(tic_env env);
   // automatic commit, so the one commit leaves the loop off.
   env.wait_quiet(400);
   env.apb.read(ADDR_STATUS, status);
-  tb_check(status[1:0] != CAL_OFF, "apb_reset_edge: calibration off before the last reset, stimulus is weak");
+  tb_check(status[1:0] != CAL_OFF,
+           "apb_reset_edge: calibration off before the last reset, stimulus is weak");
   env.vif.drive_point();
   env.vif.presetn = 1'b0;
   env.reset_image();
@@ -68,7 +75,9 @@ task automatic test_apb_reset_edge(tic_env env);
   env.apb.write(ADDR_CTRL, 32'h0);
   tb_check(env.apb.last_end_cycle == r + RESET_EDGE_SYNC + 1, $sformatf(
            "apb_reset_edge: CTRL write set up in release clock + %0d completed in + %0d",
-           RESET_EDGE_SYNC, env.apb.last_end_cycle - r));
+           RESET_EDGE_SYNC,
+           env.apb.last_end_cycle - r
+           ));
   env.wait_commit_done("commit of the reset values with CTRL cleared",
                        2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)));
   env.wait_swaps_seen(2000);
@@ -118,8 +127,8 @@ task automatic test_core_release_clip(tic_env env);
     end
     env.vif.wait_cycles(r - 1 - env.vif.cycle);
     env.release_core({what, ", release"});
-    tb_check(env.vif.cycle == r, $sformatf("%s: released in clock %0d, planned %0d", what,
-                                           env.vif.cycle, r));
+    tb_check(env.vif.cycle == r, $sformatf(
+             "%s: released in clock %0d, planned %0d", what, env.vif.cycle, r));
 
     // EXPECTED COUNT
     // In 8-way mode only the even channels run, and the first pair starts with the first clock
@@ -127,24 +136,34 @@ task automatic test_core_release_clip(tic_env env);
     foreach (lanes[c])
     if (c >= first_after)
       for (int m = 0; m < NUM_CHANNELS; m++)
-        if (lanes[c][m] && (mode == MODE_16WAY || m % 2 == 0)) expected++;
+      if (lanes[c][m] && (mode == MODE_16WAY || m % 2 == 0)) expected++;
 
     env.vif.wait_cycles(AFTER + LATENCY + 40);
     env.read_counter(CNT_CLIP, clips);
     $display("%s: CNT_CLIP %0d, expected %0d", what, clips, expected);
     tb_check(longint'(clips) == expected, $sformatf(
-             "%s: CNT_CLIP %0d after clips on every clock around the release, expected %0d", what,
-             clips, expected));
+             "%s: CNT_CLIP %0d after clips on every clock around the release, expected %0d",
+             what,
+             clips,
+             expected
+             ));
 
     // FIRST BEAT
     // Valid beats resume at once, so the beat of the first clock after the reset is the first
     // one on the output.
     for (int unsigned c = r - 2; c <= first_after + 2; c++) begin
       bit expect_valid = (c >= first_after) && (mode == MODE_16WAY || (c - first_after) % 2 == 1);
-      tb_check(env.mon.tvalid_at.exists(c + LATENCY) && env.mon.tvalid_at[c+LATENCY] == expect_valid,
-               $sformatf("%s: tvalid %0d in clock %0d, the output of input clock release + %0d, expected %0d",
-                         what, env.mon.tvalid_at.exists(c + LATENCY) ? env.mon.tvalid_at[c+LATENCY] : 0,
-                         c + LATENCY, int'(c) - int'(r), expect_valid));
+      tb_check(env.mon.tvalid_at.exists(c + LATENCY
+               ) && env.mon.tvalid_at[c+LATENCY] == expect_valid, $sformatf(
+               "%s: tvalid %0d in clock %0d, the output of input clock release + %0d, expected %0d",
+               what,
+               env.mon.tvalid_at.exists(
+                   c + LATENCY
+               ) ? env.mon.tvalid_at[c+LATENCY] : 0,
+               c + LATENCY,
+               int'(c) - int'(r),
+               expect_valid
+               ));
     end
     env.wait_swaps_seen(2000);
     env.vif.wait_cycles(200);
