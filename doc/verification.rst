@@ -537,6 +537,68 @@ Top-level tests
        slew limit and bound both act and when the store already held the
        bound.
 
+   * - ``held_rollback_apply``, ``held_rollback_mode``,
+       ``held_rollback_disable``
+     - with ``ROLLBACK_AUTO`` at depth 2^12, a plain ``APPLY``, a commit to
+       8-way mode or a disabling commit written in the middle of a batch, and
+       an interference abort 300 clocks later. The hold gives the commit its
+       commit point at the abort, and the abort's rollback swaps after it.
+       Exactly two swaps of u_coef must follow, the second within 128 clocks
+       of the first, or of the end of the drain (128 clocks after the abort)
+       for the mode change, and the store, state and counters match the
+       model.
+   * - ``held_mode_write``
+     - an interference train that holds the framer off for three batch
+       periods at depth 2^12, and a commit to 8-way mode and one back to
+       16-way mode written while it is held and no update runs. Each must
+       take its commit point at once and drain, so ``COMMIT_PENDING`` clears
+       with the new mode in ``STATUS`` within the idle commit bound and the
+       drain, ``MODE_DONE`` is set, and the store matches the model.
+   * - ``cal_commit_guard_rollback``
+     - the enabling commit and second ``APPLY`` of
+       ``cal_commit_enable_guard``, with every stage in override and new
+       values before each enable so that the store differs from last-good,
+       and a host ``ROLLBACK`` placed on a clock measured from the enabling
+       swap of the round before. A rollback whose access clock is the swap
+       clock or earlier must act in the second commit, so ``CNT_ROLLBACK``
+       has risen by the time ``STATUS`` shows both swaps, and one in the
+       commit point or later must wait for the next guard and drop the first
+       batch's update. The rounds go on until the swap clock and the clock
+       after it have both been hit.
+   * - ``apb_reset_edge``
+     - six register file resets while the core streams, each with an
+       ``IRQ_ENABLE`` read set up in clock r + 1 to r + 6 of the release
+       clock r. The register file leaves its reset in r + 3, so reads set up
+       before it must complete in r + 4 and later ones one clock after their
+       setup, all with the reset value. A last reset has a ``CTRL`` write set
+       up in r + 3, in the access clock of the automatic commit, which must
+       take it and leave calibration off with one swap.
+   * - ``core_release_clip``
+     - clipped codes on every input clock from r - 4 to r + 11 around a core
+       release in clock r, in 16-way and then in 8-way mode. ``CNT_CLIP``
+       must count exactly the clips of the clocks from r + 3 on (the even
+       channels in 8-way mode), and the first valid beat must be that of
+       clock r + 3, or of the pair that it starts.
+   * - ``capture_reset_edge``
+     - a core reset under a raw ``CAP_DATA`` read that waits for a fill. The
+       first clock of the core's reset, in which ``STATUS.CORE_RESET`` first
+       reads 1, is found with ``STATUS`` reads set up one to four clocks
+       after the pin falls, each in a reset of its own. The pin then falls
+       200 clocks after a trigger, and once so that this first clock is the
+       clock before the read's data would arrive. The read must complete with
+       PSLVERR in the clock after that first clock.
+   * - ``capture_apb_reset``
+     - a register file reset 30 clocks after a host trigger, under a raw
+       ``CAP_DATA`` read that waits for the fill, which the host gives up in
+       the reset. The next read, of another word, must return its own slice
+       of the new capture, once requested during the fill (completing four
+       clocks after the last raw word) and once after the capture has ended
+       (with five wait states).
+   * - ``skew_limit_8way``
+     - the split pattern at +-0.15 Ts (16-way periods) over the even channels
+       and a tone at 0.9 of the 8-way Nyquist, reached as in
+       ``converge_8way``. Every interleaving spur of the window must be below
+       -60 dBc and the SNDR within 1.0 dB of the float loop model.
 Corner cases and invariants
 ---------------------------
 
@@ -567,7 +629,7 @@ and the latency of every beat.
      -
    * - skew at its limit near 0.9 of Nyquist
      - ``skew_limit`` (against the float loop model, -60 dBc is not met, see
-       the known issues of the README)
+       the known issues of the README), ``skew_limit_8way``
      - ``make spur`` (float and bit-accurate cascade)
    * - a change to ``MU`` in the middle of a batch
      - ``cal_mu_midbatch``, ``cal_mu_midbatch_8way``
@@ -601,7 +663,12 @@ and the latency of every beat.
      - ``make converge`` (7 tones by 5 patterns in each mode, not in CI)
    * - each reset alone in mid-traffic, an access in the first clock after it
      - ``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``,
-       ``irq``, ``capture_reset``, ``soak_cal``, ``reset_apb_commit``
+       ``irq`` (core resources set up in release clock + 3, the first clock
+       after the core reset), ``capture_reset``, ``capture_apb_reset``,
+       ``soak_cal``, ``reset_apb_commit``,
+       ``apb_reset_edge`` (setup in the first clock after the register file
+       reset), ``core_release_clip`` (beats and clips of the first clock
+       after the core reset)
      - ``dv/unit/lib`` (synchronizers)
 
 Convergence sweep
@@ -822,8 +889,8 @@ Calibration soak
 ----------------
 
 ``soak_cal`` runs 100,000 clocks after the reset commit, which takes about
-15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs four seeds
-(8, 53, 61 and 84). Longer runs on many seeds are made by calling the
+15 seconds, and ``+SOAK_CLOCKS=n`` sets another length. CI runs six seeds
+(8, 53, 61, 84, 1101 and 1109). Longer runs on many seeds are made by calling the
 testbench binary directly. ``+SOAK_NO_ROLLBACK_AUTO`` leaves
 ``CTRL.ROLLBACK_AUTO`` clear for the whole run.
 
@@ -847,13 +914,68 @@ the mix leaves the case out:
 * A commit is written while another is pending only while batches run and at
   least 400 clocks before the next guard start, so that the register writes
   before it cannot straddle the commit point. With calibration off or while
-  held, the next commit waits for the swap of the last.
+  held, the next commit waits for the swap of the last. An abort can still
+  fall among those writes and give the pending commit its commit point there,
+  so every write of the soak goes to the scoreboard's image log, from which
+  the model takes the settings of each commit point's own clock. No such merge is
+  tried within 600 clocks of a scheduled disturbance or 300 clocks after an
+  abort, because an abort during the writes moves the commit point of the
+  pending commit into them. Seeds 1109 and 1114 found this, and 1109 runs in
+  CI since.
 * The register file reset is placed only with no commit pending and no guard
   start within 72 clocks, because it changes the batch settings at once.
 * Capture words are compared only when no commit is pending and no clock of
   the capture's span has ``adc_valid`` low.
 * ``LIVE_*`` is compared only with no commit, rollback or update in flight,
   no disturbance within 600 clocks and no guard start near the reads.
+
+Seed sweep
+~~~~~~~~~~
+
+The random tests were also run on new seeds outside CI, with a ``LIST`` file
+of ``name seed`` lines, ``JOBS=2`` and ``COVERAGE=0``: ``soak_cal`` on seeds
+1101 to 1140, ``soak`` on 2101 to 2120, ``host_banks`` on 3001 to 3020 and
+``bounds`` on 3101 to 3120. The seeds are not part of CI, except 1101 and
+1109 of ``soak_cal``, which found faults of the scoreboard.
+
+A first pass on 1101 to 1120, before the commit point without a guard was
+given in ``doc/interface.rst``, failed six ``soak_cal`` seeds. In 1101, 1111,
+1118 and 1119 an abort's automatic rollback behind a held commit that changed
+the mode swapped about 175 clocks after the abort, later than the 128 clocks
+that the specification gave then. The specification now lets such a rollback
+wait for the end of the drain, and the scoreboard counts its bound from there.
+In 1109 and 1114 an abort fell while the settings of a merged commit were
+being written, and the commit point that the hold gave the pending commit
+took some of them, while the scoreboard had taken the image of the commit's
+own write. ``soak_cal`` therefore logs every write in the scoreboard's image
+log. The later seeds found that a core reset must drop ``MODE_DONE`` of a
+drain that it cuts off (1109), and that a batch whose last beat left the
+framer just before a core reset may have been counted in ``CNT_BATCH``
+(1127).
+
+The last pass ran on the merge of main at 9615c9f, with the scoreboard's
+commit point without a guard, and the seeds whose failure the drain bound
+explained were run again once it was in. Every ``soak``, ``host_banks`` and
+``bounds`` seed passed, as did CI's six ``soak_cal`` seeds and 37 of the 40
+new ones. Three are open:
+
+* 1111 finds only one quiet point in its 100,000 clocks, below the three that
+  the soak requires, because its disturbances hold the framer for most of the
+  run. Nothing disagrees with the model.
+* 1130 has an abort in clock 25436, which gives a pending commit to another
+  mode its commit point, and a host commit written in 25446. The abort's
+  rollback and the host commit both wait for the drain. The design swaps the
+  host commit first (25611) and the rollback 130 clocks later, while the
+  model takes the rollback first, so the stores of both swaps differ and the
+  model's later enable never swaps. ``doc/interface.rst`` does not give the
+  order of an abort's rollback and a later host commit that wait for the
+  same drain, so we have not decided whether the design or the model is
+  wrong.
+* 1138 counts 14,233 impulses in ``CNT_IMPULSE`` against 14,221 to 14,224 in
+  the model, over 78,000 clocks that include changes of
+  ``QUAL_IMPULSE.THRESH`` with calibration off. Such a change takes effect
+  within four clocks, and the model takes it in a fixed clock, so the
+  difference may be the model's.
 
 Formal proofs
 -------------

@@ -953,6 +953,15 @@ class tic_scoreboard;
         log_event(EV_HOLD, lo, old_run, longint'(pending[i].entered_hold), 1'b1);
       end
     end
+    // A batch whose last beat left the framer before the reset may have been counted, though
+    // the reset kept its beats from the output and so from the model.
+    if (sched_on && duty.active && model_cycle < last_at && last_at + INGEST_LATENCY < old_run)
+      log_event(EV_BATCH, last_at, old_run, 1, 1'b1);
+    // A drain that the reset cuts off before its beats resume may or may not have set MODE_DONE,
+    // and the release takes the requested mode without one.
+    if (mode_done_due) log_event(EV_MODE_DONE, (reset_cycle > 400) ? reset_cycle - 400 : 0, old_run,
+                                 1, 1'b1);
+    mode_done_due = 1'b0;
     core_reset_state();
     drain_load_due = 1'b0;
     drain_end = 0;
@@ -1667,6 +1676,8 @@ class tic_scoreboard;
     if (need_rollback) begin
       commit_t entry = blank_commit();
       entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
+      // behind a drain the rollback waits for its end, and counts its bound from there
+      if (drain_end >= entry.write_cycle) entry.bound_from = drain_end;
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
       rollback_store(applied, q);
@@ -1688,6 +1699,7 @@ class tic_scoreboard;
     if (abort_rollback && !merge) begin
       commit_t entry = blank_commit();
       entry.write_cycle = point;
+      if (drain_end >= point) entry.bound_from = drain_end;
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", hold_from);
       rollback_store(applied, point);
