@@ -960,7 +960,8 @@ The target sets ``UNIT_LAYOUT``, which changes two things in the SDC:
   tree. Synthesis runs still leave the reset untimed.
 
 Every other input has 625 ps maximum and 104 ps minimum delay, every output
-625 ps and 0 ps, and ``ext_interf_i`` stays a false path. An input that a
+625 ps and 0 ps, unless a ``port_budget`` line gives the port a maximum of
+its own (see Port budgets), and ``ext_interf_i`` stays a false path. An input that a
 flop of the parent drives directly gets 104 ps as its maximum delay too
 (``flops_<unit>`` in the config), which holds for the registered inputs of
 the skew stages and windows and for the squares that tic_gain_est takes
@@ -999,18 +1000,18 @@ ran on was not recorded.
      - Commit
    * - tic_core_ctrl
      - 1,424
-     - 2,139
-     - 52 %
-     - 329.8
-     - 77.4
-     - 582.8
+     - 2,227
+     - 54 %
+     - 13.3
+     - 74.5
+     - 121.5
      - 20.0
      - 0
      - 0
-     - 12 min
-     - 1.4 GB
+     - 16 min
+     - 1.3 GB
      - PASS
-     - 88f771e
+     - e8af83f
    * - tic_ingest
      - 4,115
      - 8,092
@@ -1067,6 +1068,20 @@ ran on was not recorded.
      - 3.1 GB
      - PASS
      - 88f771e
+   * - ``skew_window_s``
+     - 1,681
+     - 3,138
+     - 5 %
+     - 933.8
+     - 93.2
+     - 1199.1
+     - 65.3
+     - 0
+     - 0
+     - 31 min
+     - 3.6 GB
+     - PASS
+     - e8af83f
    * - ``skew_stage_2``
      - 5,187
      - 5,179
@@ -1140,19 +1155,32 @@ ran on was not recorded.
 
 No slew or capacitance violation is left in these blocks.
 
-The RTL of every row is that of main at 88f771e, apart from the names of
-widths in tic_pkg, which change no logic. tic_core_ctrl also passed on
-4b6425f, with 315.3 ps of setup slack at WC, before it kept a guard start
-for a commit pending behind an earlier swap (9a71ceb). tic_ingest and
-tic_core_cfg passed in earlier runs too, before the changes to the clip
-count and to the reset values of the held batch settings.
+The RTL of every row but the one marked earlier is that of main at 86c963c,
+apart from the names of widths in tic_pkg, which change no logic, and from
+tic_core_ctrl. Its row is from e8af83f, before core control's ``applied_o``
+was narrowed to ``run_cfg_o``, and a run on the narrowed RTL is under way.
 
-In tic_core_ctrl and tic_core_cfg the worst setup path at both corners
-runs from ``regs_iso_i`` to an output (``coef_ok_o`` or ``applied_o`` and
-``batch_cfg_o``), an input-to-output path that spends 1,250 ps of the period
-in the two port budgets. tic_batch_align has the same kind of path, from
-``side_i`` to ``skew_accum_o``. The worst hold paths of tic_core_ctrl and
-tic_core_cfg run between flops at both corners.
+The rows of tic_core_cfg, tic_ingest, tic_batch_align and tic_div were laid
+out before the SDC gave budgets of their own to the ports on paths that
+cross a unit without a flop (see Port budgets). Those runs charged 625 ps
+outside each of these ports, where the present SDC charges from 500 to
+1,500 ps, so the four rows do not show the present constraints. Each of
+these blocks is queued for a run with the present SDC. The other rows have
+no port with a budget of its own. On 88f771e, before the budgets,
+tic_core_ctrl had 329.8 ps of setup slack at WC.
+
+In tic_core_ctrl the worst setup path at both corners runs from ``req_i``
+through the commit logic to ``coef_ok_o``. With 500 ps outside ``req_i``
+and 1,340 ps outside ``coef_ok_o``, the path keeps 218 ps of the period
+after the clock uncertainty, and it takes 205 ps of them at WC. The worst
+hold path runs between flops at both corners.
+
+In the runs without budgets the worst setup path of tic_core_cfg at both
+corners was from ``regs_iso_i`` to ``batch_cfg_o``, the select of the held
+batch settings, which also drives the load enables of the held settings.
+With the present budgets, 500 ps on ``regs_iso_i`` and 1,340 ps on
+``batch_cfg_o``, this path keeps the same 218 ps. tic_batch_align has an
+input-to-output path of the same kind, from ``side_i`` to ``skew_accum_o``.
 
 In tic_ingest the worst setup path at both corners runs from ``abort_i``
 into the framer's linger count. The worst hold is from ``osc_phase_i`` into
@@ -1180,13 +1208,16 @@ from ``valid_i`` to ``sat_o``. tic_qual_flags is a delay line with its
 slot window, and its worst setup path runs from ``side_i`` into the line.
 ``skew_window_x`` is laid out on a die sized for its pins, so its
 utilization is 5 %. Its worst paths run from the mode select flops and from
-``line_i`` straight to ``window_o``. ``skew_stage_2``, the stage of steps 2
+``line_i`` straight to ``window_o``. ``skew_window_s``, the window of s1
+and s2, is laid out the same way, and its worst setup path at both corners
+runs from a mode select flop to ``window_o``. Its worst hold at WC is the
+removal check of a mode select flop. ``skew_stage_2``, the stage of steps 2
 and 3, has its worst setup path at WC from ``filt_i`` into the product
 register, like the step 1 stage.
 
 The hold slack at BC lies between 16 and 27 ps in every block but the skew
-window of x, close to the 20 ps margin of the repair, because the repair adds buffers only until the
-margin is met and BC has the shortest paths.
+windows, close to the 20 ps margin of the repair, because the repair adds
+buffers only until the margin is met and BC has the shortest paths.
 
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1212,14 +1243,17 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   target) with the platform's default placement halo of 10 um then found no
   valid tiling for the three RAMs on the 40 % die (``MPL-0003``). With a
   5 um halo the floorplan, its power grid included, completes, so the
-  config now has 5 um. The second run of tic_capture with it had not
+  config now has 5 um. The second run of tic_capture, on e8af83f with the
+  5 um halo, has passed the floorplan and its power grid and had not
   finished when these figures were taken.
-- The second run of tic_gain_est and the first run of tic_lms were started
-  on 88f771e and had not finished when these figures were taken.
-- tic_off_est and ``skew_window_s`` were stopped in an earlier run, in the
-  final report and in detailed routing, when their processes were ended
-  with the shell that started them. After global routing the worst setup
-  slack was 672 ps in tic_off_est and 905 ps in ``skew_window_s``.
+- An earlier second run of tic_gain_est, one of tic_capture with the 5 um
+  halo and the first run of tic_lms were ended with the other jobs of the
+  machine before they finished, and give no figures. All three were
+  started again on e8af83f and had not finished when these figures were
+  taken. The RTL of tic_gain_est and tic_lms is the same on 86c963c.
+- tic_off_est was stopped in an earlier run, in the final report, when its
+  processes were ended with the shell that started them. After global
+  routing its worst setup slack was 672 ps.
 - ``skew_window_s3`` ran twice with the 40 % floorplan, and both runs
   stopped at pin placement, because 4,259 pins need a die edge of 409 um and
   the die had 113 um. The die of every window is now sized for its pins,
@@ -1227,7 +1261,10 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
 
 The other blocks of ``PNR_UNITS`` have not been run: the filters D1, D2, E2
 on s1, D3 and E3, the stage of step 4, tic_gocorr, tic_qual_power,
-tic_qual_reject, tic_skew_est, tic_lms, tic_coef_builder and tic_reg_file.
+tic_qual_reject, tic_skew_est, tic_coef_builder and tic_reg_file. They are
+queued, smallest first, behind the runs of tic_core_ctrl, tic_core_cfg,
+tic_ingest and tic_batch_align with the present SDC and RTL, and tic_div is
+queued again before tic_reg_file.
 ``make pnr`` has not been run as a whole, and it fails while any block has
 no passing summary.
 

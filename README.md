@@ -130,16 +130,17 @@ uninitialized variables start from random values drawn from the test's seed.
 | Control outputs from X through four resets, netlist with the skew filters and stages at word level | PASS on commit 7d3a496 and on 4256932: no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, commit 2e31dc6. The two lines left are the body of a constant function of tic_reg_file that only localparams call, so it runs at elaboration | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
-| Layout of tic_core_ctrl at 2083 ps: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +330 and +77.4 ps at WC, +583 and +20.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
-| Layout of tic_core_cfg at 2083 ps, same figures | 0, 0, +330 and +69.4 ps at WC, +606 and +16.9 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
-| Layout of tic_ingest at 2083 ps, same figures | 0, 0, +835 and +63.6 ps at WC, +1165 and +16.6 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
-| Layout of tic_div at 2083 ps, same figures | 0, 0, +619 and +66.3 ps at WC, +1239 and +16.7 ps at BC | 0, 0, not negative | `make pnr-unit-tic_div` |
-| Layout of tic_batch_align at 2083 ps, same figures | 0, 0, +651 and +70.8 ps at WC, +738 and +21.5 ps at BC | 0, 0, not negative | `make pnr-unit-tic_batch_align` |
-| Layout of tic_qual_flags at 2083 ps, same figures | 0, 0, +1109 and +64.2 ps at WC, +1286 and +18.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_qual_flags` |
-| Layout of the step 1 stage of the skew corrector at 2083 ps, same figures | 0, 0, +714 and +73.5 ps at WC, +1282 and +20.6 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_1` |
-| Layout of the skew window of x at 2083 ps, same figures | 0, 0, +959 and +85.7 ps at WC, +1209 and +67.9 ps at BC | 0, 0, not negative | `make pnr-unit-skew_window_x` |
-| Layout of the stage of skew steps 2 and 3 at 2083 ps, same figures | 0, 0, +560 and +64.1 ps at WC, +1261 and +26.1 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_2` |
-| Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
+| Layout of tic_core_ctrl at 2083 ps, commit e8af83f: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +13.3 and +74.5 ps at WC, +122 and +20.0 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
+| Layout of tic_core_cfg at 2083 ps, commit 4b6425f, before the port budgets of the SDC, same figures | 0, 0, +330 and +69.4 ps at WC, +606 and +16.9 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
+| Layout of tic_ingest at 2083 ps, commit 88f771e, before the port budgets, same figures | 0, 0, +835 and +63.6 ps at WC, +1165 and +16.6 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
+| Layout of tic_div at 2083 ps, commit ff966ae, before the port budgets, same figures | 0, 0, +619 and +66.3 ps at WC, +1239 and +16.7 ps at BC | 0, 0, not negative | `make pnr-unit-tic_div` |
+| Layout of tic_batch_align at 2083 ps, commit 4b6425f, before the port budgets, same figures | 0, 0, +651 and +70.8 ps at WC, +738 and +21.5 ps at BC | 0, 0, not negative | `make pnr-unit-tic_batch_align` |
+| Layout of tic_qual_flags at 2083 ps, commit 4b6425f, same figures | 0, 0, +1109 and +64.2 ps at WC, +1286 and +18.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_qual_flags` |
+| Layout of the step 1 stage of the skew corrector at 2083 ps, commit 4b6425f, same figures | 0, 0, +714 and +73.5 ps at WC, +1282 and +20.6 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_1` |
+| Layout of the skew window of x at 2083 ps, commit 88f771e, same figures | 0, 0, +959 and +85.7 ps at WC, +1209 and +67.9 ps at BC | 0, 0, not negative | `make pnr-unit-skew_window_x` |
+| Layout of the skew window of s1 and s2 at 2083 ps, commit e8af83f, same figures | 0, 0, +934 and +93.2 ps at WC, +1199 and +65.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_window_s` |
+| Layout of the stage of skew steps 2 and 3 at 2083 ps, commit 88f771e, same figures | 0, 0, +560 and +64.1 ps at WC, +1261 and +26.1 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_2` |
+| Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, commit not recorded, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
 | `.ci/run` on a clean clone of 2e31dc6 on 8 cores, which three layouts and a `make synth` also used (load average 13 to 30) | lint 303 s, elab 369 s, test 1205 s, mutants 687 s and formal 1699 s side by side, then coverage 4 s, 1707 s in all, 5964 s CPU | about half an hour | `.ci/run` |
 | `.ci/run` of an earlier commit with 23 fewer mutant rows on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
 | `.ci/run` on a clean clone of the commit before the CPU-time limit of the proofs, pinned to cores 0 and 1, which other jobs also used (load average 14 to 36 on the 8 cores), 197 checks | 4643 s, 196 passed, 1 failed (`coef_build` stopped by the wall-clock limit at step 50 of 60). Lint 614 s, elab 941 s, test 4616 s, mutants 3898 s and formal 3817 s side by side, coverage 4 s, 5207 s CPU (test 2320 s, mutants 2253 s, formal 547 s without the stopped solver) | under 60 minutes | `taskset -c 0-1 .ci/run` |
@@ -163,10 +164,10 @@ stage. What it has passed, and where:
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
-| Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
+| Layout of every unit at 480 MHz | 11 of 29 blocks have passed, 5 of them on an earlier commit whose RTL or SDC has changed since | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
-The release is therefore not signed off. Layout covers a third of the
+The release is therefore not signed off. Layout has passed 11 of its 29
 blocks only, and the gate-level test has no valid result. These and the
 other known issues are listed below. No known issue is a data corruption or
 a hang that a test shows.
@@ -182,27 +183,34 @@ a hang that a test shows.
 - tic_top is synthesized whole but timed in blocks (`make synth`, see
   `doc/timing.rst`), because a flat timing run of its 2.1 million cells ran
   out of memory on a shared machine. The skew corrector and its filters and
-  stages are shells in the blocks above them, and the budget check joins
-  the figures of both sides of every connection. At this size the layout is
-  unit by unit from one config and SDC, and tic_qual, tic_coef and
-  tic_skewcorr are taken by parts whose own glue logic is not laid out
-  (`doc/timing.rst`, Layout). Of the 29 blocks of `PNR_UNITS`, 10 have
-  passed: tic_core_ctrl, tic_core_cfg, tic_ingest, tic_div (with its
-  request register, +619 ps of setup slack at WC), tic_batch_align,
-  tic_qual_flags, the stages of steps 1, 2 and 3, the skew window of x and
-  the E2 filter of skew steps 3 and 4.
-  `make pnr` therefore fails. `skew_filter_d` has used its two attempts
-  without a summary: it was stopped for time in the first, and the kernel's
-  out-of-memory handler stopped the second in detailed routing while other
-  jobs held the machine. Its best figures are from global routing, +359 ps
-  of setup and +20.2 ps of hold slack at WC, with no failing path.
-  `skew_window_s3` failed pin placement in both attempts on a die too small
-  for its pins, and has no timing figures. tic_gain_est was stopped by the
-  out-of-memory handler as well (+860 ps after global routing), and
-  tic_capture stopped in the power grid of its floorplan, where a channel of
-  rows beside a RAM had no connection, and a wider macro halo of 10 um left
-  the RAMs no place on the die. A second run of tic_gain_est and the first
-  run of tic_lms had not finished, and the other blocks have not been run.
+  stages are shells in the blocks above them, and the budget check joins the
+  figures of both sides of every connection. At this size the layout is unit
+  by unit from one config and SDC, and tic_qual, tic_coef and tic_skewcorr
+  are taken by parts whose own glue logic is not laid out (`doc/timing.rst`,
+  Layout). Of the 29 blocks of `PNR_UNITS`, 11 have passed (`make
+  pnr-unit-<block>`): tic_core_ctrl, tic_core_cfg, tic_ingest, tic_div,
+  tic_batch_align, tic_qual_flags, the stages of steps 1, 2 and 3, the skew
+  windows of x and of s1 and s2, and the E2 filter of skew steps 3 and 4.
+  Four of these, tic_core_cfg, tic_ingest, tic_div and tic_batch_align, were
+  laid out before the SDC had budgets of their own for the ports on paths
+  that cross a unit without a flop, and tic_core_ctrl before its output was
+  narrowed to `run_cfg_o`, so they are run again. In the pass of
+  tic_core_ctrl with the budgets the path from `req_i` to `coef_ok_o` keeps
+  13.3 ps of setup slack at WC. `make pnr` fails while any block misses.
+  `skew_filter_d` has used its two attempts without a summary: it was
+  stopped for time in the first, and the kernel's out-of-memory handler
+  stopped the second in detailed routing while other jobs held the machine.
+  Its best figures are from global routing, +359 ps of setup and +20.2 ps of
+  hold slack at WC, with no failing path. `skew_window_s3` failed pin
+  placement in both attempts on a die too small for its pins, and has no
+  timing figures. tic_gain_est was stopped by the out-of-memory handler as
+  well (+860 ps after global routing), and tic_capture stopped in the power
+  grid of its floorplan, where a channel of rows beside a RAM had no
+  connection. The second runs of both, tic_capture with a 5 um macro halo,
+  and the first run of tic_lms had not finished at this writing. Thirteen
+  blocks have no finished run: the filters D1, D2, E2 on s1, D3 and E3, the
+  stage of step 4, tic_off_est, tic_gocorr, tic_qual_power, tic_qual_reject,
+  tic_skew_est, tic_coef_builder and tic_reg_file.
 - Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
   runs it with the skew filters and stages (82 % of the cells) at word
   level, and `make gatesim` builds each module as a library of its own and
