@@ -999,19 +999,19 @@ ran on was not recorded.
      - Result
      - Commit
    * - tic_core_ctrl
-     - 1,424
-     - 2,227
-     - 54 %
-     - 13.3
-     - 74.5
-     - 121.5
-     - 20.0
+     - 1,053
+     - 1,659
+     - 53 %
+     - 23.3
+     - 72.7
+     - 128.7
+     - 19.8
      - 0
      - 0
-     - 16 min
+     - 12 min
      - 1.3 GB
      - PASS
-     - e8af83f
+     - 86c963c
    * - tic_ingest
      - 4,115
      - 8,092
@@ -1156,24 +1156,28 @@ ran on was not recorded.
 No slew or capacitance violation is left in these blocks.
 
 The RTL of every row but the one marked earlier is that of main at 86c963c,
-apart from the names of widths in tic_pkg, which change no logic, and from
-tic_core_ctrl. Its row is from e8af83f, before core control's ``applied_o``
-was narrowed to ``run_cfg_o``, and a run on the narrowed RTL is under way.
+apart from the names of widths in tic_pkg, which change no logic. A run from
+this branch on a commit that differs from main only in its documents is
+given with the commit of main.
 
 The rows of tic_core_cfg, tic_ingest, tic_batch_align and tic_div were laid
 out before the SDC gave budgets of their own to the ports on paths that
 cross a unit without a flop (see Port budgets). Those runs charged 625 ps
 outside each of these ports, where the present SDC charges from 500 to
 1,500 ps, so the four rows do not show the present constraints. Each of
-these blocks is queued for a run with the present SDC. The other rows have
-no port with a budget of its own. On 88f771e, before the budgets,
-tic_core_ctrl had 329.8 ps of setup slack at WC.
+these blocks is queued for a run with the present SDC. The other rows are
+from runs with the present SDC or have no port with a budget of its own. On 88f771e, before the budgets,
+tic_core_ctrl had 329.8 ps of setup slack at WC, and on e8af83f, with the
+budgets but before its ``applied_o`` was narrowed to ``run_cfg_o``, it
+had 13.3 ps.
 
-In tic_core_ctrl the worst setup path at both corners runs from ``req_i``
-through the commit logic to ``coef_ok_o``. With 500 ps outside ``req_i``
-and 1,340 ps outside ``coef_ok_o``, the path keeps 218 ps of the period
-after the clock uncertainty, and it takes 205 ps of them at WC. The worst
-hold path runs between flops at both corners.
+In tic_core_ctrl the worst setup path at WC runs from ``regs_iso_i`` through
+the commit logic to ``coef_ok_o``, and at BC from ``req_i`` to the same
+output. With 420 ps outside ``regs_iso_i`` and 1,340 ps outside
+``coef_ok_o``, the path keeps 298 ps of the period after the clock
+uncertainty, and it takes 275 ps of them at WC. ``req_i`` has 500 ps outside
+it, which leaves 218 ps. The worst hold path runs between flops at both
+corners.
 
 In the runs without budgets the worst setup path of tic_core_cfg at both
 corners was from ``regs_iso_i`` to ``batch_cfg_o``, the select of the held
@@ -1236,21 +1240,36 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   20.2 ps. No path failed in either. ``skew_filter_d`` was stopped for the
   time left in its first run, so it has used its two attempts.
 - tic_capture (88f771e) stopped in the power grid step of the floorplan
-  (``PDN-0179``, a channel of rows on M2 that the grid could not reach).
-  The macro placer had put the three RAMs 4 um apart with the 2 um halo of
-  the config, and the channel lay just above the first RAM, within 2.6 um
-  of its edge. A floorplan of tic_capture alone (the flow's ``floorplan``
-  target) with the platform's default placement halo of 10 um then found no
-  valid tiling for the three RAMs on the 40 % die (``MPL-0003``). With a
-  5 um halo the floorplan, its power grid included, completes, so the
-  config now has 5 um. The second run of tic_capture, on e8af83f with the
-  5 um halo, has passed the floorplan and its power grid and had not
-  finished when these figures were taken.
+  (``PDN-0179``, a channel of rows on M2 that the grid could not reach). The
+  macro placer had put the three RAMs 4 um apart with the 2 um halo of the
+  config, and the channel lay just above the first RAM, within 2.6 um of its
+  edge. A floorplan of tic_capture alone (the flow's ``floorplan`` target)
+  with the platform's default placement halo of 10 um then found no valid
+  tiling for the three RAMs on the 40 % die (``MPL-0003``). With a 5 um halo
+  the floorplan, its power grid included, completes, so the config now has
+  5 um.
+- The second run of tic_capture (e8af83f, 5 um halo) passed the floorplan,
+  the power grid and placement, and stopped in clock tree synthesis. After
+  the tree was built, 834 endpoints failed hold, the worst by 89.5 ps, and
+  the repair stopped at its buffer limit (``RSZ-0060``) after 2,709 hold
+  buffers, with 26.4 ps still missing at an address pin of a RAM. The macro
+  placer had put two RAMs side by side at the bottom left and the third at
+  the right edge, so the register tree runs around them. We built the tree
+  again on the placed block with the flow's arguments. It has 209 ps of hold
+  skew between two flops (``report_clock_skew``), and at BC the clock of a
+  RAM arrives 51 ps after that of the flop that drives its address. A RAM
+  input has 50 ps of hold time, so every RAM input needs hold buffers, which
+  the repair cannot add within its limit. tic_capture has used its two
+  attempts and is a listed miss. The fix we propose is a macro placement of
+  our own (``MACRO_PLACEMENT_TCL``) with the three RAMs in a row along one
+  edge, so that the cells lie in one region and the tree does not run around
+  a RAM. It has not been run.
 - An earlier second run of tic_gain_est, one of tic_capture with the 5 um
   halo and the first run of tic_lms were ended with the other jobs of the
-  machine before they finished, and give no figures. All three were
-  started again on e8af83f and had not finished when these figures were
-  taken. The RTL of tic_gain_est and tic_lms is the same on 86c963c.
+  machine before they finished, and give no figures. The runs of
+  tic_gain_est and tic_lms that were started again on e8af83f had not
+  finished when these figures were taken. The RTL of both is the same on
+  86c963c.
 - tic_off_est was stopped in an earlier run, in the final report, when its
   processes were ended with the shell that started them. After global
   routing its worst setup slack was 672 ps.
