@@ -233,13 +233,11 @@ a hang that a test shows.
   the normal RTL run fires none. The libraries of the build disturb the
   design themselves, so the failure is not yet laid on the netlist and
   there is no valid gate-level test result.
-- The scoreboard does not know to the clock the commit point of a commit
-  taken with calibration off or while the framer is held, so for those it
-  takes the `OVR_*` values as they were at the write. No test writes
-  `OVR_*` between such a write and its commit point, so a fault there would
-  go unseen (`doc/verification.rst`).
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
-  lanes 0 and 15 only. Simulation checks all lanes.
+  lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
+  would cover every lane in one proof, was stopped at 1,500 s of CPU time in
+  step 53 of 60, against 774 s for the present proof ("Reductions" in
+  `doc/verification.rst`).
 - `.ci/run` does not meet 60 minutes on 2 cores. The best pinned run took
   4119 s (6012 s of CPU time) on an earlier commit with 23 fewer mutant rows,
   while other jobs took about a quarter of its two cores. The last pinned
