@@ -1126,18 +1126,18 @@ ran on was not recorded.
      - 4b6425f
    * - tic_batch_align
      - 767
-     - 1,776
-     - 60 %
-     - 651.4
-     - 70.8
-     - 737.8
+     - 1,777
+     - 61 %
+     - 472.7
+     - 71.7
+     - 518.8
      - 21.5
      - 0
      - 0
-     - 16 min
+     - 10 min
      - 1.3 GB
      - PASS
-     - 4b6425f
+     - 86c963c
    * - tic_div
      - 21,015
      - 20,652
@@ -1156,20 +1156,20 @@ ran on was not recorded.
 No slew or capacitance violation is left in these blocks.
 
 The RTL of every row but the one marked earlier is that of main at 86c963c,
-apart from the names of widths in tic_pkg, which change no logic. A run from
-this branch on a commit that differs from main only in its documents is
-given with the commit of main.
+apart from the names of widths in tic_pkg, which change no logic. Runs on a
+later commit whose RTL, SDC and config are those of 86c963c, on main or on
+this branch, are given as 86c963c.
 
-The rows of tic_ingest, tic_batch_align and tic_div were laid out before the
-SDC gave budgets of their own to the ports on paths that cross a unit
-without a flop (see Port budgets). Those runs charged 625 ps outside each of
-these ports, where the present SDC charges from 1,060 to 1,500 ps, so the
-three rows do not show the present constraints. Each of these blocks is
-queued for a run with the present SDC. The other rows are from runs with the
-present SDC or have no port with a budget of its own. On 88f771e, before the
-budgets, tic_core_ctrl had 329.8 ps of setup slack at WC, and on e8af83f,
-with the budgets but before its ``applied_o`` was narrowed to ``run_cfg_o``,
-it had 13.3 ps.
+The rows of tic_ingest and tic_div were laid out before the SDC gave budgets
+of their own to the ports on paths that cross a unit without a flop (see
+Port budgets). Those runs charged 625 ps outside each of these ports, where
+the present SDC charges from 1,060 to 1,500 ps, so the two rows do not show
+the present constraints. Both blocks are queued for a run with the present
+SDC. The other rows are from runs with the present SDC or have no port with
+a budget of its own. On 88f771e, before the budgets, tic_core_ctrl had 329.8
+ps of setup slack at WC, and on e8af83f, with the budgets but before its
+``applied_o`` was narrowed to ``run_cfg_o``, it had 13.3 ps. tic_core_cfg
+had 329.6 ps and tic_batch_align 651.4 ps on 4b6425f, before the budgets.
 
 In tic_core_ctrl the worst setup path at WC runs from ``regs_iso_i`` through
 the commit logic to ``coef_ok_o``, and at BC from ``req_i`` to the same
@@ -1185,8 +1185,10 @@ the load enables of the held settings. With 500 ps outside ``regs_iso_i``
 and 1,340 ps outside ``batch_cfg_o`` the path keeps the same 218 ps, and it
 takes 203 ps of them at WC. In the run before the budgets, with 625 ps on
 either side, the same path took 478 ps, because the repair had no reason to
-shorten it. tic_batch_align has an input-to-output path of the same kind,
-from ``side_i`` to ``skew_accum_o``.
+shorten it. In tic_batch_align the worst setup path at both corners runs
+from ``hold_i``, with 1,500 ps outside it, into the stop flag ``stop_q``.
+Before the budgets it was the input-to-output path from ``side_i`` to
+``skew_accum_o``.
 
 In tic_ingest the worst setup path at both corners runs from ``abort_i``
 into the framer's linger count. The worst hold is from ``osc_phase_i`` into
@@ -1283,8 +1285,8 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
 The other blocks of ``PNR_UNITS`` have not been run: the filters D1, D2, E2
 on s1, D3 and E3, the stage of step 4, tic_gocorr, tic_qual_power,
 tic_qual_reject, tic_skew_est, tic_coef_builder and tic_reg_file. They are
-queued, smallest first, behind the runs of tic_ingest and tic_batch_align
-with the present SDC, and tic_div is queued again before tic_reg_file.
+queued, smallest first, behind the run of tic_ingest with the present SDC,
+and tic_div is queued again before tic_reg_file.
 ``make pnr`` has not been run as a whole, and it fails while any block has
 no passing summary.
 
