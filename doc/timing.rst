@@ -1096,6 +1096,20 @@ ran on was not recorded.
      - 2.1 GB
      - PASS
      - 88f771e
+   * - ``skew_stage_4``
+     - 7,624
+     - 7,567
+     - 41 %
+     - 578.7
+     - 74.2
+     - 1281.5
+     - 23.0
+     - 0
+     - 0
+     - 25 min
+     - 2.7 GB
+     - PASS
+     - 86c963c
    * - tic_core_cfg
      - 1,280
      - 1,986
@@ -1221,7 +1235,9 @@ and s2, is laid out the same way, and its worst setup path at both corners
 runs from a mode select flop to ``window_o``. Its worst hold at WC is the
 removal check of a mode select flop. ``skew_stage_2``, the stage of steps 2
 and 3, has its worst setup path at WC from ``filt_i`` into the product
-register, like the step 1 stage.
+register, like the step 1 stage, and so has ``skew_stage_4``, the stage of
+step 4. At BC the worst setup path of both runs from ``valid_i`` to
+``sat_o``.
 
 The hold slack at BC lies between 16 and 27 ps in every block but the skew
 windows, close to the 20 ps margin of the repair, because the repair adds
@@ -1283,8 +1299,8 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   and ``skew_window_s3`` has used its two attempts.
 
 The other blocks of ``PNR_UNITS`` have not been run: the filters D1, D2, E2
-on s1, D3 and E3, the stage of step 4, tic_gocorr, tic_qual_power,
-tic_qual_reject, tic_skew_est, tic_coef_builder and tic_reg_file. They are
+on s1, D3 and E3, tic_gocorr, tic_qual_power, tic_qual_reject,
+tic_skew_est, tic_coef_builder and tic_reg_file. They are
 queued, smallest first, behind the run of tic_ingest with the present SDC,
 and tic_div is queued again before tic_reg_file.
 ``make pnr`` has not been run as a whole, and it fails while any block has

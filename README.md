@@ -140,6 +140,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of the skew window of x at 2083 ps, commit 88f771e, same figures | 0, 0, +959 and +85.7 ps at WC, +1209 and +67.9 ps at BC | 0, 0, not negative | `make pnr-unit-skew_window_x` |
 | Layout of the skew window of s1 and s2 at 2083 ps, commit e8af83f, same figures | 0, 0, +934 and +93.2 ps at WC, +1199 and +65.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_window_s` |
 | Layout of the stage of skew steps 2 and 3 at 2083 ps, commit 88f771e, same figures | 0, 0, +560 and +64.1 ps at WC, +1261 and +26.1 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_2` |
+| Layout of the step 4 stage of the skew corrector at 2083 ps, commit 86c963c, same figures | 0, 0, +579 and +74.2 ps at WC, +1282 and +23.0 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_4` |
 | Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, commit not recorded, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
 | `.ci/run` on a clean clone of 2e31dc6 on 8 cores, which three layouts and a `make synth` also used (load average 13 to 30) | lint 303 s, elab 369 s, test 1205 s, mutants 687 s and formal 1699 s side by side, then coverage 4 s, 1707 s in all, 5964 s CPU | about half an hour | `.ci/run` |
 | `.ci/run` of an earlier commit with 23 fewer mutant rows on a clean clone, pinned to cores 6 and 7, which other jobs also used (load average 11 to 29 on the 8 cores), 166 checks | 4119 s (lint 71 s beside elab 114 s, test 2219 s, mutants 968 s, formal 805 s, coverage 3 s), 6012 s CPU | under 60 minutes | `taskset -c 6,7 .ci/run` |
@@ -164,10 +165,10 @@ stage. What it has passed, and where:
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
-| Layout of every unit at 480 MHz | 11 of 29 blocks have passed, 2 of them before the port budgets of the SDC. Three blocks are listed misses | `make pnr` |
+| Layout of every unit at 480 MHz | 12 of 29 blocks have passed, 2 of them before the port budgets of the SDC. Three blocks are listed misses | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
-The release is therefore not signed off. Layout has passed 11 of its 29
+The release is therefore not signed off. Layout has passed 12 of its 29
 blocks only, and the gate-level test has no valid result. These and the
 other known issues are listed below. No known issue is a data corruption or
 a hang that a test shows.
@@ -187,9 +188,9 @@ a hang that a test shows.
   figures of both sides of every connection. At this size the layout is unit
   by unit from one config and SDC, and tic_qual, tic_coef and tic_skewcorr
   are taken by parts whose own glue logic is not laid out (`doc/timing.rst`,
-  Layout). Of the 29 blocks of `PNR_UNITS`, 11 have passed (`make
+  Layout). Of the 29 blocks of `PNR_UNITS`, 12 have passed (`make
   pnr-unit-<block>`): tic_core_ctrl, tic_core_cfg, tic_ingest, tic_div,
-  tic_batch_align, tic_qual_flags, the stages of steps 1, 2 and 3, the skew
+  tic_batch_align, tic_qual_flags, the stages of steps 1 to 4, the skew
   windows of x and of s1 and s2, and the E2 filter of skew steps 3 and 4.
   Two of these, tic_ingest and tic_div, were laid out before the SDC had
   budgets of their own for the ports on paths that cross a unit without a
@@ -211,10 +212,10 @@ a hang that a test shows.
   placer put them, and a placement of our own with the RAMs in a row along
   one edge has not been run. tic_gain_est was stopped by the out-of-memory
   handler as well (+860 ps after global routing). Its second run and the
-  first run of tic_lms had not finished at this writing. Thirteen blocks
-  have no finished run: the filters D1, D2, E2 on s1, D3 and E3, the stage
-  of step 4, tic_off_est, tic_gocorr, tic_qual_power, tic_qual_reject,
-  tic_skew_est, tic_coef_builder and tic_reg_file.
+  first run of tic_lms had not finished at this writing. Twelve blocks have
+  no finished run: the filters D1, D2, E2 on s1, D3 and E3, tic_off_est,
+  tic_gocorr, tic_qual_power, tic_qual_reject, tic_skew_est,
+  tic_coef_builder and tic_reg_file.
 - Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
   runs it with the skew filters and stages (82 % of the cells) at word
   level, and `make gatesim` builds each module as a library of its own and
