@@ -1014,18 +1014,18 @@ ran on was not recorded.
      - 86c963c
    * - tic_ingest
      - 4,115
-     - 8,092
+     - 8,103
      - 55 %
-     - 835.4
-     - 63.6
-     - 1164.8
-     - 16.6
+     - 80.3
+     - 62.0
+     - 336.7
+     - 14.8
      - 0
      - 0
-     - 32 min
-     - 2.5 GB
+     - 75 min
+     - 2.6 GB
      - PASS
-     - 88f771e
+     - 86c963c
    * - ``skew_filter_e2``
      - 6,948
      - 7,022
@@ -1174,16 +1174,16 @@ apart from the names of widths in tic_pkg, which change no logic. Runs on a
 later commit whose RTL, SDC and config are those of 86c963c, on main or on
 this branch, are given as 86c963c.
 
-The rows of tic_ingest and tic_div were laid out before the SDC gave budgets
-of their own to the ports on paths that cross a unit without a flop (see
-Port budgets). Those runs charged 625 ps outside each of these ports, where
-the present SDC charges from 1,060 to 1,500 ps, so the two rows do not show
-the present constraints. Both blocks are queued for a run with the present
-SDC. The other rows are from runs with the present SDC or have no port with
-a budget of its own. On 88f771e, before the budgets, tic_core_ctrl had 329.8
-ps of setup slack at WC, and on e8af83f, with the budgets but before its
-``applied_o`` was narrowed to ``run_cfg_o``, it had 13.3 ps. tic_core_cfg
-had 329.6 ps and tic_batch_align 651.4 ps on 4b6425f, before the budgets.
+The row of tic_div was laid out before the SDC gave budgets of their own to
+the ports on paths that cross a unit without a flop (see Port budgets). That
+run charged 625 ps outside its request inputs, where the present SDC charges
+1,210 ps, so the row does not show the present constraints, and tic_div is
+queued for a run with the present SDC. The other rows are from runs with the
+present SDC or have no port with a budget of its own. On 88f771e, before the
+budgets, tic_core_ctrl had 329.8 ps of setup slack at WC and tic_ingest
+835.4 ps, and on e8af83f, with the budgets but before its ``applied_o`` was
+narrowed to ``run_cfg_o``, tic_core_ctrl had 13.3 ps. tic_core_cfg had 329.6
+ps and tic_batch_align 651.4 ps on 4b6425f, before the budgets.
 
 In tic_core_ctrl the worst setup path at WC runs from ``regs_iso_i`` through
 the commit logic to ``coef_ok_o``, and at BC from ``req_i`` to the same
@@ -1204,12 +1204,13 @@ from ``hold_i``, with 1,500 ps outside it, into the stop flag ``stop_q``.
 Before the budgets it was the input-to-output path from ``side_i`` to
 ``skew_accum_o``.
 
-In tic_ingest the worst setup path at both corners runs from ``abort_i``
-into the framer's linger count. The worst hold is from ``osc_phase_i`` into
-its input flop at WC and from ``in_valid_q`` into ``mid_phase_q`` at BC. In
-an earlier run the 20 ps hold margin cost 1,338 hold buffers, most of them
-in clock tree synthesis, and the unit grew from 6,818 cells without margin
-to 8,135.
+In tic_ingest the worst setup path at both corners runs from ``hold_i``,
+with 1,500 ps outside it, into the framer's count ``count_q``. Before the
+budgets it ran from ``abort_i`` into the framer's linger count. The worst
+hold is from ``osc_phase_i`` into its input flop at WC and between two flops
+of the beat path at BC. In an earlier run the 20 ps hold margin cost 1,338
+hold buffers, most of them in clock tree synthesis, and the unit grew from
+6,818 cells without margin to 8,135.
 
 tic_div is the first layout with the request register. Its worst setup
 path at WC runs from ``req_num_q`` through the negation into
@@ -1239,7 +1240,7 @@ register, like the step 1 stage, and so has ``skew_stage_4``, the stage of
 step 4. At BC the worst setup path of both runs from ``valid_i`` to
 ``sat_o``.
 
-The hold slack at BC lies between 16 and 27 ps in every block but the skew
+The hold slack at BC lies between 14 and 27 ps in every block but the skew
 windows, close to the 20 ps margin of the repair, because the repair adds
 buffers only until the margin is met and BC has the shortest paths.
 
@@ -1300,9 +1301,10 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
 
 The other blocks of ``PNR_UNITS`` have not been run: the filters D1, D2, E2
 on s1, D3 and E3, tic_gocorr, tic_qual_power, tic_qual_reject,
-tic_skew_est, tic_coef_builder and tic_reg_file. They are
-queued, smallest first, behind the run of tic_ingest with the present SDC,
-and tic_div is queued again before tic_reg_file.
+tic_skew_est, tic_coef_builder and tic_reg_file. When these figures were
+taken, tic_gain_est and tic_lms were in detailed routing and the D1 filter
+and the E2 filter on s1 had been started. The others are queued, smallest
+first, and tic_div is queued again before tic_reg_file.
 ``make pnr`` has not been run as a whole, and it fails while any block has
 no passing summary.
 

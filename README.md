@@ -132,8 +132,8 @@ uninitialized variables start from random values drawn from the test's seed.
 | CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps, commit 86c963c: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +23.3 and +72.7 ps at WC, +129 and +19.8 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_core_cfg at 2083 ps, commit 86c963c, same figures | 0, 0, +14.9 and +69.0 ps at WC, +128 and +18.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
-| Layout of tic_ingest at 2083 ps, commit 88f771e, before the port budgets of the SDC, same figures | 0, 0, +835 and +63.6 ps at WC, +1165 and +16.6 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
-| Layout of tic_div at 2083 ps, commit ff966ae, before the port budgets, same figures | 0, 0, +619 and +66.3 ps at WC, +1239 and +16.7 ps at BC | 0, 0, not negative | `make pnr-unit-tic_div` |
+| Layout of tic_ingest at 2083 ps, commit 86c963c, same figures | 0, 0, +80.3 and +62.0 ps at WC, +337 and +14.8 ps at BC | 0, 0, not negative | `make pnr-unit-tic_ingest` |
+| Layout of tic_div at 2083 ps, commit ff966ae, before the port budgets of the SDC, same figures | 0, 0, +619 and +66.3 ps at WC, +1239 and +16.7 ps at BC | 0, 0, not negative | `make pnr-unit-tic_div` |
 | Layout of tic_batch_align at 2083 ps, commit 86c963c, same figures | 0, 0, +473 and +71.7 ps at WC, +519 and +21.5 ps at BC | 0, 0, not negative | `make pnr-unit-tic_batch_align` |
 | Layout of tic_qual_flags at 2083 ps, commit 4b6425f, same figures | 0, 0, +1109 and +64.2 ps at WC, +1286 and +18.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_qual_flags` |
 | Layout of the step 1 stage of the skew corrector at 2083 ps, commit 4b6425f, same figures | 0, 0, +714 and +73.5 ps at WC, +1282 and +20.6 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_1` |
@@ -165,7 +165,7 @@ stage. What it has passed, and where:
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | no valid result: FAIL with seven units at cell level, and the same build with every unit from RTL fails too | `make gatesim` |
-| Layout of every unit at 480 MHz | 12 of 29 blocks have passed, 2 of them before the port budgets of the SDC. Three blocks are listed misses | `make pnr` |
+| Layout of every unit at 480 MHz | 12 of 29 blocks have passed, tic_div before the port budgets of the SDC. Three blocks are listed misses | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout has passed 12 of its 29
@@ -192,30 +192,30 @@ a hang that a test shows.
   pnr-unit-<block>`): tic_core_ctrl, tic_core_cfg, tic_ingest, tic_div,
   tic_batch_align, tic_qual_flags, the stages of steps 1 to 4, the skew
   windows of x and of s1 and s2, and the E2 filter of skew steps 3 and 4.
-  Two of these, tic_ingest and tic_div, were laid out before the SDC had
-  budgets of their own for the ports on paths that cross a unit without a
-  flop, so they are run again. tic_core_ctrl, tic_core_cfg and
-  tic_batch_align passed on the present RTL with the budgets, tic_core_ctrl
-  and tic_core_cfg with 23.3 ps and 14.9 ps of setup slack at WC on paths
-  that enter at `regs_iso_i` and leave the unit without a flop. `make pnr`
-  fails while any block misses, and three blocks are listed misses after two
-  attempts. `skew_filter_d` has no summary: it was stopped for time in the
-  first, and the kernel's out-of-memory handler stopped the second in
-  detailed routing while other jobs held the machine. Its best figures are
-  from global routing, +359 ps of setup and +20.2 ps of hold slack at WC,
-  with no failing path. `skew_window_s3` failed pin placement in both
-  attempts on a die too small for its pins, and has no timing figures.
-  tic_capture stopped in the power grid of its floorplan in the first
-  attempt, and with a 5 um macro halo in clock tree synthesis in the second,
-  where the hold repair reached its buffer limit with 26.4 ps missing at a
-  RAM address pin. Its register clock tree runs around the RAMs as the macro
-  placer put them, and a placement of our own with the RAMs in a row along
-  one edge has not been run. tic_gain_est was stopped by the out-of-memory
-  handler as well (+860 ps after global routing). Its second run and the
-  first run of tic_lms had not finished at this writing. Twelve blocks have
-  no finished run: the filters D1, D2, E2 on s1, D3 and E3, tic_off_est,
-  tic_gocorr, tic_qual_power, tic_qual_reject, tic_skew_est,
-  tic_coef_builder and tic_reg_file.
+  tic_div was laid out before the SDC had budgets of their own for the ports
+  on paths that cross a unit without a flop, so it is queued again.
+  tic_core_ctrl, tic_core_cfg, tic_batch_align and tic_ingest passed on the
+  present RTL with the budgets, tic_core_ctrl and tic_core_cfg with 23.3 ps
+  and 14.9 ps of setup slack at WC on paths that enter at `regs_iso_i` and
+  leave the unit without a flop. `make pnr` fails while any block misses,
+  and three blocks are listed misses after two attempts. `skew_filter_d` has
+  no summary: it was stopped for time in the first, and the kernel's
+  out-of-memory handler stopped the second in detailed routing while other
+  jobs held the machine. Its best figures are from global routing, +359 ps
+  of setup and +20.2 ps of hold slack at WC, with no failing path.
+  `skew_window_s3` failed pin placement in both attempts on a die too small
+  for its pins, and has no timing figures. tic_capture stopped in the power
+  grid of its floorplan in the first attempt, and with a 5 um macro halo in
+  clock tree synthesis in the second, where the hold repair reached its
+  buffer limit with 26.4 ps missing at a RAM address pin. Its register clock
+  tree runs around the RAMs as the macro placer put them, and a placement of
+  our own with the RAMs in a row along one edge has not been run.
+  tic_gain_est was stopped by the out-of-memory handler as well (+860 ps
+  after global routing). Its second run and the first run of tic_lms were in
+  detailed routing at this writing. Twelve blocks have no finished run: the
+  filters D1, D2, E2 on s1, D3 and E3, tic_off_est, tic_gocorr,
+  tic_qual_power, tic_qual_reject, tic_skew_est, tic_coef_builder and
+  tic_reg_file.
 - Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
   runs it with the skew filters and stages (82 % of the cells) at word
   level, and `make gatesim` builds each module as a library of its own and
