@@ -1433,13 +1433,13 @@ rows:
   The eqy partitions do not see reset values, and row 62, a reset value that
   the regs unit test kills, passes eqy.
 * ``sby FILE`` is a SymbiYosys miter of the unmodified and the mutated
-  module. Both start from one state, the reset may come in any clock, and
+  module. Both start from one state, the reset may come in any clock,
+  ``abc scorr`` merges the registers that the two copies share, and
   ``abc pdr`` proves the outputs equal. The miter of row 61 fails on row 62
   and passes on two copies of the unmodified module. A fault that shows at
   the ports of its module but not at the pins is proved with the units that
   read the changed signal in the miter, wired as in tic_top, and every other
-  input free. There ``abc scorr`` first merges the registers that the two
-  copies share. A reset value whose effect dies out a few clocks after reset
+  input free. A reset value whose effect dies out a few clocks after reset
   can instead be proved by convergence. Both copies start from reset with
   the same inputs, and a bounded check asserts the outputs equal in every
   clock and every register equal in the clock by which the effect is gone
@@ -1456,7 +1456,7 @@ fails its row.
 Row 26 changes a reset value in tic_ingest and is proved by a miter, which
 fails on row 28 as it should. Row 3 changes the reset value of
 ``accum_last_q`` in tic_framer and is proved by a miter of tic_framer
-(``dv/mutants/sby/3.sby``, about 150 s of CPU time), which fails when the
+(``dv/mutants/sby/3.sby``, about 2 s of CPU time), which fails when the
 reset value of ``beat_q`` is changed instead. Row 2 changes the reset value
 of ``word_q`` in tic_reg_file, which is read only with ``write_q``. The two
 copies hold different words until the first setup phase after a reset, so
@@ -1474,8 +1474,8 @@ Results
 ~~~~~~~
 
 Of the 23 rows of the last draw, 19 are killed by their tests (row 65 by
-``reset_in_apb_reset``), and rows 57, 61 and 68 (``sby``) and 74 (``eqy``)
-are proved equivalent. Rows 64, 66 and 69 are killed
+``reset_in_apb_reset``), and rows 57, 61, 68 and 74 are proved equivalent
+by their miters. Rows 64, 66 and 69 are killed
 by design assertions (tic_core_ctrl ``idle_commit_bound`` and
 ``drain_ends_after_swap``, tic_qual_spread ``high_not_below_low``) before
 the testbench's own checks see them.
@@ -1529,7 +1529,8 @@ the three survivors built again on copies of their own (about 95 s each with
 a warm ccache) and the proofs of rows 61 (50 s) and 74 (113 s). In
 ``make mutants`` the unit copies are built for the older rows anyway, so the
 rows add about the top-level builds, their runs and the two proofs. The miter
-of row 26 takes 274 s of CPU time in every run. The whole ``make mutants``
+of row 26 took 274 s of CPU time in every run before ``abc scorr`` was added
+to it, and takes 8 s now. The whole ``make mutants``
 with ``JOBS=2`` on the same loaded machine took 1,262 s and 2,010 s of CPU
 time, and ended with 74 rows passed and rows 57, 65 and 68 failed.
 That run came before the proof of row 57. With it,
@@ -1597,6 +1598,19 @@ measured and kept:
      - 652 s of CPU time for lane 0 in a task of its own, the same again
        for lane 15
      - 798 s for both
+   * - ``abc scorr`` ahead of ``abc pdr`` in the miters of mutant rows 3, 26
+       and 61
+     - 345 s, 347 s and 46 s of CPU time
+     - 2 s, 8 s and 2 s
+   * - miters with ``abc scorr`` and ``abc pdr`` in place of the eqy
+       partitions of rows 29 and 74
+     - 228 s and 110 s
+     - 60 s and 1 s
+   * - each equivalence proof of ``make mutants`` started in the job pool as
+       soon as its row survives
+     - all proofs at once after the last run, with the miters of rows 3 and
+       26 the last to finish
+     - proofs among the runs
 
 Verilator inlines a task at every call, so a testbench whose per-clock model
 sits in a task called from many places compiles the model many times over.
@@ -1635,6 +1649,18 @@ longest checks first, now with the coef builds, skewcorr and the float loop
 model ahead among the units, and the interference tests and ``duty`` with
 the convergence runs among the top-level tests.
 
+The figures before for rows 3, 26 and 74 are the process times that sby and
+eqy printed in the pinned run of 4643 s below, and those for rows 29 and 61
+are runs alone on the loaded machine. ``abc scorr`` merges only registers that it
+proves equal from the initial state, so a miter with it still fails on a copy
+that differs. Each was run on such copies, and each failed: the miter of row
+3 on row 47 and on reset values of 1 for ``est_en_q``, ``linger_q`` and
+``beat_q``, that of row 26 on row 28, that of row 61 on row 62, that of row
+29 on row 27 and that of row 74 on row 73. ``python3 scripts/mutants.py run
+--jobs 2 framer ingest coef gocorr regs skew_est`` then passed all 53 rows of
+those units in 280 s and 405 s of CPU time on the loaded machine, of which
+the seven proofs took 114 s.
+
 The following were measured and not taken:
 
 * Other engines for lane 0 of ``coef_build`` at the same depth and with the
@@ -1663,7 +1689,7 @@ The following were measured and not taken:
 * ``smtbmc yices`` for ``builder_bounds`` was slower than bitwuzla in both
   its base case and its induction, and k-induction (smtbmc bitwuzla) for the
   miter of mutant 26 fails its induction step at 20 clocks, so that miter
-  keeps abc pdr.
+  keeps abc pdr, now after ``abc scorr``.
 * The transfer of tb_regs in one process shrinks its C++ only from 5.7 MB to
   4.2 MB, because its checks are inlined at every call as well.
 * Verilator with four threads took no more CPU time than with one for the
@@ -1716,6 +1742,16 @@ fresh ``HOME``, took the following (seconds of wall-clock time):
      - 3817
      - 4
      - 4643
+   * - commit 7c31ef0, with the scorr miters of the mutant proofs and the
+       proofs started as rows survive, cores 0 and 1, which other jobs also
+       used (load average 14 to 29 on the eight cores)
+     - 358
+     - 667
+     - 3552
+     - 1206
+     - 3386
+     - 3
+     - 3560
 
 The run with the changes passed all 166 checks and used 6012 s of CPU time
 against 6667 s before, but it took 4119 s because the other jobs left it
@@ -1731,6 +1767,43 @@ build finished only after 3190 s, because it shared the two cores with
 about ten other jobs, and the top-level runs (1063 s of CPU time) came after
 it. The 60 minutes are not met, and no run on two otherwise idle cores has
 been made.
+
+The run of 7c31ef0 passed all 209 checks in 3560 s, within the 60 minutes
+by 40 s, and got 5137 s of CPU time in that time, about 1.4 of its two
+cores. Its CPU time by target was 25 s for lint, 51 s for elab, 2435 s for
+test, 1306 s for mutants, 1313 s for formal (811 s of them in
+``coef_build``) and 3 s for coverage. Against the 8-core run of 2e31dc6
+(24, 46, 2580, 2056, 1249 and 3 s, 5964 s in all) the mutants saved 750 s,
+and against the pinned run before (2253 s) 947 s. The nine proofs of
+``make mutants`` took 151 s of CPU time, against 1,154 s in the pinned run
+before. ``make mutants`` finished after 1206 s instead of 3898 s, because
+the miters of rows 3 and 26 no longer end it. ``make test`` finished last,
+its top-level build done after 2048 s instead of 3190 s, and ``coef_build``
+ended after 3386 s. ccache served 92 of 167 compilations, mostly the
+Verilator run-time library of the builds after the first.
+
+These were checked and left as they were:
+
+* The top-level testbench built with coverage and two jobs took 530 s of
+  CPU time, 477 s of it in gcc: 228 s for the two fast groups at -O1,
+  93 s for the file of the initial coroutine at -O0, 84 s for the slow
+  groups, 26 s for the two precompiled headers and 30 s for the run-time
+  library. The switched copy of ``make mutants`` took 281 s in gcc, and
+  ``make mutants`` on its three top-level rows took 348 s of CPU time in
+  all. Its model cannot come from the cache (see below), and -O0 was
+  measured before and not taken.
+* The top-level mutant rows run ``reset_core``, ``abort_rollback_done`` and
+  ``reset_in_apb_reset``, which take 1 to 8 s each, so stopping them at
+  their first mismatch would save nothing. The unit runs of a mutant
+  already stop at the first failing check.
+* The line and branch counters are already limited to ``rtl/`` by
+  ``dv/coverage.vlt``, and the cover points are needed in every file.
+* The float loop model took 104 s of CPU time with the default BLAS
+  threads and 106 s with one, so its threads waste nothing.
+* ``JOBS`` is the number of cores for each of the five targets that run
+  together, so two cores carry about ten jobs at the start. We left it,
+  because enough jobs keep both cores busy while other jobs share the
+  machine, and we have not measured what fewer jobs would change.
 
 The CPU time of each target, before the changes above (the branch before
 the merged ``coef_build``, the single-file skewcorr build and the new order
@@ -1782,8 +1855,9 @@ minutes for that, which leaves little margin.
 
 The largest consumers in the run after were the top-level runs (1063 s),
 the ``coef_build`` proof, the two ``abc pdr`` miters of rows 3 and 26 in
-``make mutants`` (each several hundred seconds), the top-level build of
-``make test`` and its switched copy in ``make mutants``, and the skewcorr
+``make mutants`` (each several hundred seconds then, 3 s and 11 s now),
+the top-level build of ``make test`` and its switched copy in
+``make mutants``, and the skewcorr
 builds (three per run, with the copy of row 78). Every top-level mutant
 row changes the RTL of the top-level build, so that build cannot be shared
 with ``make test``. ccache served 70 of 155 compilations in the run
