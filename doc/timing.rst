@@ -1172,7 +1172,10 @@ No slew or capacitance violation is left in these blocks.
 The RTL of every row but the one marked earlier is that of main at 86c963c,
 apart from the names of widths in tic_pkg, which change no logic. Runs on a
 later commit whose RTL, SDC and config are those of 86c963c, on main or on
-this branch, are given as 86c963c.
+this branch, are given as 86c963c. After these runs main (e3df711) took more
+widths of the units from the packages, with the same values, and sized the
+priming count of tic_lms_step by its bound. No layout has been run on that
+RTL.
 
 The row of tic_div was laid out before the SDC gave budgets of their own to
 the ports on paths that cross a unit without a flop (see Port budgets). That
