@@ -1001,7 +1001,8 @@ The target sets ``UNIT_LAYOUT``, which changes two things in the SDC:
   tree. Synthesis runs still leave the reset untimed.
 
 Every other input has 625 ps maximum and 104 ps minimum delay, every output
-625 ps and 0 ps, and ``ext_interf_i`` stays a false path. An input that a
+625 ps and 0 ps, unless a ``port_budget`` line gives the port a maximum of
+its own (see Port budgets), and ``ext_interf_i`` stays a false path. An input that a
 flop of the parent drives directly gets 104 ps as its maximum delay too
 (``flops_<unit>`` in the config), which holds for the registered inputs of
 the skew stages and windows and for the squares that tic_gain_est takes
@@ -1039,33 +1040,33 @@ ran on was not recorded.
      - Result
      - Commit
    * - tic_core_ctrl
-     - 1,424
-     - 2,139
-     - 52 %
-     - 329.8
-     - 77.4
-     - 582.8
-     - 20.0
+     - 1,053
+     - 1,659
+     - 53 %
+     - 23.3
+     - 72.7
+     - 128.7
+     - 19.8
      - 0
      - 0
      - 12 min
-     - 1.4 GB
+     - 1.3 GB
      - PASS
-     - 88f771e
+     - 86c963c
    * - tic_ingest
      - 4,115
-     - 8,092
+     - 8,103
      - 55 %
-     - 835.4
-     - 63.6
-     - 1164.8
-     - 16.6
+     - 80.3
+     - 62.0
+     - 336.7
+     - 14.8
      - 0
      - 0
-     - 32 min
-     - 2.5 GB
+     - 75 min
+     - 2.6 GB
      - PASS
-     - 88f771e
+     - 86c963c
    * - ``skew_filter_e2``
      - 6,948
      - 7,022
@@ -1108,6 +1109,20 @@ ran on was not recorded.
      - 3.1 GB
      - PASS
      - 88f771e
+   * - ``skew_window_s``
+     - 1,681
+     - 3,138
+     - 5 %
+     - 933.8
+     - 93.2
+     - 1199.1
+     - 65.3
+     - 0
+     - 0
+     - 31 min
+     - 3.6 GB
+     - PASS
+     - e8af83f
    * - ``skew_stage_2``
      - 5,187
      - 5,179
@@ -1122,20 +1137,34 @@ ran on was not recorded.
      - 2.1 GB
      - PASS
      - 88f771e
+   * - ``skew_stage_4``
+     - 7,624
+     - 7,567
+     - 41 %
+     - 578.7
+     - 74.2
+     - 1281.5
+     - 23.0
+     - 0
+     - 0
+     - 25 min
+     - 2.7 GB
+     - PASS
+     - 86c963c
    * - tic_core_cfg
      - 1,280
-     - 1,977
+     - 1,986
      - 51 %
-     - 329.6
-     - 69.4
-     - 606.0
-     - 16.9
+     - 14.9
+     - 69.0
+     - 127.8
+     - 18.2
      - 0
      - 0
-     - 19 min
+     - 15 min
      - 1.4 GB
      - PASS
-     - 4b6425f
+     - 86c963c
    * - tic_qual_flags
      - 181
      - 385
@@ -1152,18 +1181,18 @@ ran on was not recorded.
      - 4b6425f
    * - tic_batch_align
      - 767
-     - 1,776
-     - 60 %
-     - 651.4
-     - 70.8
-     - 737.8
+     - 1,777
+     - 61 %
+     - 472.7
+     - 71.7
+     - 518.8
      - 21.5
      - 0
      - 0
-     - 16 min
+     - 10 min
      - 1.3 GB
      - PASS
-     - 4b6425f
+     - 86c963c
    * - tic_div
      - 21,015
      - 20,652
@@ -1181,26 +1210,51 @@ ran on was not recorded.
 
 No slew or capacitance violation is left in these blocks.
 
-The RTL of every row is that of main at 88f771e, apart from the names of
-widths in tic_pkg, which change no logic. tic_core_ctrl also passed on
-4b6425f, with 315.3 ps of setup slack at WC, before it kept a guard start
-for a commit pending behind an earlier swap (9a71ceb). tic_ingest and
-tic_core_cfg passed in earlier runs too, before the changes to the clip
-count and to the reset values of the held batch settings.
+The RTL of every row but the one marked earlier is that of main at 86c963c,
+apart from the names of widths in tic_pkg, which change no logic. Runs on a
+later commit whose RTL, SDC and config are those of 86c963c, on main or on
+this branch, are given as 86c963c. After these runs main (e3df711) took more
+widths of the units from the packages, with the same values, and sized the
+priming count of tic_lms_step by its bound. No layout has been run on that
+RTL.
 
-In tic_core_ctrl and tic_core_cfg the worst setup path at both corners
-runs from ``regs_iso_i`` to an output (``coef_ok_o`` or ``applied_o`` and
-``batch_cfg_o``), an input-to-output path that spends 1,250 ps of the period
-in the two port budgets. tic_batch_align has the same kind of path, from
-``side_i`` to ``skew_accum_o``. The worst hold paths of tic_core_ctrl and
-tic_core_cfg run between flops at both corners.
+The row of tic_div was laid out before the SDC gave budgets of their own to
+the ports on paths that cross a unit without a flop (see Port budgets). That
+run charged 625 ps outside its request inputs, where the present SDC charges
+1,210 ps, so the row does not show the present constraints, and tic_div is
+queued for a run with the present SDC. The other rows are from runs with the
+present SDC or have no port with a budget of its own. On 88f771e, before the
+budgets, tic_core_ctrl had 329.8 ps of setup slack at WC and tic_ingest
+835.4 ps, and on e8af83f, with the budgets but before its ``applied_o`` was
+narrowed to ``run_cfg_o``, tic_core_ctrl had 13.3 ps. tic_core_cfg had 329.6
+ps and tic_batch_align 651.4 ps on 4b6425f, before the budgets.
 
-In tic_ingest the worst setup path at both corners runs from ``abort_i``
-into the framer's linger count. The worst hold is from ``osc_phase_i`` into
-its input flop at WC and from ``in_valid_q`` into ``mid_phase_q`` at BC. In
-an earlier run the 20 ps hold margin cost 1,338 hold buffers, most of them
-in clock tree synthesis, and the unit grew from 6,818 cells without margin
-to 8,135.
+In tic_core_ctrl the worst setup path at WC runs from ``regs_iso_i`` through
+the commit logic to ``coef_ok_o``, and at BC from ``req_i`` to the same
+output. With 420 ps outside ``regs_iso_i`` and 1,340 ps outside
+``coef_ok_o``, the path keeps 298 ps of the period after the clock
+uncertainty, and it takes 275 ps of them at WC. ``req_i`` has 500 ps outside
+it, which leaves 218 ps. The worst hold path runs between flops at both
+corners.
+
+tic_core_cfg has its worst setup path at both corners from ``regs_iso_i`` to
+``batch_cfg_o``, the select of the held batch settings, which also drives
+the load enables of the held settings. With 500 ps outside ``regs_iso_i``
+and 1,340 ps outside ``batch_cfg_o`` the path keeps the same 218 ps, and it
+takes 203 ps of them at WC. In the run before the budgets, with 625 ps on
+either side, the same path took 478 ps, because the repair had no reason to
+shorten it. In tic_batch_align the worst setup path at both corners runs
+from ``hold_i``, with 1,500 ps outside it, into the stop flag ``stop_q``.
+Before the budgets it was the input-to-output path from ``side_i`` to
+``skew_accum_o``.
+
+In tic_ingest the worst setup path at both corners runs from ``hold_i``,
+with 1,500 ps outside it, into the framer's count ``count_q``. Before the
+budgets it ran from ``abort_i`` into the framer's linger count. The worst
+hold is from ``osc_phase_i`` into its input flop at WC and between two flops
+of the beat path at BC. In an earlier run the 20 ps hold margin cost 1,338
+hold buffers, most of them in clock tree synthesis, and the unit grew from
+6,818 cells without margin to 8,135.
 
 tic_div is the first layout with the request register. Its worst setup
 path at WC runs from ``req_num_q`` through the negation into
@@ -1221,13 +1275,18 @@ from ``valid_i`` to ``sat_o``. tic_qual_flags is a delay line with its
 slot window, and its worst setup path runs from ``side_i`` into the line.
 ``skew_window_x`` is laid out on a die sized for its pins, so its
 utilization is 5 %. Its worst paths run from the mode select flops and from
-``line_i`` straight to ``window_o``. ``skew_stage_2``, the stage of steps 2
+``line_i`` straight to ``window_o``. ``skew_window_s``, the window of s1
+and s2, is laid out the same way, and its worst setup path at both corners
+runs from a mode select flop to ``window_o``. Its worst hold at WC is the
+removal check of a mode select flop. ``skew_stage_2``, the stage of steps 2
 and 3, has its worst setup path at WC from ``filt_i`` into the product
-register, like the step 1 stage.
+register, like the step 1 stage, and so has ``skew_stage_4``, the stage of
+step 4. At BC the worst setup path of both runs from ``valid_i`` to
+``sat_o``.
 
-The hold slack at BC lies between 16 and 27 ps in every block but the skew
-window of x, close to the 20 ps margin of the repair, because the repair adds buffers only until the
-margin is met and BC has the shortest paths.
+The hold slack at BC lies between 14 and 27 ps in every block but the skew
+windows, close to the 20 ps margin of the repair, because the repair adds
+buffers only until the margin is met and BC has the shortest paths.
 
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1246,29 +1305,50 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   20.2 ps. No path failed in either. ``skew_filter_d`` was stopped for the
   time left in its first run, so it has used its two attempts.
 - tic_capture (88f771e) stopped in the power grid step of the floorplan
-  (``PDN-0179``, a channel of rows on M2 that the grid could not reach).
-  The macro placer had put the three RAMs 4 um apart with the 2 um halo of
-  the config, and the channel lay just above the first RAM, within 2.6 um
-  of its edge. A floorplan of tic_capture alone (the flow's ``floorplan``
-  target) with the platform's default placement halo of 10 um then found no
-  valid tiling for the three RAMs on the 40 % die (``MPL-0003``). With a
-  5 um halo the floorplan, its power grid included, completes, so the
-  config now has 5 um. The second run of tic_capture with it had not
-  finished when these figures were taken.
-- The second run of tic_gain_est and the first run of tic_lms were started
-  on 88f771e and had not finished when these figures were taken.
-- tic_off_est and ``skew_window_s`` were stopped in an earlier run, in the
-  final report and in detailed routing, when their processes were ended
-  with the shell that started them. After global routing the worst setup
-  slack was 672 ps in tic_off_est and 905 ps in ``skew_window_s``.
+  (``PDN-0179``, a channel of rows on M2 that the grid could not reach). The
+  macro placer had put the three RAMs 4 um apart with the 2 um halo of the
+  config, and the channel lay just above the first RAM, within 2.6 um of its
+  edge. A floorplan of tic_capture alone (the flow's ``floorplan`` target)
+  with the platform's default placement halo of 10 um then found no valid
+  tiling for the three RAMs on the 40 % die (``MPL-0003``). With a 5 um halo
+  the floorplan, its power grid included, completes, so the config now has
+  5 um.
+- The second run of tic_capture (e8af83f, 5 um halo) passed the floorplan,
+  the power grid and placement, and stopped in clock tree synthesis. After
+  the tree was built, 834 endpoints failed hold, the worst by 89.5 ps, and
+  the repair stopped at its buffer limit (``RSZ-0060``) after 2,709 hold
+  buffers, with 26.4 ps still missing at an address pin of a RAM. The macro
+  placer had put two RAMs side by side at the bottom left and the third at
+  the right edge, so the register tree runs around them. We built the tree
+  again on the placed block with the flow's arguments. It has 209 ps of hold
+  skew between two flops (``report_clock_skew``), and at BC the clock of a
+  RAM arrives 51 ps after that of the flop that drives its address. A RAM
+  input has 50 ps of hold time, so every RAM input needs hold buffers, which
+  the repair cannot add within its limit. tic_capture has used its two
+  attempts and is a listed miss. The fix we propose is a macro placement of
+  our own (``MACRO_PLACEMENT_TCL``) with the three RAMs in a row along one
+  edge, so that the cells lie in one region and the tree does not run around
+  a RAM. It has not been run.
+- An earlier second run of tic_gain_est, one of tic_capture with the 5 um
+  halo and the first run of tic_lms were ended with the other jobs of the
+  machine before they finished, and give no figures. The runs of
+  tic_gain_est and tic_lms that were started again on e8af83f had not
+  finished when these figures were taken. The RTL of both is the same on
+  86c963c.
+- tic_off_est was stopped in an earlier run, in the final report, when its
+  processes were ended with the shell that started them. After global
+  routing its worst setup slack was 672 ps.
 - ``skew_window_s3`` ran twice with the 40 % floorplan, and both runs
   stopped at pin placement, because 4,259 pins need a die edge of 409 um and
   the die had 113 um. The die of every window is now sized for its pins,
   and ``skew_window_s3`` has used its two attempts.
 
 The other blocks of ``PNR_UNITS`` have not been run: the filters D1, D2, E2
-on s1, D3 and E3, the stage of step 4, tic_gocorr, tic_qual_power,
-tic_qual_reject, tic_skew_est, tic_lms, tic_coef_builder and tic_reg_file.
+on s1, D3 and E3, tic_gocorr, tic_qual_power, tic_qual_reject,
+tic_skew_est, tic_coef_builder and tic_reg_file. When these figures were
+taken, tic_gain_est and tic_lms were in detailed routing and the D1 filter
+and the E2 filter on s1 had been started. The others are queued, smallest
+first, and tic_div is queued again before tic_reg_file.
 ``make pnr`` has not been run as a whole, and it fails while any block has
 no passing summary.
 
