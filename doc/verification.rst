@@ -16,8 +16,8 @@ Running
 self-tests, the filter package and register header checks, the spur sweep
 and the float loop model) beside ``dv/run_tests.sh`` (the top-level tests on
 fixed seeds), and fails when either has a failure. A test listed in
-``dv/tests/known_issues.txt`` still runs and is reported, but does not fail
-the run. ``make mutants`` runs the deliberate test bugs of
+``dv/tests/known_issues.txt`` (by its name, or as ``name:seed`` for one
+seed) still runs and is reported, but does not fail the run. ``make mutants`` runs the deliberate test bugs of
 ``dv/mutants/mutants.tsv``. Every testbench is built with Verilator's
 ``--x-assign unique --x-initial unique`` and run with
 ``+verilator+rand+reset+2`` on its seed, so flops without a reset and

@@ -127,6 +127,8 @@ TESTS=(
   "soak_cal 84"
   "soak_cal 1101"
   "soak_cal 1109"
+  "soak_cal 1130"
+  "soak_cal 1138"
   "held_rollback_apply 1051"
   "held_rollback_mode 1053"
   "held_rollback_disable 1061"
@@ -271,8 +273,8 @@ for entry in "${TESTS[@]}"; do
   design_asserts=${design_asserts:-0}
   reason=""
   if [[ -f "${ROOT}/dv/tests/known_issues.txt" ]]; then
-    reason=$(awk -v n="${name}" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' \
-      "${ROOT}/dv/tests/known_issues.txt")
+    reason=$(awk -v n="${name}" -v s="${name}:${seed}" '$1 == n || $1 == s {
+      $1 = ""; sub(/^ /, ""); print; exit }' "${ROOT}/dv/tests/known_issues.txt")
   fi
   if [[ ${status} -eq 0 && ${design_asserts} -eq 0 ]] && grep -q "^PASS ${name}\$" "${log}"; then
     passed=$((passed + 1))

@@ -257,6 +257,24 @@ is a data corruption or a hang that a test shows.
   would cover every lane in one proof, was stopped at 1,500 s of CPU time in
   step 53 of 60, against 774 s for the present proof ("Reductions" in
   `doc/verification.rst`).
+- Two seeds of `soak_cal` fail and are listed in `dv/tests/known_issues.txt`,
+  so they run in `make test` without failing it. Seed 1130: an abort's
+  automatic rollback waits for a mode drain while a `COMMIT.APPLY` written
+  during the drain, with calibration off, is pending. The design takes both
+  in the clock after the drain with one build and one swap, and the
+  scoreboard takes only the rollback there, so it reports the store, bank
+  and stream against a wrong expectation. `doc/interface.rst` does not
+  state the order of the two. Seed 1138: with calibration off and several
+  changes of `QUAL_IMPULSE.THRESH`, `CNT_IMPULSE` rises by 14,233 where the
+  model gives 14,221 to 14,224. A `QUAL_*` change may act within four
+  clocks and the scoreboard applies it in one fixed clock, which may
+  explain the difference, but that is not shown. Seed 1111 stops because
+  its random mix leaves fewer than the three quiet points the test needs,
+  and is not in the suite.
+- Untested: a `STATUS` read set up exactly in a swap clock (polled only),
+  a capture trigger or history record while the register file is in reset,
+  and counter saturation at the top level (the unit testbench of the
+  register file covers it).
 - `.ci/run` meets 60 minutes on 2 cores by a small margin only. The last
   pinned run of a clean clone took 3560 s on commit 7c31ef0 and got 5137 s
   of CPU time in that time, about 1.4 of its two cores, because other jobs
