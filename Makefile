@@ -152,6 +152,9 @@ gatesim:
 gatesim-x:
 	$(GATE_X_LIMIT) dv/gate/gatesim_x.sh build/gate/x $(SYNTH_NETLIST)
 
+gate-equiv:
+	dv/gate/ingest_eq.sh build/gate/equiv $(SYNTH_NETLIST)
+
 clean:
 	rm -rf $(BUILD)
 
