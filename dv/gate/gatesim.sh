@@ -19,6 +19,8 @@ cd "$root"
 # no process holds more than one module. Verilator's own hierarchical mode first elaborates
 # the whole netlist and ran out of 6 GB there. The cells are compiled at -O0, because the 52,652
 # cells of tic_coef alone give 69 MB of C++. GATE_RTL names units that are taken from rtl/.
+# DFFASRHQNx1 comes from dv/gate/dffasr_model.v, because Verilator does not run the table of the
+# platform model as a flop.
 python3 dv/gate/split_modules.py "$1" "$build/modules" tic_top ${GATE_RTL:-}
 rtl=()
 if [[ -n ${GATE_RTL:-} ]]; then
@@ -32,7 +34,8 @@ libraries=()
 while read -r module children; do
   library=$build/lib/$module
   libraries+=("$(realpath -m "$library/lib$module.a")")
-  if [[ $library/lib$module.a -nt $build/modules/$module.v ]]; then
+  if [[ $library/lib$module.a -nt $build/modules/$module.v && \
+    $library/lib$module.a -nt dv/gate/dffasr_model.v ]]; then
     continue
   fi
   wrappers=()
@@ -43,7 +46,8 @@ while read -r module children; do
     verilator --cc --lib-create "$module" --top-module "$module" --assert -j "$jobs" \
       --Mdir "$library" -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ps/1ps \
       --x-assign unique --x-initial unique --output-split-cfuncs 300 +incdir+rtl "${rtl[@]}" \
-      "$build/modules/$module.v" "${wrappers[@]}" -v dv/gate/fakeram7_256x256.v \
+      "$build/modules/$module.v" "${wrappers[@]}" dv/gate/dffasr_model.v \
+      -v dv/gate/fakeram7_256x256.v \
       -v "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
       -v "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" -v "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" \
       -v "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" -v "$cells/empty.v"
