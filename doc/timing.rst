@@ -811,26 +811,121 @@ state are therefore not the cause.
 
 A third flat build ran the RTL of tic_ingest beside its netlist on the same
 inputs and compared their outputs on every falling edge after the reset.
-The netlist leaves the core reset one clock early. In the first clock after
-the release (cycle 119 of that run) it gives the ``phase_o`` that the RTL
-gives a clock later, the ten printed after it lead by a clock as well, and
-bits 320 and 319 of ``beat_o`` are set where the RTL gives 0. The 1,534
-flops of tic_ingest are DFFASRHQNx1 cells, whose reset pin is released by a
-flop of the reset synchronizer on the same clock edge. Without delays in
-the cell models, the flops can see that release before the edge, which
-would give part of this. With a delay of 1 ps on the reset pin of the
-netlist alone, the scoreboard counts 2,304 beats, but output cycle 170,
-lane 0, is still 0 instead of -17,824, and ``phase_o`` of the netlist still
-leads the RTL by a clock. The race at the release therefore does not
-explain the whole difference, and whether the synthesized logic of
-tic_ingest differs from its RTL has not been decided. A formal equivalence
-check of tic_ingest would settle it.
+The netlist seemed to leave the core reset one clock early. In the first
+clock after the release (cycle 119 of that run) it gave the ``phase_o``
+that the RTL gives a clock later, the ten printed after it led by a clock
+as well, and bits 320 and 319 of ``beat_o`` were set where the RTL gives 0.
+The 1,534 flops of tic_ingest are DFFASRHQNx1 cells, whose reset pin is
+released by a flop of the reset synchronizer on the same clock edge. With a
+delay of 1 ps on the reset pin of the netlist alone, the scoreboard counted
+2,304 beats, but output cycle 170, lane 0, was still 0 and ``phase_o`` still
+led the RTL by a clock.
 
-Not run: the skew filters and stages at cell level in either simulator,
-tic_qual, tic_coef and tic_gocorr at cell level in Verilator, and any test
-other than ``bypass`` on the netlist. The testbench sees the netlist
-through the ports of tic_top only, so a calibration test, whose model
-follows the guard starts of the framer, cannot run at gate level.
+No difference between the netlist of tic_ingest and its RTL was found,
+and the wrong beat comes from the Verilator build of the platform's cell
+model of DFFASRHQNx1, as the two sections below show. The release of the reset at the clock edge is
+simulated correctly, so the gate-level run keeps it at the edge with no
+delay on any reset pin. ``dv/gate/gatesim.sh`` now takes DFFASRHQNx1 from
+``dv/gate/dffasr_model.v``, which gives the Liberty function of the cell
+with nonblocking assignments. ``make gatesim`` has not been rerun with it.
+A flat build of the kind above, with tic_ingest alone at cell level and
+this model in place of the platform's, passes ``bypass`` (seed 41) with no
+assertion and every beat matching the model. It counts 2,474 output cycles
+and 2,303 beats, where the RTL build counts 2,475 and 2,304 and the failing
+builds 2,474 and 2,305. The stream thus starts a clock later within the
+same run time, and why it does has not been traced.
+
+Equivalence of tic_ingest
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-equiv`` runs ``dv/gate/ingest_eq.sh``, which takes the module
+of tic_ingest from the netlist of ``make synth`` (tic_framer and tic_sync2
+are inside it) and checks it against the RTL in the miter of
+``dv/gate/tic_ingest_eq.sv``. Yosys reads the RTL with ``read_slang`` and
+the cells from the Liberty functions of the five RVT TT libraries, so every
+DFFASRHQNx1 becomes a flop with an asynchronous set and reset, and nothing
+is a black box. ``async2sync`` then makes the asynchronous resets of both
+sides a cycle-level input. A release at a clock edge thus takes effect
+from that edge on both sides, which is what the recovery and removal
+checks of STA guarantee in silicon. Both sides start from free flop
+contents, the first clock holds ``rst_ni`` low, and every input,
+``rst_ni`` included, is free after it. The six outputs are asserted equal
+in every clock. ``RTL_DIR`` names the RTL that the netlist was synthesized
+from.
+
+.. list-table:: Equivalence of tic_ingest and its netlist
+   :header-rows: 1
+
+   * - Run
+     - Netlist and RTL
+     - Outcome
+     - Time
+   * - ``make gate-equiv`` with ``RTL_DIR`` at the RTL of e8af83f,
+       ``smtbmc yices``, 40 clocks
+     - e8af83f
+     - PASS, no output differs in 40 clocks from reset
+     - 1,100 s, 759 s of CPU
+   * - The same miter with the reset pin of the ``in_live_q`` flop tied
+       high in a copy of the netlist, 12 clocks
+     - e8af83f
+     - FAIL in clock 3 on ``beat_o``, so the miter sees a reset fault
+     - 30 s
+   * - The same miter with ``abc pdr``, unbounded, run by hand
+     - e8af83f
+     - ``clip_count_o`` and ``phase_o`` proved equal in every clock (by
+       the witness map of the model), the other four outputs undecided
+     - stopped at 1,200 s
+
+The bounded check covers the pipeline of tic_ingest (an input reaches
+``beat_o`` in three clocks) and the idle and guard states of the framer.
+A batch reaches its accumulation state only after a guard of 256 beats, so
+that state and the batch marks are not reached in 40 clocks, and the
+equivalence is bounded, not proved. The simulations below run past it.
+
+Cell model of DFFASRHQNx1
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 turns the edge rows of the table of ``altos_dff_sr_0``, the
+primitive inside the platform's model of DFFASRHQNx1, into tests of the
+level of CLK with blocking writes. The small cases below ran outside the
+make targets with the same cell files, and compare each run with RTL
+flops on the same inputs.
+
+.. list-table:: Cell model cases
+   :header-rows: 1
+
+   * - Case
+     - Verilator, platform model
+     - Icarus, platform model
+     - Verilator, ``dv/gate/dffasr_model.v``
+   * - Three DFFASRHQNx1 in a chain, a one-clock pulse, inputs changed half
+       a clock from the edges
+     - pulse lost at the second cell
+     - as the RTL
+     - as the RTL
+   * - Three DFFHQx4 in a chain, the same pulse
+     - as the RTL
+     - not run
+     - not used
+   * - One DFFASRHQNx1, reset released by a flop on the clock edge
+     - as the RTL, the cell stays in reset at that edge
+     - not run
+     - not run
+   * - Netlist of tic_ingest beside its RTL, 400 clocks of random inputs,
+       reset and inputs each changed at the edge or half a clock from it
+     - differs in 395 or 396 clocks in all four timings, from the first
+       clock after the release, with ``phase_o`` a clock ahead and bits 320
+       and 319 of ``beat_o`` set
+     - no difference in any timing (351 clocks with a valid phase vector
+       and a nonzero beat)
+     - no difference in any timing
+
+Not run: ``make gatesim`` with ``dv/gate/dffasr_model.v``, the skew filters
+and stages at cell level in either simulator, tic_qual, tic_coef and
+tic_gocorr at cell level in Verilator, and any test other than ``bypass``
+on the netlist. The testbench sees the netlist through the ports of tic_top
+only, so a calibration test, whose model follows the guard starts of the
+framer, cannot run at gate level.
 
 Layout
 ------

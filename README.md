@@ -161,13 +161,15 @@ stage. What it has passed, and where:
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit 06223ff (the RTL of main but one comment) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
-| One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, which tic_ingest alone at cell level gives too (its netlist leaves reset one clock early), while the same build with every unit from RTL passes | `make gatesim` |
+| One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, which tic_ingest alone at cell level gives too. It comes from the Verilator build of the platform's model of the reset flop DFFASRHQNx1, not from the netlist. Not rerun with the model of its Liberty function | `make gatesim` |
+| tic_ingest against its netlist | no output differs in 40 clocks from reset, netlist and RTL of commit e8af83f (bounded, not proved) | `make gate-equiv` |
 | Layout of every unit at 480 MHz | 10 of 29 blocks pass | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout covers a third of the
 blocks only, and the gate-level test fails on one output beat just after
-the core reset, which comes from tic_ingest at cell level. These
+the core reset, which comes from the simulation model of the reset flops
+of tic_ingest and has not been rerun with the corrected model. These
 and the other known issues are listed below. Apart from that beat, no
 known issue is a data corruption or a hang that a test shows.
 
@@ -222,23 +224,38 @@ known issue is a data corruption or a hang that a test shows.
   assertion, now that the gate-level testbench arms the design's assertions
   from reset as the RTL run does. They used to be armed from time 0 and
   fired on the random state of the flops, which had been taken for a
-  disturbance of the libraries. Flat Verilator builds without libraries
-  (not a make target), with the rest from RTL, give the same wrong beat
-  with the seven units of the older runs at cell level, and with tic_ingest
-  alone at cell level (output cycle 169 lane 0 at 0 instead of -15,328, or
-  cycle 170 as above, 2,305 beats), whether the flops start at 0, at 1 or
-  random. The RTL build passes in all three starts. The libraries and the
-  start state are therefore not the cause. With the RTL of tic_ingest run
-  beside its netlist on the same inputs, the netlist leaves the core reset
-  one clock early. In the first clock after the release it already gives
-  the `phase_o` that the RTL gives a clock later, and bits 320 and 319 of
-  `beat_o` are set where the RTL gives 0. Its 1,534 flops are
-  DFFASRHQNx1 cells, whose reset pin is released by a flop of the reset
-  synchronizer on the same clock edge. With 1 ps of delay on that pin the
-  beat count matches, but the wrong beat and the lead of `phase_o` remain,
-  so the zero-delay release does not explain it all. Whether the
-  synthesized logic of tic_ingest differs from its RTL has not been
-  decided.
+  disturbance of the libraries. Flat Verilator builds without libraries (not
+  a make target), with the rest from RTL, give the same wrong beat with the
+  seven units of the older runs at cell level, and with tic_ingest alone at
+  cell level (output cycle 169 lane 0 at 0 instead of -15,328, or cycle 170
+  as above, 2,305 beats), whether the flops start at 0, at 1 or random. The
+  RTL build passes in all three starts. The libraries and the start state
+  are therefore not the cause. The netlist of tic_ingest is not the cause
+  either. `make gate-equiv` checks it against the RTL of e8af83f in a miter
+  with the cells taken from their Liberty functions and the asynchronous
+  resets as a cycle-level input, starting in reset with every input free
+  after it, and finds no difference in 40 clocks, which do not reach the
+  accumulation state of a batch. With `abc pdr` it proves `phase_o` and
+  `clip_count_o` equal in every clock, and the other outputs stay undecided.
+  The same miter with the reset pin of one flop tied high fails in clock 3.
+  The wrong beat comes from the Verilator build of the platform's cell model
+  of DFFASRHQNx1, the only flop with a reset in the netlist. Verilator 5.052
+  turns the edge rows of its table into tests of the level of CLK, and a
+  one-clock pulse sent through three of these cells is lost at the second.
+  Icarus runs the same model as a flop, and so does Verilator with a model
+  of the Liberty function (`dv/gate/dffasr_model.v`). Beside its RTL on
+  random inputs for 400 clocks, the tic_ingest netlist differs in 395 or 396
+  of 400 clocks with the platform model and in none with either of the
+  others, whether the reset and the inputs change at the clock edge or half
+  a clock from it. The release of the reset at the clock edge is therefore
+  simulated correctly, and the gate-level run needs no delay on any reset
+  pin. A flat build with tic_ingest alone at cell level and that model
+  passes `bypass` (seed 41) with no assertion and every beat matching the
+  model, in 2,474 output cycles and 2,303 beats, where the RTL build counts
+  2,475 and 2,304. Why its stream starts a clock later has not been traced.
+  `dv/gate/gatesim.sh` now reads that model ahead of the platform's, and
+  `make gatesim` has not been rerun with it (`doc/timing.rst`, Gate-level
+  simulation).
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
   would cover every lane in one proof, was stopped at 1,500 s of CPU time in
