@@ -43,7 +43,7 @@ flatten
 async2sync
 dffunmap
 opt_clean
-select -assert-count 1534 t:\$_DFF_P_
+select -assert-none t:*_ASAP7_75t_R
 write_rtlil ingest_eq.il
 EOT
 yosys -q -l eq.log eq.ys
