@@ -874,7 +874,7 @@ from.
      - e8af83f
      - ``clip_count_o`` and ``phase_o`` proved equal in every clock (by
        the witness map of the model), the other four outputs undecided
-     - stopped at 1,200 s
+     - stopped at 1,800 s
 
 The bounded check covers the pipeline of tic_ingest (an input reaches
 ``beat_o`` in three clocks) and the idle and guard states of the framer.
