@@ -1302,11 +1302,55 @@ ran on was not recorded.
      - 6.4 GB
      - PASS
      - ff966ae
+   * - tic_gain_est
+     - 15,591
+     - 17,163
+     - 44 %
+     - 891.3
+     - 68.5
+     - 1149.6
+     - 17.7
+     - 0
+     - 0
+     - 161 min
+     - 5.2 GB
+     - PASS
+     - e8af83f
+   * - ``skew_filter_d1``
+     - 6,608
+     - 6,645
+     - 42 %
+     - 595.4
+     - 65.4
+     - 1041.8
+     - 17.6
+     - 0
+     - 0
+     - 28 min
+     - 3.3 GB
+     - PASS
+     - 86c963c
+   * - ``skew_filter_e2_s1``
+     - 7,030
+     - 7,089
+     - 42 %
+     - 467.4
+     - 62.1
+     - 983.5
+     - 17.5
+     - 0
+     - 0
+     - 36 min
+     - 3.2 GB
+     - PASS
+     - 86c963c
 
 No slew or capacitance violation is left in these blocks.
 
 The RTL of every row but the one marked earlier is that of main at 86c963c,
-apart from the names of widths in tic_pkg, which change no logic. Runs on a
+apart from the names of widths in tic_pkg, which change no logic. The run of
+tic_gain_est read e8af83f, whose RTL of that unit and its packages is the
+same as at 86c963c but for one struct of tic_pkg that it does not use. Runs on a
 later commit whose RTL, SDC and config are those of 86c963c, on main or on
 this branch, are given as 86c963c. After these runs main (e3df711) took more
 widths of the units from the packages, with the same values, and sized the
@@ -1363,6 +1407,12 @@ its 2 h 50 min.
 worst setup path at both corners is the pair sum from ``taps_i`` into
 ``pair_q``, after the 625 ps input budget. The worst hold is from a pair
 register into the first level of the adder tree. The filter has no reset.
+
+The filters D1 on x and E2 on s1 have the same worst paths as
+``skew_filter_e2``. tic_gain_est has its worst setup path at both corners in
+the recovery check of its highpass sums at ``rst_ni``, and its worst hold
+path between two registers of its difference pipeline. It took 2 h 41 min,
+most of it in detailed routing beside three other layouts.
 
 ``skew_stage_1`` has its worst setup path at WC from ``filt_i`` into the
 product register, with the 104 ps budget of a registered input, and at BC

@@ -165,10 +165,10 @@ stage. What it has passed, and where:
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, which tic_ingest alone at cell level gives too. It comes from the Verilator build of the platform's model of the reset flop DFFASRHQNx1, not from the netlist. Not rerun with the model of its Liberty function | `make gatesim` |
 | tic_ingest against its netlist | no output differs in 40 clocks from reset, netlist and RTL of commit e8af83f (bounded, not proved) | `make gate-equiv` |
-| Layout of every unit at 480 MHz | 12 of 29 blocks have passed, tic_div before the port budgets of the SDC. Three blocks are listed misses | `make pnr` |
+| Layout of every unit at 480 MHz | 15 of 29 blocks have passed, tic_div before the port budgets of the SDC. Three blocks are listed misses, and nine have not been run | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
-The release is therefore not signed off. Layout has passed 12 of its 29
+The release is therefore not signed off. Layout has passed 15 of its 29
 blocks only, and the gate-level test fails on one output beat just after
 the core reset, which comes from the simulation model of the reset flops
 of tic_ingest and has not been rerun with the corrected model. These
@@ -190,10 +190,11 @@ known issue is a data corruption or a hang that a test shows.
   figures of both sides of every connection. At this size the layout is unit
   by unit from one config and SDC, and tic_qual, tic_coef and tic_skewcorr
   are taken by parts whose own glue logic is not laid out (`doc/timing.rst`,
-  Layout). Of the 29 blocks of `PNR_UNITS`, 12 have passed (`make
+  Layout). Of the 29 blocks of `PNR_UNITS`, 15 have passed (`make
   pnr-unit-<block>`): tic_core_ctrl, tic_core_cfg, tic_ingest, tic_div,
-  tic_batch_align, tic_qual_flags, the stages of steps 1 to 4, the skew
-  windows of x and of s1 and s2, and the E2 filter of skew steps 3 and 4.
+  tic_batch_align, tic_qual_flags, tic_gain_est, the stages of steps 1 to
+  4, the skew windows of x and of s1 and s2, the D1 filter, and the E2
+  filters of s1 and of skew steps 3 and 4.
   tic_div was laid out before the SDC had budgets of their own for the ports
   on paths that cross a unit without a flop, so it is queued again.
   tic_core_ctrl, tic_core_cfg, tic_batch_align and tic_ingest passed on the
@@ -212,12 +213,11 @@ known issue is a data corruption or a hang that a test shows.
   buffer limit with 26.4 ps missing at a RAM address pin. Its register clock
   tree runs around the RAMs as the macro placer put them, and a placement of
   our own with the RAMs in a row along one edge has not been run.
-  tic_gain_est was stopped by the out-of-memory handler as well (+860 ps
-  after global routing). Its second run and the first run of tic_lms were in
-  detailed routing at this writing. Twelve blocks have no finished run: the
-  filters D1, D2, E2 on s1, D3 and E3, tic_off_est, tic_gocorr,
-  tic_qual_power, tic_qual_reject, tic_skew_est, tic_coef_builder and
-  tic_reg_file.
+  tic_gain_est passed in its second run, after the out-of-memory handler
+  had stopped the first. tic_lms and the D2 filter were in detailed routing
+  at this writing. Nine blocks have not been run: the filters D3 and E3,
+  tic_off_est, tic_gocorr, tic_qual_power, tic_qual_reject, tic_skew_est,
+  tic_coef_builder and tic_reg_file.
 - Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
   runs it with the skew filters and stages (82 % of the cells) at word
   level, and `make gatesim` builds each module as a library of its own and
