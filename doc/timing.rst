@@ -1488,12 +1488,11 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   the die had 113 um. The die of every window is now sized for its pins,
   and ``skew_window_s3`` has used its two attempts.
 
-The other blocks of ``PNR_UNITS`` have not been run: the filters D1, D2, E2
-on s1, D3 and E3, tic_gocorr, tic_qual_power, tic_qual_reject,
+The other blocks of ``PNR_UNITS`` have not been run: the filters D3 and
+E3, tic_off_est, tic_gocorr, tic_qual_power, tic_qual_reject,
 tic_skew_est, tic_coef_builder and tic_reg_file. When these figures were
-taken, tic_gain_est and tic_lms were in detailed routing and the D1 filter
-and the E2 filter on s1 had been started. The others are queued, smallest
-first, and tic_div is queued again before tic_reg_file.
+taken, tic_lms and the D2 filter were in detailed routing, and tic_div was
+still to be run again with the present SDC.
 ``make pnr`` has not been run as a whole, and it fails while any block has
 no passing summary.
 
