@@ -25,7 +25,8 @@ module tic_sync2 (
 
   // ASSERTIONS
   /* verilator lint_off SYNCASYNCNET */  // the check reads the reset as data
-  `TIC_ASSERT(two_clock_delay, clk_i, rst_ni, $past(rst_ni, 2) |-> q_o == $past(d_i, 2))
+  `TIC_ASSERT(two_clock_delay, clk_i, rst_ni, $past(rst_ni) && $past(rst_ni, 2) |-> q_o == $past
+                                              (d_i, 2))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
