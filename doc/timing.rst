@@ -755,7 +755,9 @@ Results
 
 ``make gatesim-x`` ran on the netlists of commits 7d3a496 and 4256932.
 ``make gatesim`` ran on the netlists of commits 06223ff and e8af83f, with
-the design's assertions armed from reset. The build time of
+the design's assertions armed from reset. The last run took the units named
+in ``GATE_RTL`` from the RTL of e8af83f, the commit of the netlist, and the
+testbench and scripts from main at 7db79d9. The build time of
 ``make gatesim`` is given for the libraries and then the testbench.
 
 .. list-table:: Gate-level runs
@@ -790,6 +792,12 @@ the design's assertions armed from reset. The build time of
      - FAIL ``bypass``, no assertion, one output beat wrong, see below
      - 1,350 s and 174 s
      - not timed
+   * - The same, DFFASRHQNx1 from ``dv/gate/dffasr_model.v``
+     - e8af83f
+     - PASS ``bypass``, no assertion, 2,304 beats and 6 swaps in 2,475
+       output cycles, as in the RTL run
+     - 681 s and 199 s
+     - 10 s
 
 In ``make gatesim-x`` every read was answered, and ``CTRL`` read its reset
 value of 1 after each register file reset. The read of ``LIVE_GAIN[0]`` in
@@ -842,7 +850,8 @@ model of DFFASRHQNx1, as the two sections below show. The release of the reset a
 simulated correctly, so the gate-level run keeps it at the edge with no
 delay on any reset pin. ``dv/gate/gatesim.sh`` now takes DFFASRHQNx1 from
 ``dv/gate/dffasr_model.v``, which gives the Liberty function of the cell
-with nonblocking assignments. ``make gatesim`` has not been rerun with it.
+with nonblocking assignments. With it, ``make gatesim`` passes ``bypass``
+with the same eleven units at cell level (table above).
 A flat build of the kind above, with tic_ingest alone at cell level and
 this model in place of the platform's, passes ``bypass`` (seed 41) with no
 assertion and every beat matching the model. It counts 2,474 output cycles
@@ -935,7 +944,7 @@ flops on the same inputs.
        and a nonzero beat)
      - no difference in any timing
 
-Not run: ``make gatesim`` with ``dv/gate/dffasr_model.v``, the skew filters
+Not run: the skew filters
 and stages at cell level in either simulator, tic_qual, tic_coef and
 tic_gocorr at cell level in Verilator, and any test other than ``bypass``
 on the netlist. The testbench sees the netlist through the ports of tic_top

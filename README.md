@@ -125,7 +125,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Worst setup slack after synthesis, slow corner, 2083 ps, block by block, paths from the reset synchronizers included, commit e8af83f | +195 ps (tic_qual), +482 ps in the skew corrector (filter D3 of step 2), +1,269 ps from a reset synchronizer, no data pin on a reset tree root, hold at least 22.7 ps | not negative | `make synth` |
 | Connections between blocks, output and input figure of each side plus 300 ps of wire, worst, commit e8af83f | 1,682 ps (`u_qual/square_side_o` into tic_gain_est), 187 connections, none failing | at most one period, 2083 ps | `make synth` (budget check) |
 | Port budgets of the unit SDC, own side of every port of a laid-out block and composition of every connection with a budget of its own, netlist of commit e8af83f | 244 ports within their share, 61 connections within one period, the tightest `cause_o` of tic_qual into tic_reg_file at 2,076 ps | every port within its share, every connection at most one period | `make synth` (budget check) |
-| Gate-level `bypass` test, seed 41, every unit but tic_qual, tic_coef, tic_gocorr and tic_skewcorr at cell level (115,994 cells), the rest from RTL, netlist of commit e8af83f | FAIL: no assertion, but output cycle 170 lane 0 at 0 instead of -17,824 and 2,305 beats instead of 2,304 | passes | `make gatesim GATE_RTL="tic_qual tic_coef tic_gocorr tic_skewcorr"` |
+| Gate-level `bypass` test, seed 41, every unit but tic_qual, tic_coef, tic_gocorr and tic_skewcorr at cell level (115,994 cells), the rest from RTL, netlist of commit e8af83f, DFFASRHQNx1 from the model of its Liberty function | PASS: no assertion, 2,304 beats and 6 swaps matching the model in 2,475 output cycles, as in the RTL run. With the platform's model of DFFASRHQNx1 the same build fails on one beat (see the known issues) | passes | `make gatesim GATE_RTL="tic_qual tic_coef tic_gocorr tic_skewcorr"` |
 | Same build with every unit from RTL (the logic of tic_top, the reset synchronizers and the clock gate at cell level), netlist of commit 06223ff, the check of the method | PASS: no assertion, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim GATE_RTL="..."` (all 15 units) |
 | Control outputs from X through four resets, netlist with the skew filters and stages at word level | PASS on commit 7d3a496 and on 4256932: no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
 | Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, commit 2e31dc6. The two lines left are the body of a constant function of tic_reg_file that only localparams call, so it runs at elaboration | 90 % of lines and of branches, every cover point | `make coverage` |
@@ -163,17 +163,14 @@ stage. What it has passed, and where:
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit e8af83f (main has since narrowed one output of core control and named some widths) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
-| One top-level test on the netlist | FAIL: `bypass` with eleven units at cell level gives one wrong output beat, which tic_ingest alone at cell level gives too. It comes from the Verilator build of the platform's model of the reset flop DFFASRHQNx1, not from the netlist. Not rerun with the model of its Liberty function | `make gatesim` |
+| One top-level test on the netlist | PASS: `bypass` with eleven units at cell level, tic_qual, tic_coef, tic_gocorr and the skew corrector from RTL, netlist of commit e8af83f | `make gatesim` |
 | tic_ingest against its netlist | no output differs in 40 clocks from reset, netlist and RTL of commit e8af83f (bounded, not proved) | `make gate-equiv` |
 | Layout of every unit at 480 MHz | 15 of 29 blocks have passed, tic_div before the port budgets of the SDC. Three blocks are listed misses, and nine have not been run | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout has passed 15 of its 29
-blocks only, and the gate-level test fails on one output beat just after
-the core reset, which comes from the simulation model of the reset flops
-of tic_ingest and has not been rerun with the corrected model. These
-and the other known issues are listed below. Apart from that beat, no
-known issue is a data corruption or a hang that a test shows.
+blocks only. This and the other known issues are listed below. No known
+issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
@@ -227,48 +224,18 @@ known issue is a data corruption or a hang that a test shows.
   simulated at cell level, and tic_qual, tic_coef and tic_gocorr only in
   `make gatesim-x`. The gate-level testbench sees the ports of tic_top only,
   so no calibration test runs on the netlist.
-- `make gatesim` fails `bypass` with every unit but tic_qual, tic_coef,
-  tic_gocorr and tic_skewcorr at cell level, on the netlist of commit
-  e8af83f. Stimulus: `bypass`, seed 41, those four units from RTL. Expected:
-  the RTL run's 2,304 beats matching the model and no assertion. Seen: no
-  assertion, output cycle 170 lane 0 at 0 instead of -17,824, and 2,305
-  beats. Runs with seven of these units at cell level on older netlists gave
-  the same beat. The same build with every unit from RTL passes with no
-  assertion, now that the gate-level testbench arms the design's assertions
-  from reset as the RTL run does. They used to be armed from time 0 and
-  fired on the random state of the flops, which had been taken for a
-  disturbance of the libraries. Flat Verilator builds without libraries (not
-  a make target), with the rest from RTL, give the same wrong beat with the
-  seven units of the older runs at cell level, and with tic_ingest alone at
-  cell level (output cycle 169 lane 0 at 0 instead of -15,328, or cycle 170
-  as above, 2,305 beats), whether the flops start at 0, at 1 or random. The
-  RTL build passes in all three starts. The libraries and the start state
-  are therefore not the cause. The netlist of tic_ingest is not the cause
-  either. `make gate-equiv` checks it against the RTL of e8af83f in a miter
-  with the cells taken from their Liberty functions and the asynchronous
-  resets as a cycle-level input, starting in reset with every input free
-  after it, and finds no difference in 40 clocks, which do not reach the
-  accumulation state of a batch. With `abc pdr` it proves `phase_o` and
-  `clip_count_o` equal in every clock, and the other outputs stay undecided.
-  The same miter with the reset pin of one flop tied high fails in clock 3.
-  The wrong beat comes from the Verilator build of the platform's cell model
-  of DFFASRHQNx1, the only flop with a reset in the netlist. Verilator 5.052
-  turns the edge rows of its table into tests of the level of CLK, and a
-  one-clock pulse sent through three of these cells is lost at the second.
-  Icarus runs the same model as a flop, and so does Verilator with a model
-  of the Liberty function (`dv/gate/dffasr_model.v`). Beside its RTL on
-  random inputs for 400 clocks, the tic_ingest netlist differs in 395 or 396
-  of 400 clocks with the platform model and in none with either of the
-  others, whether the reset and the inputs change at the clock edge or half
-  a clock from it. The release of the reset at the clock edge is therefore
-  simulated correctly, and the gate-level run needs no delay on any reset
-  pin. A flat build with tic_ingest alone at cell level and that model
-  passes `bypass` (seed 41) with no assertion and every beat matching the
-  model, in 2,474 output cycles and 2,303 beats, where the RTL build counts
-  2,475 and 2,304. Why its stream starts a clock later has not been traced.
-  `dv/gate/gatesim.sh` now reads that model ahead of the platform's, and
-  `make gatesim` has not been rerun with it (`doc/timing.rst`, Gate-level
-  simulation).
+- The Verilator build of the platform's cell model of DFFASRHQNx1, the only
+  flop with a reset in the netlist, loses a one-clock pulse sent through
+  three of these cells, because Verilator 5.052 turns the edge rows of its
+  table into tests of the level of CLK. With that model `make gatesim`
+  failed `bypass` on one output beat (cycle 170 lane 0 at 0 instead of
+  -17,824). Icarus runs the same model as a flop. `make gatesim` therefore
+  takes the cell from a model of its Liberty function
+  (`dv/gate/dffasr_model.v`), and then passes. `make gate-equiv` finds no
+  difference between tic_ingest and its netlist in 40 clocks from reset
+  (bounded, and short of a batch's accumulation state), with `phase_o` and
+  `clip_count_o` proved equal in every clock by `abc pdr`
+  (`doc/timing.rst`, Gate-level simulation).
 - The bank-equals-store proof of `make formal` is bounded at 60 clocks on
   lanes 0 and 15 only. Simulation checks all lanes. A free lane index, which
   would cover every lane in one proof, was stopped at 1,500 s of CPU time in
