@@ -128,7 +128,7 @@ uninitialized variables start from random values drawn from the test's seed.
 | Gate-level `bypass` test, seed 41, every unit but tic_qual, tic_coef, tic_gocorr and tic_skewcorr at cell level (115,994 cells), the rest from RTL, netlist of commit e8af83f, DFFASRHQNx1 from the model of its Liberty function | PASS: no assertion, 2,304 beats and 6 swaps matching the model in 2,475 output cycles, as in the RTL run. With the platform's model of DFFASRHQNx1 the same build fails on one beat (see the known issues) | passes | `make gatesim GATE_RTL="tic_qual tic_coef tic_gocorr tic_skewcorr"` |
 | Same build with every unit from RTL (the logic of tic_top, the reset synchronizers and the clock gate at cell level), netlist of commit 06223ff, the check of the method | PASS: no assertion, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim GATE_RTL="..."` (all 15 units) |
 | Control outputs from X through four resets, netlist with the skew filters and stages at word level | PASS on commit 7d3a496 and on 4256932: no unknown bit from the first clock after each release, 8 of 8 reads answered, 524 clocks | every bit known | `make gatesim-x` |
-| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, commit 2e31dc6. The two lines left are the body of a constant function of tic_reg_file that only localparams call, so it runs at elaboration | 90 % of lines and of branches, every cover point | `make coverage` |
+| Coverage of `rtl/` by the top-level tests of `make test`, nine exclusions | 2,489 of 2,491 lines, 814 of 814 branches, 84 of 84 cover points, commit e28ae13. The two lines left are the body of a constant function of tic_reg_file that only localparams call, so it runs at elaboration | 90 % of lines and of branches, every cover point | `make coverage` |
 | CPU time of six long top-level runs with the coverage counters on, counters in every file | +17 % in total (from -1 % for irq to +36 % for mode_switch, loaded machine) | not stated | the same seeds built with and without `COVERAGE` |
 | Layout of tic_core_ctrl at 2083 ps, commit 86c963c: open nets, router DRC, worst setup and hold slack after routing at WC and BC | 0, 0, +23.3 and +72.7 ps at WC, +129 and +19.8 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_ctrl` |
 | Layout of tic_core_cfg at 2083 ps, commit 86c963c, same figures | 0, 0, +14.9 and +69.0 ps at WC, +128 and +18.2 ps at BC | 0, 0, not negative | `make pnr-unit-tic_core_cfg` |
@@ -142,8 +142,8 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of the stage of skew steps 2 and 3 at 2083 ps, commit 88f771e, same figures | 0, 0, +560 and +64.1 ps at WC, +1261 and +26.1 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_2` |
 | Layout of the step 4 stage of the skew corrector at 2083 ps, commit 86c963c, same figures | 0, 0, +579 and +74.2 ps at WC, +1282 and +23.0 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_4` |
 | Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, commit not recorded, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
-| `.ci/run` on a clean clone of 2e31dc6 on 8 cores, which three layouts and a `make synth` also used (load average 13 to 30) | lint 303 s, elab 369 s, test 1205 s, mutants 687 s and formal 1699 s side by side, then coverage 4 s, 1707 s in all, 5964 s CPU | about half an hour | `.ci/run` |
-| `.ci/run` on a clean clone of 7c31ef0 with an empty HOME, pinned to cores 0 and 1, which other jobs also used (load average 14 to 29 on the 8 cores), 209 checks | 3560 s, 209 passed, 0 failed. Lint 358 s, elab 667 s, test 3552 s, mutants 1206 s and formal 3386 s side by side, then coverage 3 s, 5137 s CPU (lint 25 s, elab 51 s, test 2435 s, mutants 1306 s, formal 1313 s, coverage 3 s) | under 60 minutes | `taskset -c 0-1 .ci/run` |
+| `.ci/run` on a clean clone of e28ae13 with an empty HOME on 8 cores, which a pinned CI run, three or four layouts and a gate-level build also used (load average 7 to 54), 224 checks | lint 589 s, elab 823 s, test 1695 s, mutants 848 s and formal 2139 s side by side, then coverage 7 s, 2153 s in all, 5820 s CPU | about half an hour | `.ci/run` |
+| `.ci/run` on a clean clone of e28ae13 with an empty HOME, pinned to cores 0 and 1, which the 8-core CI run and the other jobs above also used, 224 checks | 3071 s, 224 passed, 0 failed. Lint 753 s, elab 922 s, test 2968 s, mutants 980 s and formal 2620 s side by side, then coverage 3 s, 5636 s CPU (test 2854 s, formal 1359 s, mutants 1340 s) | under 60 minutes | `taskset -c 0-1 .ci/run` |
 
 ## Release 1.0
 
@@ -156,10 +156,10 @@ stage. What it has passed, and where:
 
 | Check | Outcome | Run by |
 |---|---|---|
-| Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | 209 passed, 0 failed on commit 2e31dc6 with an empty HOME, in 1707 s on 8 cores shared with layout and synthesis runs, 5964 s CPU. The commits after it change the README, `doc/timing.rst`, the layout config, two port budgets of the unit SDC (neither read by CI) and one comment of tic_lms | `.ci/run` |
-| Same, pinned to 2 cores | met by 40 s: 3560 s, 209 passed, 0 failed on commit 7c31ef0 with an empty HOME, on cores 0 and 1 that other jobs also used, 5137 s CPU, see the known issues. The commits after it add three top-level tests and rework the tic_coef proofs, and were not run pinned | `taskset -c 0-1 .ci/run` |
+| Lint, elaboration, unit and top-level tests, mutants, proofs and coverage on a clean clone | 224 passed, 0 failed on commit e28ae13 with an empty HOME, in 2153 s on 8 cores shared with a pinned CI run, layouts and a gate-level build, 5820 s CPU. Two `soak_cal` seeds ran as listed known issues. The commits after it change the README, the timing notes, the assertion of tic_sync2 (lint, the ingest unit test and six reset and bypass tests rerun) and the gate-level scripts and targets, which CI does not run | `.ci/run` |
+| Same, pinned to 2 cores | met: 3071 s, 224 passed, 0 failed on commit e28ae13, on cores 0 and 1 that the 8-core run also used, 5636 s CPU | `taskset -c 0-1 .ci/run` |
 | Spur target from reset in both modes, interference scenarios, corner cases, latency | met, figures in "Measured results" | `make test` |
-| Coverage of `rtl/` | 2,484 of 2,486 lines, 812 of 812 branches, 84 of 84 cover points, nine exclusions | `make coverage` |
+| Coverage of `rtl/` | 2,489 of 2,491 lines, 814 of 814 branches, 84 of 84 cover points, nine exclusions, commit e28ae13 | `make coverage` |
 | Mutants | 76 rows: killed or proved equivalent (eqy or sby miter), none waived | `make mutants` |
 | Whole-design synthesis at 2083 ps, block by block, and the budget of every connection between blocks | no failing path, no connection over one period and every port within its budget, netlist of commit e8af83f (main has since narrowed one output of core control and named some widths) | `make synth` |
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
@@ -259,12 +259,10 @@ issue is a data corruption or a hang that a test shows.
   a capture trigger or history record while the register file is in reset,
   and counter saturation at the top level (the unit testbench of the
   register file covers it).
-- `.ci/run` meets 60 minutes on 2 cores by a small margin only. The last
-  pinned run of a clean clone took 3560 s on commit 7c31ef0 and got 5137 s
-  of CPU time in that time, about 1.4 of its two cores, because other jobs
-  on the machine (load average 14 to 29) used them too. `make test`
-  finished last, after 3552 s, and the `coef_build` proof (811 s of CPU
-  time in one solver) after 3386 s. The top-level runs, the top-level
-  builds of `make test` and `make mutants` and `coef_build` are the largest
-  steps now, and on a machine as loaded as this one a slower run of any of
-  them takes CI past 60 minutes.
+- `.ci/run` met 60 minutes on 2 cores with 529 s to spare on commit e28ae13
+  (3071 s, 5636 s of CPU time, `taskset -c 0-1`), while the 8-core CI run
+  of the same commit also used those cores. The run before it, on 7c31ef0,
+  met it by 40 s on a machine loaded with other jobs. CI needs about 5,600
+  s of CPU time, so two idle cores need at least 47 minutes, and the
+  top-level runs, the top-level builds of `make test` and `make mutants`
+  and the `coef_build` proof remain the largest steps.
