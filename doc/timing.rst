@@ -1353,6 +1353,20 @@ ran on was not recorded.
      - 3.2 GB
      - PASS
      - 86c963c
+   * - tic_lms
+     - 15,806
+     - 17,949
+     - 45 %
+     - -38.4
+     - 58.8
+     - 82.9
+     - 17.7
+     - 0
+     - 0
+     - 220 min
+     - 5.9 GB
+     - FAIL
+     - e8af83f
 
 No slew or capacitance violation is left in these blocks.
 
@@ -1416,6 +1430,17 @@ its 2 h 50 min.
 worst setup path at both corners is the pair sum from ``taps_i`` into
 ``pair_q``, after the 625 ps input budget. The worst hold is from a pair
 register into the first level of the adder tree. The filter has no reset.
+
+tic_lms, in its first attempt, misses setup at WC by 38.4 ps on the
+divider request that it passes on while it yields, from ``skew_req_i`` to
+``div_den_o``. With 520 ps outside the input and 1,323 ps outside the
+output, the select of 49 bits of numerator and denominator keeps about
+200 ps after the clock uncertainty. At BC the same path has 82.9 ps. The
+request register of tic_div, which takes the request after the merge in
+tic_top, has 873 ps of its own side, so the second attempt can move part of
+the connection's budget from tic_div to tic_lms without changing the
+connection. Its detailed routing took most of its 3 h 40 min, beside three
+other layouts.
 
 The filters D1 on x and E2 on s1 have the same worst paths as
 ``skew_filter_e2``. tic_gain_est has its worst setup path at both corners in
@@ -1497,10 +1522,10 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   the die had 113 um. The die of every window is now sized for its pins,
   and ``skew_window_s3`` has used its two attempts.
 
-The other blocks of ``PNR_UNITS`` have not been run: the filters D3 and
-E3, tic_off_est, tic_gocorr, tic_qual_power, tic_qual_reject,
+The other blocks of ``PNR_UNITS`` have not been run: the filters D2, D3
+and E3, tic_off_est, tic_gocorr, tic_qual_power, tic_qual_reject,
 tic_skew_est, tic_coef_builder and tic_reg_file. When these figures were
-taken, tic_lms and the D2 filter were in detailed routing, and tic_div was
+taken, the D2 and E3 filters and tic_off_est were running, and tic_div was
 still to be run again with the present SDC.
 ``make pnr`` has not been run as a whole, and it fails while any block has
 no passing summary.

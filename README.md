@@ -165,7 +165,7 @@ stage. What it has passed, and where:
 | Control outputs known from X through each reset | PASS, skew filters and stages at word level | `make gatesim-x` |
 | One top-level test on the netlist | PASS: `bypass` with eleven units at cell level, tic_qual, tic_coef, tic_gocorr and the skew corrector from RTL, netlist of commit e8af83f | `make gatesim` |
 | tic_ingest against its netlist | no output differs in 40 clocks from reset, netlist and RTL of commit e8af83f (bounded, not proved) | `make gate-equiv` |
-| Layout of every unit at 480 MHz | 15 of 29 blocks have passed, tic_div before the port budgets of the SDC. Three blocks are listed misses, and nine have not been run | `make pnr` |
+| Layout of every unit at 480 MHz | 15 of 29 blocks have passed, tic_div before the port budgets of the SDC. Three blocks are listed misses, tic_lms failed its first attempt by 38.4 ps, and ten have no finished run | `make pnr` |
 | Convergence sweep over every tone and skew pattern in both modes | 74 of 74 runs pass on commit 88f771e, figures in "Measured results" | `make converge` |
 
 The release is therefore not signed off. Layout has passed 15 of its 29
@@ -211,10 +211,12 @@ issue is a data corruption or a hang that a test shows.
   tree runs around the RAMs as the macro placer put them, and a placement of
   our own with the RAMs in a row along one edge has not been run.
   tic_gain_est passed in its second run, after the out-of-memory handler
-  had stopped the first. tic_lms and the D2 filter were in detailed routing
-  at this writing. Nine blocks have not been run: the filters D3 and E3,
-  tic_off_est, tic_gocorr, tic_qual_power, tic_qual_reject, tic_skew_est,
-  tic_coef_builder and tic_reg_file.
+  had stopped the first. tic_lms failed its first attempt by 38.4 ps of
+  setup slack at WC on the divider request that it passes from `skew_req_i`
+  to `div_den_o` while it yields, and has not had a second. Ten blocks
+  have no finished run: the filters D2, D3 and E3, tic_off_est, tic_gocorr,
+  tic_qual_power, tic_qual_reject, tic_skew_est, tic_coef_builder and
+  tic_reg_file.
 - Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
   runs it with the skew filters and stages (82 % of the cells) at word
   level, and `make gatesim` builds each module as a library of its own and
