@@ -142,6 +142,10 @@ uninitialized variables start from random values drawn from the test's seed.
 | Layout of the stage of skew steps 2 and 3 at 2083 ps, commit 88f771e, same figures | 0, 0, +560 and +64.1 ps at WC, +1261 and +26.1 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_2` |
 | Layout of the step 4 stage of the skew corrector at 2083 ps, commit 86c963c, same figures | 0, 0, +579 and +74.2 ps at WC, +1282 and +23.0 ps at BC | 0, 0, not negative | `make pnr-unit-skew_stage_4` |
 | Layout of the E2 filter of skew steps 3 and 4 at 2083 ps, commit not recorded, same figures | 0, 0, +446 and +62.8 ps at WC, +974 and +18.3 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2` |
+| Layout of tic_gain_est at 2083 ps, commit e8af83f, same figures | 0, 0, +891 and +68.5 ps at WC, +1150 and +17.7 ps at BC | 0, 0, not negative | `make pnr-unit-tic_gain_est` |
+| Layout of the D1 filter of the skew corrector at 2083 ps, commit 86c963c, same figures | 0, 0, +595 and +65.4 ps at WC, +1042 and +17.6 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_d1` |
+| Layout of the E2 filter on s1 at 2083 ps, commit 86c963c, same figures | 0, 0, +467 and +62.1 ps at WC, +984 and +17.5 ps at BC | 0, 0, not negative | `make pnr-unit-skew_filter_e2_s1` |
+| Layout of tic_lms at 2083 ps, commit e8af83f, same figures, first attempt | 0, 0, -38.4 and +58.8 ps at WC, +82.9 and +17.7 ps at BC: FAIL | 0, 0, not negative | `make pnr-unit-tic_lms` |
 | `.ci/run` on a clean clone of e28ae13 with an empty HOME on 8 cores, which a pinned CI run, three or four layouts and a gate-level build also used (load average 7 to 54), 224 checks | lint 589 s, elab 823 s, test 1695 s, mutants 848 s and formal 2139 s side by side, then coverage 7 s, 2153 s in all, 5820 s CPU | about half an hour | `.ci/run` |
 | `.ci/run` on a clean clone of e28ae13 with an empty HOME, pinned to cores 0 and 1, which the 8-core CI run and the other jobs above also used, 224 checks | 3071 s, 224 passed, 0 failed. Lint 753 s, elab 922 s, test 2968 s, mutants 980 s and formal 2620 s side by side, then coverage 3 s, 5636 s CPU (test 2854 s, formal 1359 s, mutants 1340 s) | under 60 minutes | `taskset -c 0-1 .ci/run` |
 
