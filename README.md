@@ -168,5 +168,5 @@ issue is a data corruption or a hang that a test shows.
 - Untested: a `STATUS` read set up exactly in a swap clock, a capture trigger
   or history record while the register file is in reset, and counter
   saturation at the top level (the register file unit test covers it).
-- CI on two cores met 60 minutes by 529 s. It needs about 5,600 s of CPU
-  time, so two idle cores need at least 47 minutes.
+- CI on two cores keeps little margin to its 60 minutes. Its CPU time alone
+  needs at least 47 minutes of two idle cores.
