@@ -349,7 +349,7 @@ Test                           Seed        What it checks
                                724, 729    epoch 8, every interleaving spur is below -60 dBc (``scripts/spur_fft.py``,
                                            four-term Blackman-Harris, seven bins per tone), and the SNDR is within
                                            1.0 dB of the float loop model on the same converter
-``converge_8way``              776, 783    the same in 8-way mode after a mode commit at reset, even channels at
+``converge_8way``              776, 783    the same in 8-way mode, committed right after reset, even channels at
                                            +-0.1 Ts, odd ones scrambled at +-0.4 Ts, the window at epoch 9
 ``converge_8way_reset``        972         the same with the mode written in reset, the window at epoch 8
 ``skew_error``                 747         ``LIVE_SKEW`` after each of seven updates within 5e-4 Ts rms per channel
@@ -363,8 +363,10 @@ Test                           Seed        What it checks
 ``interf_off``                 821
 ``interf_slip``                823
 ``interf_fs16_reset``          827         a tone at exactly fs/16 from reset learns nothing and never tracks, then
-                                           a sky tone gives spurs below -60 dBc after seven updates
-``soak``                       127, 227    a random mix of host commits, bounds and resets on a tone
+                                           with a sky tone the first update swaps within the recovery bound, spurs
+                                           are below -60 dBc after seven updates, and track follows within three
+``soak``                       127, 227    a random mix of host commits, bounds, stage controls, mode switches,
+                                           invalid, clip and interference events, core resets and input changes
 ``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak" (1130 and 1138
                                84, 1101,   are known issues)
                                1109,
