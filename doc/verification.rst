@@ -356,12 +356,12 @@ Test                           Seed        What it checks
 ``skew_limit``                 751         +-0.15 Ts at 0.9 of Nyquist: worst spur at most 1.5 dB above the float
                                            loop model's, SNDR within 1.0 dB
 ``skew_limit_8way``            757         the same over the even channels: spurs below -60 dBc, SNDR within 1.0 dB
-``interf_tone1``               801         the scenarios of "Interference scenarios" below
-``interf_tone3``               803
-``interf_clip``                809
-``interf_impulse``             811
-``interf_off``                 821
-``interf_slip``                823
+``interf_tone1``               801         a tone at fs/16 in track, see "Interference scenarios"
+``interf_tone3``               803         a tone at 3 fs/16 in track
+``interf_clip``                809         clip bursts in track
+``interf_impulse``             811         an impulse train in track
+``interf_off``                 821         the input switched off in track
+``interf_slip``                823         an oscillator phase slip in track
 ``interf_fs16_reset``          827         a tone at exactly fs/16 from reset learns nothing and never tracks, then
                                            with a sky tone the first update swaps within the recovery bound, spurs
                                            are below -60 dBc after seven updates, and track follows within three
