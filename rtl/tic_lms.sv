@@ -29,7 +29,7 @@ module tic_lms
     input  logic signed  [NUM_CHANNELS-1:0][OFFSET_SUM_W-1:0] offset_sum_i,
     input  logic                                              skew_valid_i,
     input  logic                                              skew_ok_i,
-    input  logic                                              skew_req_i,
+    input  logic                                              skew_req_next_i,
     // shared divider
     output logic                                              div_req_valid_o,
     output logic signed  [       DIV_W-1:0]                   div_num_o,
@@ -102,9 +102,7 @@ module tic_lms
   chan_t index_chan;
   logic last_index;
   logic means_ready;
-  logic issue_fire;
   logic issue_load;
-  logic issue_pending_q;
   logic results_done;
   logic stream_start;
   logic drop_end;  // a dropped update has its division results
@@ -226,7 +224,7 @@ module tic_lms
       end
       LMS_ISSUE: begin
         if (issue_load) index_d = index_q + count_t'(1);
-        if (index_q == active_count && (!issue_pending_q || issue_fire)) state_d = LMS_RESULTS;
+        if (index_q == active_count) state_d = LMS_RESULTS;
       end
       LMS_RESULTS: begin
         if (stream_start) begin
@@ -316,39 +314,37 @@ module tic_lms
   end
 
   // GAIN DIVISIONS
-  // A request waits while skew_est issues. The request outputs are zero when not valid,
-  // so the top merges the two requesters with an OR.
+  // A channel is not loaded into the request registers while skew_est announces a request
+  // for the next clock, so skew requests keep the divider and every request output leaves a
+  // flop. The outputs hold between requests and are valid only with div_req_valid_o.
   logic [DIV_W:0] gain_num;
-  num_t num_q;
+  logic req_valid_q;
+  num_t req_num_q;
   chan_t req_chan_q;
 
-  assign issue_fire = issue_pending_q && !skew_req_i;
-  assign issue_load = state_q == LMS_ISSUE && index_q != active_count &&
-      (!issue_pending_q || issue_fire);
-  assign gain_num = (DIV_W + 1)'(highpass_sum_i[index_chan]) - (DIV_W + 1)'(power_ref_q);
+  assign issue_load = state_q == LMS_ISSUE && index_q != active_count && !skew_req_next_i;
+  assign gain_num   = (DIV_W + 1)'(highpass_sum_i[index_chan]) - (DIV_W + 1)'(power_ref_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_pending_q <= 1'b0;
-    end else if (issue_load) begin
-      issue_pending_q <= 1'b1;
-    end else if (issue_fire) begin
-      issue_pending_q <= 1'b0;
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= issue_load;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue_load) begin
-      num_q <= num_t'(gain_num);
+      req_num_q  <= num_t'(gain_num);
       req_chan_q <= index_chan;
     end
   end
 
-  assign div_req_valid_o = issue_fire;
-  assign div_num_o = issue_fire ? num_q : '0;
-  assign div_den_o = issue_fire ? DIV_W'(power_ref_q) : '0;
-  assign div_chan_o = issue_fire ? req_chan_q : '0;
-  assign div_kind_o = issue_fire ? GAIN_KIND : '0;
+  assign div_req_valid_o = req_valid_q;
+  assign div_num_o = req_num_q;
+  assign div_den_o = DIV_W'(power_ref_q);
+  assign div_chan_o = req_chan_q;
+  assign div_kind_o = GAIN_KIND;
 
   // DIVISION RESULTS
   quot_t [NUM_CHANNELS-1:0] gain_error_q;  // E
@@ -559,14 +555,12 @@ module tic_lms
   logic [SINCE_W-1:0] since_input_q;
   logic input_event;
   logic depth_ok;
-  logic request_waits;
-  logic [DIV_W+LANE_IDX_W+POWER_W-1:0] request_word;
+  logic issue_waits;
 
   assign input_event = open_pulse || gain_result || skew_result;
   assign depth_ok = batch_cfg_i.depth_log2 >= DEPTH_LOG2_W'(DEPTH_LOG2_MIN) &&
       batch_cfg_i.depth_log2 <= DEPTH_LOG2_W'(DEPTH_LOG2_MAX);
-  assign request_waits = issue_pending_q && !issue_fire;
-  assign request_word = {num_q, req_chan_q, power_ref_q};
+  assign issue_waits = state_q == LMS_ISSUE && index_q != active_count && skew_req_next_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,8 +576,9 @@ module tic_lms
   `TIC_ASSERT_INIT(depth_fits_shift, DEPTH_LOG2_MAX + MU_MAX - OFFSET_FRAC < (1 << SHIFT_W))
   `TIC_ASSERT(done_within_bound, clk_i, rst_ni,
               update_done_o |-> since_input_q <= SINCE_W'(DONE_CLOCKS_MAX))
-  `TIC_ASSERT(request_held_while_waiting, clk_i, rst_ni,
-              request_waits |=> issue_pending_q && $stable(request_word))
+  `TIC_ASSERT(yields_to_skew, clk_i, rst_ni, skew_req_next_i |=> !div_req_valid_o)
+  `TIC_ASSERT(channel_held_while_waiting, clk_i, rst_ni,
+              issue_waits |=> state_q == LMS_ISSUE && $stable(index_q) && $stable(power_ref_q))
   `TIC_ASSERT(depth_in_range, clk_i, rst_ni, state_q == LMS_IDLE && open_pulse |-> depth_ok)
   `TIC_ASSERT(one_gain_sum_per_update, clk_i, rst_ni, gain_valid_i |-> !arrived_q.gain_seen)
   `TIC_ASSERT(one_offset_sum_per_update, clk_i, rst_ni, offset_valid_i |-> !arrived_q.offset_seen)

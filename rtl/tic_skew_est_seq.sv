@@ -23,6 +23,7 @@ module tic_skew_est_seq
     output logic                                      result_ok_o,
     output logic                                      ref_update_o,
     output phase_t                                    ref_o,
+    output logic                                      div_req_next_o,   // valid next clock
     output logic                                      div_req_valid_o,
     output logic signed [       DIV_W-1:0]            div_num_o,
     output logic        [       DIV_W-1:0]            div_den_o,
@@ -45,6 +46,7 @@ module tic_skew_est_seq
   //   sum of P     2 .. C+1
   //   S and ref    C+1
   //   base         C+2
+  //   announces    C+3 .. 2C+2
   //   numerators   C+4 .. 2C+3
   logic busy_q;
   step_t step_q;
@@ -59,6 +61,7 @@ module tic_skew_est_seq
   logic base_step;
   logic offset_load;
   logic offset_step;
+  logic announce_step;
   logic issue_step;
   step_t issue_index;
   logic [SHIFT_W-1:0] count_log2;
@@ -77,6 +80,7 @@ module tic_skew_est_seq
     base_step = busy_q && (step_q == count + step_t'(2));
     offset_load = busy_q && (step_q == count + step_t'(3));
     offset_step = busy_q && (step_q >= count + step_t'(4)) && (step_q <= 2 * count + step_t'(2));
+    announce_step = busy_q && (step_q >= count + step_t'(3)) && (step_q <= 2 * count + step_t'(2));
     issue_step = busy_q && (step_q >= count + step_t'(4)) && (step_q <= 2 * count + step_t'(3));
     issue_index = step_q - count - step_t'(4);
   end
@@ -221,6 +225,9 @@ module tic_skew_est_seq
   assign ref_o = ref_q;
 
   // REQUESTS
+  // Each request is announced from a flop one clock ahead, so tic_lms can yield the divider
+  // from its own registers.
+  logic req_next_q;
   logic req_valid_q;
   wide_t num_q;
   wide_t den_q;
@@ -228,12 +235,14 @@ module tic_skew_est_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      req_next_q <= 1'b0;
       req_valid_q <= 1'b0;
       num_q <= '0;
       den_q <= '0;
       tag_chan_q <= '0;
     end else begin
-      req_valid_q <= issue_step && ok_q;
+      req_next_q  <= announce_step && ok_q;
+      req_valid_q <= req_next_q;
       if (issue_step) begin
         num_q <= (position_q <<< (count_log2 + SHIFT_W'(1))) + offset_q;
         den_q <= (mode_i == MODE_8WAY) ? total_q : (total_q <<< 1);
@@ -242,6 +251,7 @@ module tic_skew_est_seq
     end
   end
 
+  assign div_req_next_o = req_next_q;
   assign div_req_valid_o = req_valid_q;
   assign div_num_o = num_q;
   assign div_den_o = den_q;
@@ -263,6 +273,7 @@ module tic_skew_est_seq
   `TIC_ASSERT(busy_sums_in_range, clk_i, rst_ni, busy_q |-> sums_in_range)
   `TIC_ASSERT(start_idle, clk_i, rst_ni, start_i |-> !busy_q)
   `TIC_ASSERT(step_bound, clk_i, rst_ni, busy_q |-> (step_q <= 2 * count + step_t'(3)))
+  `TIC_ASSERT(request_announced, clk_i, rst_ni, req_next_q == (issue_step && ok_q))
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

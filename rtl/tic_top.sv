@@ -122,6 +122,7 @@ module tic_top
   logic skew_result_valid;
   logic skew_result_ok;
   logic [NUM_CHANNELS-1:0][SKEW_SUM_W-1:0] skew_result_sum;
+  logic skew_req_next;
   logic skew_req_valid;
   logic signed [DIV_W-1:0] skew_req_num;
   logic [DIV_W-1:0] skew_req_den;
@@ -340,6 +341,7 @@ module tic_top
       .result_valid_o (skew_result_valid),
       .result_ok_o    (skew_result_ok),
       .result_sum_o   (skew_result_sum),
+      .div_req_next_o (skew_req_next),
       .div_req_valid_o(skew_req_valid),
       .div_num_o      (skew_req_num),
       .div_den_o      (skew_req_den),
@@ -347,7 +349,9 @@ module tic_top
   );
 
   // SHARED DIVIDER
-  // Each requester is gated by its own valid and the two are merged by an OR.
+  // Both requesters drive their requests from flops. tic_lms yields to the skew request that
+  // tic_skew_est announces a clock ahead, and each requester is gated by its own valid before
+  // the OR.
   always_comb begin
     div_req_valid = skew_req_valid || lms_req_valid;
     div_req_num = (skew_req_valid ? skew_req_num : '0) | (lms_req_valid ? lms_req_num : '0);
@@ -393,7 +397,7 @@ module tic_top
       .offset_sum_i   (offset_sum),
       .skew_valid_i   (skew_result_valid),
       .skew_ok_i      (skew_result_ok),
-      .skew_req_i     (skew_req_valid),
+      .skew_req_next_i(skew_req_next),
       .div_req_valid_o(lms_req_valid),
       .div_num_o      (lms_req_num),
       .div_den_o      (lms_req_den),

@@ -35,6 +35,7 @@ module tb_lms;
   logic signed [NUM_CHANNELS-1:0][OFFSET_SUM_W-1:0] offset_sum = '0;
   logic skew_valid = 1'b0;
   logic skew_ok = 1'b0;
+  logic skew_req_next = 1'b0;
   logic skew_req = 1'b0;
   logic signed [DIV_W-1:0] skew_num = '0;
   logic [DIV_W-1:0] skew_den = '0;
@@ -78,7 +79,7 @@ module tb_lms;
       .offset_sum_i   (offset_sum),
       .skew_valid_i   (skew_valid),
       .skew_ok_i      (skew_ok),
-      .skew_req_i     (skew_req),
+      .skew_req_next_i(skew_req_next),
       .div_req_valid_o(lms_req_valid),
       .div_num_o      (lms_num),
       .div_den_o      (lms_den),
@@ -100,8 +101,8 @@ module tb_lms;
   );
 
   // SHARED DIVIDER
-  // The skew requester's outputs are gated here, as skew_est holds them between requests.
-  // The update engine's are zero when idle, so a plain OR merges the two.
+  // Both requesters hold their outputs between requests, so each is gated by its own valid as
+  // in tic_top.
   logic div_req_valid;
   logic signed [DIV_W-1:0] div_num;
   logic [DIV_W-1:0] div_den;
@@ -109,10 +110,10 @@ module tb_lms;
   logic [KIND_W-1:0] div_kind;
 
   assign div_req_valid = skew_req || lms_req_valid;
-  assign div_num = (skew_req ? skew_num : '0) | lms_num;
-  assign div_den = (skew_req ? skew_den : '0) | lms_den;
-  assign div_chan = (skew_req ? skew_chan : '0) | lms_chan;
-  assign div_kind = (skew_req ? KIND_SKEW : '0) | lms_kind;
+  assign div_num = (skew_req ? skew_num : '0) | (lms_req_valid ? lms_num : '0);
+  assign div_den = (skew_req ? skew_den : '0) | (lms_req_valid ? lms_den : '0);
+  assign div_chan = (skew_req ? skew_chan : '0) | (lms_req_valid ? lms_chan : '0);
+  assign div_kind = (skew_req ? KIND_SKEW : '0) | (lms_req_valid ? lms_kind : '0);
 
   tic_div u_div (
       .clk_i      (clk),
@@ -586,34 +587,30 @@ module tb_lms;
       // outputs registered before a late drop still show in its own clock
       quiet = dropped || (late_dropped && step != late_at);
 
-      // skew requester
-      skew_req = 1'b0;
-      if (skew_ok_set && step >= skew_start && skew_next < count) begin
-        if (skew_style == 0 || (skew_style == 1 && $urandom_range(
-                1, 0
-            ) == 1) || (skew_style == 2 && $urandom_range(
-                4, 0
-            ) == 0)) begin
-          skew_req  = 1'b1;
-          skew_num  = DIV_W'(skew_numer[channels[skew_next]]);
-          skew_den  = DIV_W'(skew_denom[channels[skew_next]]);
-          skew_chan = LANE_IDX_W'(channels[skew_next]);
-          skew_next++;
-        end
-      end
-      if (!skew_req) begin
+      // skew requester, which announces each request one clock ahead
+      skew_req = skew_req_next;
+      if (skew_req) begin
+        skew_num  = DIV_W'(skew_numer[channels[skew_next]]);
+        skew_den  = DIV_W'(skew_denom[channels[skew_next]]);
+        skew_chan = LANE_IDX_W'(channels[skew_next]);
+        skew_next++;
+      end else begin
         skew_num  = DIV_W'(rand64(49));
         skew_den  = DIV_W'(rand64(49));
         skew_chan = LANE_IDX_W'($urandom);
+      end
+      skew_req_next = 1'b0;
+      if (skew_ok_set && step + 1 >= skew_start && skew_next < count) begin
+        skew_req_next = skew_style == 0 || (skew_style == 1 && $urandom_range(1, 0) == 1) ||
+            (skew_style == 2 && $urandom_range(4, 0) == 0);
       end
 
       #1;
 
       // requests
       if (lms_req_valid && skew_req) fail("gain request in a skew request clock");
-      if (!lms_req_valid && (lms_num != '0 || lms_den != '0 || lms_chan != '0 || lms_kind != '0))
-        fail("request outputs not zero while idle");
-      if (dut.issue_pending_q && !lms_req_valid) cover_stalls++;
+      if (int'(dut.state_q) == 4 && dut.index_q != dut.active_count && skew_req_next)
+        cover_stalls++;  // LMS_ISSUE with a channel left
       if (lms_req_valid || skew_req) last_request = step;
       if (lms_req_valid) begin
         if (requests_seen >= count) begin
@@ -726,6 +723,7 @@ module tb_lms;
     offset_valid = 1'b0;
     gain_valid = 1'b0;
     skew_valid = 1'b0;
+    skew_req_next = 1'b0;
     skew_req = 1'b0;
     live = 1'b0;
     repeat ($urandom_range(

@@ -69,6 +69,7 @@ module tb_skew_est;
   logic [COUNT_W-1:0] result_skipped;
   logic [SLIP_COUNT_W-1:0] result_slips;
   phase_t ref_interval;
+  logic div_req_next;
   logic div_req_valid;
   logic signed [DIV_W-1:0] div_num;
   logic [DIV_W-1:0] div_den;
@@ -92,6 +93,7 @@ module tb_skew_est;
       .result_valid_o   (result_valid),
       .result_ok_o      (result_ok),
       .result_sum_o     (result_sum),
+      .div_req_next_o   (div_req_next),
       .div_req_valid_o  (div_req_valid),
       .div_num_o        (div_num),
       .div_den_o        (div_den),
@@ -174,6 +176,7 @@ module tb_skew_est;
   int cov_not_ok;
   int cov_unchecked;
   int cov_accuracy;
+  int cov_announce;
   int cov_edges;  // differences exactly on a window edge
   real worst_error;
 
@@ -487,6 +490,12 @@ module tb_skew_est;
           end
         end
       end
+
+      // the announce comes exactly one clock ahead of each request
+      if (div_req_next !== (requests.size() != 0 && requests[0].cycle == cycle + 1)) begin
+        fail($sformatf("div_req_next_o %0b before the next request", div_req_next));
+      end
+      if (div_req_next === 1'b1) cov_announce++;
     end
   end
 
@@ -967,12 +976,14 @@ module tb_skew_est;
              cov_not_ok);
     $display("accuracy: %0d requests checked, %0d disturbed, worst error %e periods", cov_accuracy,
              cov_unchecked, worst_error);
-    $display("coverage: %0d differences on a window edge", cov_edges);
+    $display("coverage: %0d differences on a window edge, %0d requests announced", cov_edges,
+             cov_announce);
     $display("worst case from batch_last to the last request: %0d clocks", WORST_CASE_CLOCKS);
     if (results.size() != 0 || requests.size() != 0) fail("outputs still expected at the end");
     if (cov_wrap_inside == 0 || cov_wrap_across == 0 || cov_skipped == 0 || cov_slips == 0 ||
         cov_aborts == 0 || cov_drops == 0 || cov_updates == 0 || cov_incomplete == 0 ||
-        cov_batches_8way == 0 || cov_not_ok == 0 || cov_accuracy == 0 || cov_edges == 0) begin
+        cov_batches_8way == 0 || cov_not_ok == 0 || cov_accuracy == 0 || cov_edges == 0 ||
+        cov_announce == 0) begin
       fail("coverage hole");
     end
     if (errors == 0) $display("PASS");
