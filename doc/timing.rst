@@ -500,10 +500,6 @@ budgets of their own:
      - Start
      - Unit crossed
      - Receivers
-   * - Divider request, which tic_lms passes on while it yields
-     - tic_skew_est, ``div_*`` outputs 1,883
-     - tic_lms, ``skew_req_i`` 520, ``div_*`` outputs 1,323
-     - tic_div, ``req_*`` inputs 1,210
    * - Hold, abort and cause, gated by the calibration state
      - tic_core_ctrl, ``cal_state_o`` 1,853
      - tic_qual, ``cal_state_i`` 550, ``hold_o`` 900, ``abort_o`` 1,000,
@@ -1382,9 +1378,9 @@ RTL.
 
 The row of tic_div was laid out before the SDC gave budgets of their own to
 the ports on paths that cross a unit without a flop (see Port budgets). That
-run charged 625 ps outside its request inputs, where the present SDC charges
-1,210 ps, so the row does not show the present constraints, and tic_div is
-queued for a run with the present SDC. The other rows are from runs with the
+run charged 625 ps outside its request inputs, the default that the present
+SDC charges there too, because both requesters drive the divider from
+flops. The other rows are from runs with the
 present SDC or have no port with a budget of its own. On 88f771e, before the
 budgets, tic_core_ctrl had 329.8 ps of setup slack at WC and tic_ingest
 835.4 ps, and on e8af83f, with the budgets but before its ``applied_o`` was
@@ -1437,10 +1433,11 @@ divider request that it passes on while it yields, from ``skew_req_i`` to
 output, the select of 49 bits of numerator and denominator keeps about
 200 ps after the clock uncertainty. At BC the same path has 82.9 ps. The
 request register of tic_div, which takes the request after the merge in
-tic_top, has 873 ps of its own side, so the second attempt can move part of
-the connection's budget from tic_div to tic_lms without changing the
-connection. Its detailed routing took most of its 3 h 40 min, beside three
-other layouts.
+tic_top, had 873 ps of its own side. Its detailed routing took most of its
+3 h 40 min, beside three other layouts. The present RTL drives the request
+from flops of tic_lms, which yields to a skew request that tic_skew_est
+announces a clock ahead from a flop, so the path ends in tic_lms and its
+ports have the default budget. No layout has been run on that RTL.
 
 The filters D1 on x and E2 on s1 have the same worst paths as
 ``skew_filter_e2``. tic_gain_est has its worst setup path at both corners in

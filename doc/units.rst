@@ -688,8 +688,11 @@ tic_top connects them as follows.
   ``abort_i`` and core control. ``cause_o``, ``abort_o`` and
   ``impulse_count_o`` feed ``CNT_ABORT_*``, ``IRQ_STATUS.ABORT`` and
   ``CNT_IMPULSE``, and ``abort_o`` also triggers capture.
-* The two divider requesters are each gated by their own valid and merged
-  by an OR. A collision is asserted never to happen.
+* The two divider requesters drive their requests from flops, and each is
+  gated by its own valid and merged by an OR. tic_skew_est announces every
+  request a clock ahead, and tic_lms issues no gain request in the clock
+  after an announce, so no path runs from one requester through the other
+  to the divider. A collision is asserted never to happen.
 * tic_gain_est, tic_off_est, tic_skew_est, tic_div and tic_lms share one
   tic_clock_gate. Its enable is ingest's ``est_en_o`` or'ed with core
   control's ``ref_clear_o`` and with the core's isolation flag, which holds
@@ -723,10 +726,10 @@ tic_top connects them as follows.
      - 4, 2
      - tag passed through
 
-Every request input ends at a flop of tic_div, because the request arrives
-late through the merge of the two requesters in tic_top. The quotient is
-``q = round(num 2^17 / den)``, and a tie (a remainder of exactly half the
-denominator) rounds away from zero. The results are:
+Every request input ends at a flop of tic_div, so the merge of the two
+requesters in tic_top and the 49-bit negation fall in different clocks. The
+quotient is ``q = round(num 2^17 / den)``, and a tie (a remainder of exactly
+half the denominator) rounds away from zero. The results are:
 
 .. list-table::
    :header-rows: 1
@@ -846,6 +849,10 @@ it adds lanes j and j + 8 into channel 2 j and holds the odd channels at zero.
      - 1 each
      - pulse C + 7 clocks after ``batch_last_i``, and whether divisions
        follow
+   * - ``div_req_next_o``
+     - out
+     - 1
+     - high in the clock before each ``div_req_valid_o``, from a flop
    * - ``div_req_valid_o``, ``div_num_o``, ``div_den_o``, ``div_tag_o``
      - out
      - 1, 49, 49, 6
@@ -882,7 +889,9 @@ their total. The quotient is then the skew in 16-way sample periods,
 positive late. The requests leave on C
 consecutive clocks in channel order, the first C + 9 clocks after
 ``batch_last_i``, so the last leaves at most 40 clocks after it (24 in 8-way
-mode), which is asserted.
+mode), which is asserted. ``div_req_next_o`` runs one clock ahead of
+``div_req_valid_o`` from a flop of its own, so a unit that shares the
+divider can yield from its own flops.
 
 The reference is the mean interval ``floor(S / n)``, halved in 8-way mode,
 with n the accepted count. It is taken only from a batch with no skipped and
@@ -925,16 +934,17 @@ every numerator below 2^44 in magnitude, so none of the 48-bit sums or
      - in
      - 1, 16 x 34
      - from tic_off_est
-   * - ``skew_valid_i``, ``skew_ok_i``, ``skew_req_i``
+   * - ``skew_valid_i``, ``skew_ok_i``, ``skew_req_next_i``
      - in
      - 1 each
-     - tic_skew_est's result pulse, its ok flag and its division requests
+     - tic_skew_est's result pulse, its ok flag and the announce of its next
+       division request (``div_req_next_o``)
    * - ``div_req_valid_o``, ``div_num_o``, ``div_den_o``, ``div_chan_o``,
        ``div_kind_o``
      - out
      - 1, 49, 49, 4, 2
-     - gain divisions (kind 2), never in a clock with a skew request, zero
-       when idle
+     - gain divisions (kind 2) from flops, never in the clock after
+       ``skew_req_next_i``, the others valid only with ``div_req_valid_o``
    * - ``div_valid_i``, ``div_quot_i``, ``div_ovf_i``, ``div_chan_i``,
        ``div_kind_i``
      - in
@@ -970,8 +980,10 @@ the unit is idle in the next clock. A candidate already on ``cand_valid_o``
 in the clock of the fall still goes out, and no ``update_done_o`` follows.
 ``live_i`` must rise only while the unit is idle, which is asserted.
 
-The divider requests of tic_skew_est and tic_lms are merged by an OR after
-each is gated by its own valid. The candidates reach tic_coef at most C + 12
+The gain divisions go out in channel order. tic_lms takes one channel per
+clock into its request registers, except in a clock with
+``skew_req_next_i``, so a skew request is never delayed and a gain request
+waits only for skew requests. The candidates reach tic_coef at most C + 12
 clocks after the last statistic or division result.
 
 tic_capture

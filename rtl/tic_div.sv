@@ -122,8 +122,8 @@ module tic_div
   end
 
   // REQUEST
-  // Every request input ends at a flop, because it arrives late through the requester merge of
-  // tic_top and would leave too little of the period for the 49-bit negation.
+  // Every request input ends at a flop, so the requester merge of tic_top and the 49-bit
+  // negation fall in different clocks.
   logic signed [OPERAND_W-1:0] req_num_q;
   operand_t req_den_q;
   logic [LANE_IDX_W-1:0] req_chan_q;

@@ -61,13 +61,6 @@ proc port_budget {unit direction ports delay} {
   }
 }
 
-# Divider request of tic_skew_est, which tic_lms passes to the divider while it yields. The
-# request register of tic_div takes it after the merge in tic_top.
-port_budget tic_skew_est output {div_req_valid_o div_num_o div_den_o div_tag_o} 1883
-port_budget tic_lms input skew_req_i 520
-port_budget tic_lms output {div_req_valid_o div_num_o div_den_o div_chan_o div_kind_o} 1323
-port_budget tic_div input {req_valid_i req_num_i req_den_i req_chan_i req_kind_i} 1210
-
 # Hold, abort and cause of tic_qual, which are gated by the calibration state of core control
 port_budget tic_core_ctrl output cal_state_o 1853
 port_budget tic_qual input cal_state_i 550

@@ -217,10 +217,11 @@ issue is a data corruption or a hang that a test shows.
   tic_gain_est passed in its second run, after the out-of-memory handler
   had stopped the first. tic_lms failed its first attempt by 38.4 ps of
   setup slack at WC on the divider request that it passes from `skew_req_i`
-  to `div_den_o` while it yields, and has not had a second. Ten blocks
-  have no finished run: the filters D2, D3 and E3, tic_off_est, tic_gocorr,
-  tic_qual_power, tic_qual_reject, tic_skew_est, tic_coef_builder and
-  tic_reg_file.
+  to `div_den_o` while it yields, and has not had a second. The present RTL
+  drives that request from flops of tic_lms, and no layout has been run on
+  it. Ten blocks have no finished run: the filters D2, D3 and E3,
+  tic_off_est, tic_gocorr, tic_qual_power, tic_qual_reject, tic_skew_est,
+  tic_coef_builder and tic_reg_file.
 - Neither Icarus nor Verilator loads the whole netlist. `make gatesim-x`
   runs it with the skew filters and stages (82 % of the cells) at word
   level, and `make gatesim` builds each module as a library of its own and
