@@ -1585,3 +1585,32 @@ that input leaves a flop of tic_qual. Its worst path between flops has
 1,175.8 ps. tic_qual keeps its size within 0.3 %, and its worst path still
 runs from the stage-3 beat into the sub-block sums (``side_3_q``, which the
 netlist now names ``square_side_o``).
+
+The divider request of tic_lms leaves flops since tic_skew_est announces its
+own requests a clock ahead (``div_req_next_o`` into ``skew_req_next_i``). We
+ran ``make synth-unit-tic_lms`` and ``make synth-unit-tic_skew_est`` on that
+RTL, one after the other with ``JOBS=2``. Neither unit has a path from an
+input to an output, and the request outputs of both start at flops with
+more than 1,300 ps of slack against the 625 ps outside them.
+
+.. list-table:: Registered divider requests, unit runs
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack (ps)
+     - Worst path
+   * - tic_lms
+     - 15,433
+     - 2,112
+     - 535.2
+     - ``highpass_sum_i`` into the numerator register of the gain request
+   * - tic_skew_est
+     - 18,438
+     - 2,700
+     - 798.4
+     - ``chk_diff_q`` into ``acc_q``
+
+In tic_lms the worst path from ``skew_req_next_i`` ends in the channel
+index ``index_q`` with 1,116.8 ps of slack.
