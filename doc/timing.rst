@@ -130,7 +130,6 @@ the three blocks no common bound, so these ports have budgets of their own:
 .. csv-table:: Budgets of the unit SDC, ps outside the port
    :header: "Path", "Start", "Unit crossed", "Receivers"
 
-   "Divider request, passed on by tic_lms while it yields", "``div_*`` of tic_skew_est 1,883", "tic_lms: ``skew_req_i`` 520, ``div_*`` 1,323", "``req_*`` of tic_div 1,210"
    "Hold, abort and cause, gated by the calibration state", "``cal_state_o`` of tic_core_ctrl 1,853", "tic_qual: ``cal_state_i`` 550, ``hold_o`` 900, ``abort_o`` 1,000, ``cause_o`` 1,040", "``hold_i`` of tic_ingest, tic_core_cfg, tic_batch_align and tic_core_ctrl 1,500, ``abort_i`` of tic_ingest and tic_core_ctrl and the abort trigger of tic_capture 1,400, the abort bit of ``events_i`` of tic_reg_file 1,400 and its seven cause bits 1,350"
    "Batch settings, passed on until the isolation flag of the register file rises", "``batch_cfg_o`` of tic_reg_file 1,903, the isolation flag", "tic_core_cfg: ``regs_iso_i`` and ``batch_cfg_i`` 500, ``batch_cfg_o`` 1,340", "``batch_cfg_i`` of tic_ingest 1,060"
    "Applied settings, passed on while core control boots, the coefficient flag and the status", "``req_o`` of tic_reg_file 1,903, ``bank_sel_o`` and ``epoch_o`` of tic_coef 1,783, the isolation flag", "tic_core_ctrl: ``regs_iso_i`` 420, ``req_i`` 500, ``bank_sel_i`` and ``epoch_i`` 620, ``run_cfg_o`` 1,283, ``coef_ok_o`` 1,340, ``status_o`` 1,203", "the enables, mode and stage settings of tic_ingest, tic_core_cfg, tic_batch_align and tic_lms 1,120, ``coef_ok_i`` of tic_gocorr 1,060, ``status_i`` of tic_reg_file 1,200"
@@ -510,14 +509,19 @@ into the product register, and the windows from their mode select flops and
 Misses
 ~~~~~~
 
-- tic_lms misses setup at WC by 38.4 ps in its first attempt, from
-  ``skew_req_i`` to ``div_den_o``, the divider request that it passes on
-  while it yields. With 520 ps and 1,323 ps outside the two ports the select
-  of 49 bits keeps about 200 ps. The request register of tic_div has 873 ps
-  on its own side, so a second attempt can move budget from tic_div to
-  tic_lms without changing the connection.
-- tic_div passed with 625 ps outside its request inputs, where the present
-  SDC has 1,210 ps, and must run again.
+- tic_lms missed setup at WC by 38.4 ps in its first attempt, from
+  ``skew_req_i`` to ``div_den_o``, the divider request that it passed on
+  while it yielded to tic_skew_est. The present RTL removes that path:
+  tic_skew_est announces each request a clock ahead from a flop
+  (``div_req_next_o`` into ``skew_req_next_i``), tic_lms decides its own
+  request from flops only, and both requesters drive the divider from
+  flops, so the ports keep the default budget. ``make synth-unit-tic_lms``
+  shows no path from an input to an output and 535.2 ps of setup slack
+  (``highpass_sum_i`` into the numerator register of the gain request), and
+  ``make synth-unit-tic_skew_est`` 798.4 ps. The second layout runs on this
+  RTL.
+- tic_div passed with 625 ps outside its request inputs, the default that
+  the present SDC also charges there, on the RTL before the change above.
 - ``skew_filter_d`` has no summary after two attempts. The first was stopped
   for time and the second by the out-of-memory handler of the kernel in
   detailed routing. No path failed after global routing.

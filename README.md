@@ -135,9 +135,8 @@ issue is a data corruption or a hang that a test shows.
 ## Known issues
 
 - Layout is incomplete. `skew_filter_d`, `skew_window_s3` and
-  tic_capture are misses after two attempts, tic_lms misses setup by
-  38.4 ps in its first attempt, tic_div passed before the port budgets of the
-  SDC and must run again, and ten blocks have no finished run. The glue logic
+  tic_capture are misses after two attempts, tic_lms missed setup by
+  38.4 ps in its first attempt on a path that the present RTL removes, and ten blocks have no finished run. The glue logic
   of tic_qual, tic_coef and tic_skewcorr outside their parts is not laid out.
   No layout has run on the present RTL, whose widths come from the packages
   ("Layout" in `doc/timing.rst`).
