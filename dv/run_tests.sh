@@ -138,6 +138,10 @@ TESTS=(
   "capture_apb_reset 1091"
   "held_mode_write 1093"
   "capture_reset_edge 1097"
+  "status_swap_read 1117"
+  "capture_trigger_apb_reset 1123"
+  "reset_first_access 1129"
+  "core_release_capture 1151"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -150,6 +150,9 @@ package tic_tests_pkg;
   `include "test_held_mode_write.svh"
   `include "test_capture_reset_edge.svh"
   `include "test_commit_idle_ovr.svh"
+  `include "test_status_swap_read.svh"
+  `include "test_capture_trigger_apb_reset.svh"
+  `include "test_reset_first_access.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -256,6 +259,10 @@ package tic_tests_pkg;
       "commit_off_ovr": test_commit_off_ovr(env);
       "commit_behind_ovr": test_commit_behind_ovr(env);
       "commit_held_ovr": test_commit_held_ovr(env);
+      "status_swap_read": test_status_swap_read(env);
+      "capture_trigger_apb_reset": test_capture_trigger_apb_reset(env);
+      "reset_first_access": test_reset_first_access(env);
+      "core_release_capture": test_core_release_capture(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
