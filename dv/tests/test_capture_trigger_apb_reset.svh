@@ -119,13 +119,17 @@ task automatic test_capture_trigger_apb_reset(tic_env env);
   env.sb.event_bounds(tic_scoreboard::EV_SLIP, ignore_first, ignore_last, least, most);
   tb_check(least >= 1, $sformatf(
            "capture_trigger_apb_reset: the model has %s slips in clocks %0d to %0d, stimulus is weak",
-           range_text(least, most),
+           range_text(
+               least, most
+           ),
            ignore_first,
            ignore_last
            ));
   tb_check(steps.count_in(steps.abort_clocks, ignore_first + 1, ignore_last - 1) >= 2, $sformatf(
            "capture_trigger_apb_reset: %0d abort pulses in clocks %0d to %0d, expected two",
-           steps.count_in(steps.abort_clocks, ignore_first + 1, ignore_last - 1),
+           steps.count_in(
+               steps.abort_clocks, ignore_first + 1, ignore_last - 1
+           ),
            ignore_first + 1,
            ignore_last - 1
            ));

@@ -166,7 +166,7 @@ task automatic test_reset_first_access(tic_env env);
   steps.finish_capture(trigger, MODE_16WAY, cap, "host capture before the register file resets");
   steps.status(status_before);
   env.wait_quiet(300);
-  store = env.sb.live_store();
+  store   = env.sb.live_store();
   channel = $urandom_range(0, NUM_CHANNELS - 1);
 
   steps.apb_pulse();
@@ -177,7 +177,9 @@ task automatic test_reset_first_access(tic_env env);
            channel,
            err,
            waits,
-           $signed(data),
+           $signed(
+               data
+           ),
            int'(store[channel].gain)
            ));
   env.wait_swaps_seen(2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)) + 2000);

@@ -102,14 +102,16 @@ class tic_status_swap_steps;
     t = 0;
     forever begin
       while (env.vif.cycle <= at) env.vif.wait_cycles(1);
-      if (env.mon.tvalid_at.exists(at) && env.mon.tvalid_at[at] &&
-          int'(env.mon.tuser_at[at][23:16]) == next_epoch) begin
+      if (env.mon.tvalid_at.exists(
+              at
+          ) && env.mon.tvalid_at[at] && int'(env.mon.tuser_at[at][23:16]) == next_epoch) begin
         t = at - SWAP_STAMP_DELAY;
         break;
       end
       if (at > reference + window(SWAP_UPDATE) + SWAP_STAMP_DELAY) begin
-        tb_fail($sformatf("status_swap_read: %s, no epoch %0d on the output by clock %0d", what,
-                          next_epoch, at));
+        tb_fail(
+            $sformatf(
+            "status_swap_read: %s, no epoch %0d on the output by clock %0d", what, next_epoch, at));
         break;
       end
       at++;
@@ -165,7 +167,8 @@ class tic_status_swap_steps;
       first = (kind == SWAP_HOST_IDLE) ? reference + 1 + phase : reference - 4 + phase;
       for (int unsigned p = first; p <= reference + window(kind); p += 2) read_at(p, what);
       finish(kind, what, t);
-      foreach (setups[i]) if (setups[i] + 1 >= t && setups[i] <= t + 1) covered[int'(setups[i])-int'(t)] = 1;
+      foreach (setups[i])
+      if (setups[i] + 1 >= t && setups[i] <= t + 1) covered[int'(setups[i])-int'(t)] = 1;
       if (phase == 0) delay = t - reference;
       else
         tb_check(t - reference == delay, $sformatf(
@@ -185,9 +188,10 @@ class tic_status_swap_steps;
 
   // reads in the clocks t - 1 and t + 1, or in clock t alone
   task automatic predicted(swap_kind_e kind, int unsigned delay, bit at_swap);
-    string what = $sformatf("%s predicted %s", kind.name(), at_swap ? "t" : "t - 1, t + 1");
+    string what = $sformatf("%s predicted t - 1, t + 1", kind.name());
     int unsigned swap_clock;
     int unsigned t;
+    if (at_swap) what = $sformatf("%s predicted t", kind.name());
     start(kind, what);
     swap_clock = reference + delay;
     if (is_host(kind) && write_cycle + 3 <= swap_clock - (at_swap ? 0 : 1))
@@ -198,12 +202,10 @@ class tic_status_swap_steps;
       read_at(swap_clock + 1, what);
     end
     finish(kind, what, t);
-    tb_check(t == swap_clock, $sformatf(
-             "status_swap_read: %s, swap clock %0d, predicted %0d from the sweeps",
-             what,
-             t,
-             swap_clock
-             ));
+    tb_check(
+        t == swap_clock, $sformatf(
+        "status_swap_read: %s, swap clock %0d, predicted %0d from the sweeps", what, t, swap_clock
+        ));
   endtask
 
 endclass
