@@ -231,7 +231,9 @@ coefficients are scaled down, so the cascade applies ``r^2 / 2`` and
 their 20-bit format for full-scale signals up to Nyquist.
 
 A swap makes the built bank active from the next beat and adds one to the
-8-bit epoch, which wraps. The epoch of the bank that corrected a beat is in
+8-bit epoch, which wraps. With t the swap clock, the first clock in which
+``STATUS`` shows the new epoch, output beats from clock t + 50 on carry the
+new epoch and those before it the old one. The epoch of the bank that corrected a beat is in
 ``m_axis_tuser_o[23:16]``. Every sample of a beat is corrected by one bank.
 After a core reset both banks are neutral and the epoch is 0.
 
@@ -257,7 +259,7 @@ calibration enable, stage controls, bounds, slew limits and the rollback enable
 only at a commit, which a write of 1 to ``COMMIT.APPLY`` requests.
 ``STATUS.COMMIT_PENDING`` is set from the clock after the write until the swap
 of that commit. A ``STATUS`` read whose setup clock is the swap clock already
-shows the new epoch with ``COMMIT_PENDING`` still set, and reads from the next
+shows the new epoch and active bank with ``COMMIT_PENDING`` still set, and reads from the next
 setup clock on show it clear. At the commit point the core takes the requested settings and
 the ``OVR_*`` values as they are in that clock, loads the store, builds the
 shadow bank and swaps. When calibration is enabled the commit point is the
@@ -511,14 +513,18 @@ beat after the slipped one.
 An enabled trigger in a clock with ``BUSY`` clear starts a capture. Raw word
 0 is the beat of the first beat slot at or after clock t, and word a is the
 beat a slots later. Beat slots are every clock in 16-way mode and every other
-clock in 8-way mode, as they leave on the output. With ``w_a`` the clock in
+clock in 8-way mode, as they leave on the output. Input clocks in which the
+core is in reset give no beat slot, so after a core reset whose pin rises in
+clock r the first beat slot holds the beat of input clock r + 3, the first
+clock out of reset, and a trigger before it stores that beat as raw word 0. With ``w_a`` the clock in
 which raw word a is taken, corrected word a is taken in clock ``w_a + 50``
 and holds ``m_axis_tdata_o`` of that clock, which is the raw word's beat after
 correction. So word a of both buffers is one beat before and after
 correction:
 
-* in 16-way mode ``w_a = t + a``, and corrected word a is the output of clock
-  ``t + 50 + a``,
+* in 16-way mode ``w_a = w_0 + a`` with ``w_0`` equal to t outside the
+  reset case above, and corrected word a is the output of clock
+  ``w_0 + 50 + a``,
 * in 8-way mode ``w_a = w_0 + 2 a`` with ``w_0`` equal to t or t + 1, and
   corrected word a is the output beat slot of clock ``w_0 + 50 + 2 a``.
 

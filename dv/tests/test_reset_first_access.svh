@@ -4,7 +4,8 @@
 // states and one set up in r + 3 is served with five. After the register file reset LIVE_*,
 // CAP_STATUS and CAP_DATA set up in r + 3 read the store and the capture unit as they were before
 // it, since the core kept running. A COMMIT.CAPTURE set up in r + 3 of a core reset starts a
-// capture in its access clock t = r + 4, whose first two beat slots are bubbles stored as zero.
+// capture in its access clock t = r + 4. Input clocks in the reset give no beat slot, so raw word
+// 0 is the beat of input clock r + 3, taken in t + 2.
 localparam int FIRST_ACCESS_SYNC = 3;  // pin to domain, both edges
 localparam int FIRST_ACCESS_CORE_LOW = 6;
 localparam int FIRST_ACCESS_APB_LOW = 6;
@@ -74,9 +75,10 @@ class tic_first_access_steps extends tic_capture_steps;
   endtask
 
   // A capture from trigger clock t right after a core release. Raw word a is the beat of input
-  // clock t + a - 3, a bubble before the first clock after the reset.
+  // clock first_data + a, taken in w_0 + a.
   task automatic check_release_capture(int unsigned t, string what);
     int unsigned first_data = release_clock + FIRST_ACCESS_SYNC;
+    int unsigned first_word = (t > first_data + CAP_RAW_AHEAD) ? t : first_data + CAP_RAW_AHEAD;
     int unsigned last_busy;
     int unsigned first_done;
     cap_expect_t cap;
@@ -84,28 +86,16 @@ class tic_first_access_steps extends tic_capture_steps;
     cap_word_t word0;
     expect_status(1'b1, 1'b0, 1'b0, 3'b001, {what, ", in clock t + 1"});
     poll_end(t, MODE_16WAY, last_busy, first_done);
-    while (env.vif.cycle <= t + CAP_TAP_DELAY + CAP_WORDS + 2) env.vif.wait_cycles(1);
-    snapshot(t - LATENCY - 4, t + CAP_TAP_DELAY + CAP_WORDS);
+    while (env.vif.cycle <= first_word + CAP_TAP_DELAY + CAP_WORDS + 2) env.vif.wait_cycles(1);
+    snapshot(t - LATENCY - 4, first_word + CAP_TAP_DELAY + CAP_WORDS);
     cap.trigger = t;
-    cap.first = t;
-    cap.last = t + CAP_TAP_DELAY + CAP_WORDS - 1;
+    cap.first = first_word;
+    cap.last = first_word + CAP_TAP_DELAY + CAP_WORDS - 1;
     for (int a = 0; a < CAP_WORDS; a++) begin
-      int unsigned input_clock = t + a - CAP_RAW_AHEAD;
-      int unsigned out = t + CAP_TAP_DELAY + a;
-      if (input_clock < first_data) begin
-        cap.raw[a] = '0;
-        cap.corrected[a] = '0;
-        tb_check(!(tvalid_at.exists(out) && tvalid_at[out]), $sformatf(
-                 "%s: %s, output beat in clock %0d from input clock %0d in the reset",
-                 name,
-                 what,
-                 out,
-                 input_clock
-                 ));
-      end else begin
-        cap.raw[a] = raw_beat(input_clock, MODE_16WAY);
-        cap.corrected[a] = (tvalid_at.exists(out) && tvalid_at[out]) ? tdata_at[out] : 'x;
-      end
+      int unsigned input_clock = first_word + a - CAP_RAW_AHEAD;
+      int unsigned out = first_word + CAP_TAP_DELAY + a;
+      cap.raw[a] = raw_beat(input_clock, MODE_16WAY);
+      cap.corrected[a] = (tvalid_at.exists(out) && tvalid_at[out]) ? tdata_at[out] : 'x;
     end
     check_end(cap, last_busy, first_done, 1'b0, what);
     expect_status(1'b0, 1'b1, 1'b0, 3'b001, what);
@@ -114,11 +104,11 @@ class tic_first_access_steps extends tic_capture_steps;
       for (int unsigned c = first_data; c <= first_data + 8; c++)
         if (raw_beat(c, MODE_16WAY) == word0)
           tb_fail($sformatf(
-                  "%s: %s, raw word 0 is the beat of input clock release + %0d, expected the bubble of release + %0d",
+                  "%s: %s, raw word 0 is the beat of input clock release + %0d, expected release + %0d",
                   name,
                   what,
                   c - release_clock,
-                  t - CAP_RAW_AHEAD - release_clock
+                  first_word - CAP_RAW_AHEAD - release_clock
                   ));
     check_words(cap, words, what);
   endtask
