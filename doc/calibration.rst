@@ -98,10 +98,11 @@ and it rejects parts of a finished batch whose statistics disagree too much
 across channels. Every threshold is a ``QUAL_*`` field (see "Registers" in
 ``doc/interface.rst``), and a field of 0 turns its check off. With the reset
 values only interference, invalid input and slips abort a batch, and nothing
-is rejected. A batch uses the ``QUAL_*`` values taken with its other settings in
-the clock in which the framer sends the first beat of its guard. While
-calibration is off or the framer is held, the written values apply within
-four clocks of the write, so the test that ends a hold uses them.
+is rejected. A batch uses the ``QUAL_*`` values taken with its other settings
+at the first beat of its guard. While calibration is off or the framer is
+held, the tests follow the registers, so the test that ends a hold uses the
+values written during it. The clock in which each test uses a written value is
+given in "Qualification settings" of ``doc/interface.rst``.
 
 We form the highpass ``h = (x - x_prev) / 2`` of each channel's own sequence
 and its square inside tic_qual, and tic_gain_est takes the squares from there.

@@ -352,17 +352,107 @@ batch starts with a guard of 256 clocks (256 beats in 16-way mode, 128 in
 8-way mode) and then accumulates ``N = 2^DEPTH`` samples per channel (N beats
 in 16-way mode, N / 2 in 8-way mode). The next batch starts right after. The
 batch settings (``BATCH``, ``MU``, ``CONV`` and the ``QUAL_*`` thresholds)
-are latched at the first beat of the guard and hold for that batch and its
-update. The first batch starts with the first beat after calibration is
-enabled, after a core reset, or after a mode change. A batch period is
-``256 + N`` clocks in both modes, 16,640 clocks at the default depth of 2^14.
-While calibration is off or qualification holds the framer, no batch runs and
-the ``QUAL_*`` values as written apply to qualification within four clocks.
+are latched with the first beat of the guard and hold for that batch and its
+update. With c the input clock of that beat, they are the register values of
+clock c + 2, so a write whose access clock is c + 1 or earlier is taken. The
+first batch starts with the first beat after calibration is enabled, after a
+core reset, or after a mode change. A batch period is ``256 + N`` clocks in
+both modes, 16,640 clocks at the default depth of 2^14. While calibration is
+off or qualification holds the framer, no batch runs and qualification
+follows the ``QUAL_*`` registers as given in "Qualification settings" below.
 
 The skew estimator accumulates the phase vectors of exactly the N clocks of
 the batch. In 8-way mode these are both clocks of every accumulated pair,
 starting with the first clock of the pair that forms the first accumulated
 beat.
+
+Qualification settings
+~~~~~~~~~~~~~~~~~~~~~~
+
+Qualification judges the beat of input clock c (in 8-way mode the second
+clock of its pair) in the clocks below, each test with one value of its
+``QUAL_*`` fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Fields
+     - Clock
+     - One value serves
+   * - impulse
+     - ``QUAL_IMPULSE.THRESH``
+     - c + 10
+     - all 16 samples of the beat, both clocks of an 8-way pair included
+   * - clip and impulse counts
+     - ``QUAL_CLIP.LIMIT``, ``QUAL_IMPULSE.LIMIT``
+     - c + 12
+     - the batch count and the sub-block count of the beat
+   * - tone and power
+     - ``QUAL_TONE``, ``QUAL_FLOOR``
+     - c + 11 of the sub-block's last beat
+     - the whole sub-block, every channel
+   * - spread
+     - ``QUAL_SPREAD``
+     - c + 12 of the batch's last beat
+     - the three batch-end rejects of the batch
+
+The impulses of the beat count in ``CNT_IMPULSE`` as events of clock c + 12.
+A count hits its limit with the beat that brings it from below the limit to
+the limit or above. A limit lowered during a hold below the count that a
+sub-block already has therefore does not mark that sub-block.
+
+The core keeps a copy of the ``QUAL_*`` registers. In every clock t in which
+calibration is off, a mode drain runs, the hold is high, or the framer starts
+a guard (clock c + 3 of the guard's first beat), the copy takes the register
+values of clock t - 1, unless the register file is in reset. Otherwise it
+keeps its value. A test in clock x takes
+its value as follows:
+
+* with the calibration state off in clock x, or the hold high in clock
+  x - 1, the copy of clock x - 1,
+* for the guard's first beat, the copy of clock c + 9 for the impulse test
+  and of clock c + 11 for the other tests,
+* otherwise the value that the same test used in clock x - 1.
+
+The tone, power and spread tests take the same value as the count tests. This
+gives the following cases for a write with access clock W.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Value used by a test in clock x
+   * - calibration off
+     - the register value of clock x - 3, so the write is used from clock
+       W + 4 on. The first beat whose impulse test uses it is that of input
+       clock W - 6, which leaves in clock W + 47. After a commit point P that
+       disables calibration this holds from clock P + 3 on. With calibration
+       off only the impulse test has an effect, on ``CNT_IMPULSE`` and the
+       qualified bits.
+   * - hold
+     - the register value of clock x - 3, from the third clock of the hold
+       to the first clock after it, so the write is used from clock W + 4 on
+       while the hold stays high
+   * - batch
+     - the register value of clock c + 2 of the guard's first beat, for
+       every test of the guard's and the batch's beats and the batch's spread
+       test, unless a hold, a drain or calibration off lets the copy follow
+       the registers before that beat is tested. The beats before the guard
+       keep their values, so the last sub-block of a period is tested with its
+       own batch's values.
+   * - after a hold
+     - the value of the first clock after the hold, until the next guard's
+       first beat reaches the test
+   * - after the commit point P that enables calibration
+     - the value of clock P, until the first guard's first beat reaches the
+       test
+   * - mode drain
+     - as in the other cases. The drain's bubbles carry no test, and the
+       first guard after the drain takes its values as every guard does.
+
+Outside a hold and with calibration on, every beat of a sub-block therefore
+meets the same limits, and the design asserts this.
 
 Updates
 ~~~~~~~

@@ -414,11 +414,14 @@ tic_gain_est, so each square is formed once in the design. The rules are in
 as ``qual_cfg_t`` from ``tic_qual_pkg``, one field per ``QUAL_*`` field.
 tic_core_cfg takes them in the clock in which the framer latches the batch
 settings, and follows the register file while calibration is off, during a
-drain or while the hold is high. tic_qual latches them again at the guard
-start on its own input, and follows them directly while calibration is off
-or a hold is in force. The tone and power tests of a sub-block use the
+drain or while the hold is high. tic_qual takes them again from its input
+while the guard's first beat is in its stage 1 (for the impulse threshold)
+and in its stage 3 (for the other tests), so that every test of that beat
+already uses them, and it follows its input directly while calibration is
+off or a hold is in force. The tone and power tests of a sub-block use the
 values of its last beat, so the last sub-block of a period is tested with
-its own values although the next guard has started.
+its own values although the next guard has started. The clocks are given in
+"Qualification settings" of ``doc/interface.rst``.
 tic_qual is built from tic_qual_flags (flag window and delay line),
 tic_qual_power (tone and power tests of a sub-block) and tic_qual_reject
 (batch-end rejects, with one tic_qual_spread per statistic that scans one
@@ -521,7 +524,9 @@ Latencies count as in ``tic_pkg`` from the clock a beat is on ``beat_i``.
 A slip that arrives before its slot in 8-way mode waits for the slot. The
 RTL asserts that an abort comes with the hold and only while no hold is in
 force, that the hold ends only with a sub-block result or calibration off,
-and that every finished batch gets its reject within 96 clocks.
+that every finished batch gets its reject within 96 clocks, and that every
+beat of a sub-block meets the same count limits while calibration is on and
+no hold has been in force since the sub-block started.
 
 tic_core_cfg
 ------------
@@ -562,7 +567,7 @@ The RTL asserts that the batch copy is stable between those points and that
    * - ``qual_cfg_o``
      - out
      - ``qual_cfg_t``
-     - batch copy, to tic_qual and the impulse threshold of tic_gain_est
+     - batch copy, to tic_qual
    * - ``nominal_o``
      - out
      - ``nominal_t``

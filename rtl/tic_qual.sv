@@ -336,7 +336,6 @@ module tic_qual
   logic slip_4_q;
   logic sub_start_4_q;
   logic sub_last_4_q;
-  logic guard_start_4_q;
   logic [COUNT_W-1:0] clip_pop_4_q;
   logic [COUNT_W-1:0] impulse_pop_4_q;
   logic [COUNT_W-1:0] impulse_pop;
@@ -355,7 +354,6 @@ module tic_qual
       slip_4_q <= 1'b0;
       sub_start_4_q <= 1'b0;
       sub_last_4_q <= 1'b0;
-      guard_start_4_q <= 1'b0;
       clip_pop_4_q <= '0;
       impulse_pop_4_q <= '0;
     end else begin
@@ -364,21 +362,25 @@ module tic_qual
       slip_4_q <= slip_3_q;
       sub_start_4_q <= sub_start_3 || bubble_3;
       sub_last_4_q <= sub_last_3;
-      guard_start_4_q <= side_3_q.valid && side_3_q.guard && !guard_prev_3_q;
       clip_pop_4_q <= clip_pop_3_q;
       impulse_pop_4_q <= impulse_pop;
     end
   end
 
   // SETTINGS OF THE BATCH
+  // Taken while the guard's first beat is in stage 3, so that the count limits of that beat in
+  // stage 4 are already the guard's own, like those of the rest of its sub-block.
   qual_cfg_t cfg_q;
   qual_cfg_t cfg;
+  logic guard_start_3;
+
+  assign guard_start_3 = side_3_q.valid && side_3_q.guard && !guard_prev_3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
     end else begin
-      cfg_q <= (guard_start_4_q || hold) ? qual_cfg_i : cfg;
+      cfg_q <= (guard_start_3 || hold) ? qual_cfg_i : cfg;
     end
   end
 
@@ -662,5 +664,35 @@ module tic_qual
   `TIC_ASSERT(no_hold_when_off, clk_i, rst_ni, !calibrating |-> !hold_o && !abort_o)
   `TIC_ASSERT(batch_ends_sub_block, clk_i, rst_ni, collect_start |-> sub_last_4_q)
   `TIC_ASSERT(one_sub_block_at_a_time, clk_i, rst_ni, snap_valid_q |-> !verdict_valid)
+
+  // Outside a hold and with calibration on, every beat of a sub-block meets the same count
+  // limits, the guard's first beat included.
+`ifndef SYNTHESIS
+  count_t sub_clip_limit_q;  // limits of the sub-block in stage 4
+  count_t sub_impulse_limit_q;
+  logic   sub_followed_q;  // a hold or calibration off since it started
+  logic   sub_checked;  // a later beat of such a sub-block in stage 4
+  logic   sub_limits_same;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sub_clip_limit_q <= '0;
+      sub_impulse_limit_q <= '0;
+      sub_followed_q <= 1'b1;
+    end else if (sub_start_4_q || sub_last_4_q) begin
+      sub_clip_limit_q <= cfg.clip_limit;
+      sub_impulse_limit_q <= cfg.impulse_limit;
+      sub_followed_q <= hold || !calibrating;
+    end else begin
+      sub_followed_q <= sub_followed_q || hold || !calibrating;
+    end
+  end
+
+  assign sub_checked = side_4_q.valid && !sub_start_4_q && !sub_followed_q && !hold && calibrating;
+  assign sub_limits_same = cfg.clip_limit == sub_clip_limit_q &&
+      cfg.impulse_limit == sub_impulse_limit_q;
+
+  `TIC_ASSERT(sub_block_limits_fixed, clk_i, rst_ni, sub_checked |-> sub_limits_same)
+`endif
 
 endmodule

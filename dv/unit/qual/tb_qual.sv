@@ -1039,6 +1039,47 @@ module tb_qual;
                     whole_rejects - whole, int'(late)));
   endtask
 
+  // A clip limit written in the last sub-block of a batch reaches tic_qual four clocks before
+  // the next guard's first beat, as tic_core_cfg passes it. That beat carries one clip, which
+  // reaches the new limit of 1, so the guard's sub-block is dirty. The batch's last sub-block
+  // is quiet and fails the power test, and the hold that its result raises in the guard must
+  // then outlast the guard's sub-block and end with the next one.
+  task automatic guard_limit_phase(string label);
+    int accum_beats = 1 << DEPTH_LOG2;
+    int old_limit = int'(qual_cfg.clip_limit);
+    int power_aborts = aborts[CAUSE_POWER];
+    int clip_aborts = aborts[CAUSE_CLIP];
+    int guard_at;
+    int wait_clocks = 0;
+    while (!(frame_state == FRAME_ACCUM && frame_count == accum_beats - SUBBLOCK_SAMPLES) &&
+           wait_clocks < 20000) begin
+      step(1);
+      wait_clocks++;
+    end
+    $display("%s at clock %0d", label, clock);
+    quiet_amplitude = 50;
+    signal = SIG_QUIET;
+    step(SUBBLOCK_SAMPLES);
+    check(frame_state == FRAME_IDLE && !hold, $sformatf("%s: batch not ended", label));
+    last_disturbed = clock + FRAMER_DELAY - 1;
+    signal = SIG_NOISE;
+    clip_left = 1;
+    step(1);
+    guard_at = clock + FRAMER_DELAY - 1;
+    check(gen_beat[guard_at].side.guard && gen_beat[guard_at].side.clip != '0,
+          $sformatf("%s: no clip on the guard's first beat", label));
+    step(guard_at - 4 - clock);
+    qual_cfg.clip_limit = 16'd1;
+    step(4 + SUBBLOCK_SAMPLES + VERDICT_LATENCY + 2);
+    check(hold && aborts[CAUSE_POWER] == power_aborts + 1 && aborts[CAUSE_CLIP] == clip_aborts,
+          $sformatf("%s: hold %b, %0d power and %0d clip aborts after the guard's sub-block", label,
+                    hold, aborts[CAUSE_POWER] - power_aborts, aborts[CAUSE_CLIP] - clip_aborts));
+    step(SUBBLOCK_SAMPLES);
+    check(!hold, $sformatf("%s: hold still high after the next sub-block", label));
+    settle(label);
+    qual_cfg.clip_limit = 16'(old_limit);
+  endtask
+
   task automatic disturb_mid_batch(string label);
     int wait_clocks = 0;
     // start in the middle of an accumulating batch
@@ -1159,6 +1200,8 @@ module tb_qual;
     // quiet input just above and just below the floor
     quiet_phase("quiet input above the floor", 66, 1'b0);
     quiet_phase("quiet input below the floor", 50, 1'b1);
+
+    guard_limit_phase("clip limit taken at a guard start");
 
     // a cause in the last beats of a batch, after the framer has closed it
     begin
