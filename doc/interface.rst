@@ -286,6 +286,29 @@ the commit point is taken, and a write in that clock or later waits for the
 next commit. A commit that changes the mode loads at its switch instead (see
 "Mode drain").
 
+The rollback that an abort requests under ``ROLLBACK_AUTO`` waits for a
+commit point like a host rollback. When it waits behind a mode drain and a
+``COMMIT.APPLY`` written during the drain is pending, both take the same
+commit point P, the first clock after the drain that the rules above allow.
+With a drain whose commit point is C, P is clock C + 129 when calibration is
+off or the hold is high then, and otherwise the first beat of the next guard.
+The two share one build and one swap:
+
+* The ``APPLY`` applies the requested settings of clock P, so a write whose
+  access clock is P - 1 or earlier is taken.
+* The store is loaded once, with the settings that the ``APPLY`` applies.
+  The stages in automatic mode take their last-good values, the stages in
+  override take the ``OVR_*`` values of clock P, and the stages in freeze or
+  bypass keep their store values. Every value then passes the bound clamp
+  with the new bounds, and a clamped value counts in ``CNT_CLAMP``.
+* The swap counts once in ``CNT_SWAP`` and once in ``CNT_ROLLBACK``, and it
+  raises ``IRQ_STATUS.ROLLBACK`` and ``IRQ_STATUS.COMMIT_DONE``.
+* ``STATUS.COMMIT_PENDING`` stays set from the clock after the ``APPLY``
+  write, through the drain, until this swap, as for any commit.
+
+When that ``APPLY`` changes the mode again, the rollback and the load wait
+together for its mode switch (see "Mode drain").
+
 Commits are taken one at a time, so a commit waits for the swap of the one
 before it. A guard can start while a commit taken with calibration off or
 while held is still building, for example when an enabling commit is followed

@@ -1987,6 +1987,57 @@ module tb_regs;
     check(last_build > last_drain_fall, "second commit inside the drain");
   endtask
 
+  // An abort under ROLLBACK_AUTO gives a pending mode commit its commit point, so its rollback
+  // waits for the drain, and an APPLY is written during the drain. Both take the clock after
+  // the drain as their commit point, with one load, one rollback, one build and one swap.
+  task automatic test_drain_rollback_apply(input logic cal_en);
+    data_t rdata;
+    int swaps;
+    int loads;
+    int rollbacks;
+    mode_e start_mode;
+    mode_e target;
+    $display("abort rollback and apply behind a mode drain, calibration %0d", cal_en);
+    start_mode = run_cfg.mode;
+    target = mode_e'(!start_mode);
+    commit_now({29'b0, 1'b1, start_mode, 1'b1});
+    write_reg(12'h004, {29'b0, 1'b1, target, cal_en});
+    write_reg(12'h00C, 32'h1);
+    check(status.commit_pending && !drain, "mode commit taken before the abort");
+    swaps = n_swap;
+    abort_now();
+    wait (!drain_prev && drain);
+    wait_swap_count(swaps + 1);
+    check(drain, "mode commit swapped after the drain");
+    write_reg(12'h084, 32'hFFFF_FFFF);
+    write_reg(count_addr(CNT_SWAP), 32'h0);
+    write_reg(count_addr(CNT_ROLLBACK), 32'h0);
+    loads = n_load;
+    rollbacks = n_rollback;
+    write_reg(12'h004, {29'b0, 1'b1, target, 1'b0});
+    write_reg(12'h00C, 32'h1);
+    check(drain, "apply written after the drain");
+    wait (drain_prev && !drain);
+    @(posedge clk);
+    @(negedge clk);
+    read_reg(12'h080, rdata);
+    check(rdata[3] && n_swap == swaps + 1, "commit pending cleared before the swap");
+    wait_swap_count(swaps + 2);
+    idle(4);
+    check(n_load == loads + 1 && n_rollback == rollbacks + 1 && last_load == last_rollback &&
+          last_build == last_load && last_load == last_drain_fall + 1,
+          $sformatf("load %0d, rollback %0d and build %0d, expected %0d", last_load,
+                    last_rollback, last_build, last_drain_fall + 1));
+    check(n_swap == swaps + 2 && !status.commit_pending && !run_cfg.cal_en,
+          "rollback and apply not one swap");
+    expect_reg(count_addr(CNT_SWAP), 32'h1, "CNT_SWAP of the shared swap");
+    expect_rollbacks(32'h1, "shared swap");
+    read_reg(12'h084, rdata);
+    check(rdata[IRQ_BIT_ROLLBACK] && rdata[IRQ_BIT_COMMIT_DONE], "ROLLBACK or COMMIT_DONE");
+    qual_hold = 1'b0;
+    commit_now({29'b0, 1'b0, start_mode, 1'b0});
+  endtask
+
   task automatic test_core_reset();
     data_t rdata;
     int swaps;
@@ -2121,6 +2172,8 @@ module tb_regs;
     idle(80);
     check(!run_cfg.cal_en && !status.commit_pending, "calibration not off before the next test");
     test_mode_change(1'b0);
+    test_drain_rollback_apply(1'b1);
+    test_drain_rollback_apply(1'b0);
     test_core_reset();
     test_regs_reset();
     check(!load_build_mismatch, "load and build not paired");
