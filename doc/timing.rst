@@ -1504,10 +1504,16 @@ estimate at WC in ``5_global_route.rpt``, not a figure after extraction.
   RAM arrives 51 ps after that of the flop that drives its address. A RAM
   input has 50 ps of hold time, so every RAM input needs hold buffers, which
   the repair cannot add within its limit. tic_capture has used its two
-  attempts and is a listed miss. The fix we propose is a macro placement of
-  our own (``MACRO_PLACEMENT_TCL``) with the three RAMs in a row along one
-  edge, so that the cells lie in one region and the tree does not run around
-  a RAM. It has not been run.
+  attempts and is a listed miss. The fix is a macro placement of our own
+  (``MACRO_PLACEMENT_TCL``, ``syn/units/capture_macros.tcl``), so that the
+  cells lie in one region and the tree does not run around a RAM. The three
+  RAMs stand in one column on the west edge of a die of 104.76 by 285.12 um,
+  orientation MY so that their pins face the cells, at x = 2.16 um and
+  y = 2.16, 97.2 and 192.24 um (11.04 um apart), and no pin is placed on the
+  west edge. Synthesis, the floorplan, the macro placement, the tap cells and
+  the power grid pass with it, and ``check_power_grid`` finds every fixed
+  instance connected on VDD and VSS. Placement, clock tree synthesis and
+  routing have not been run with it.
 - An earlier second run of tic_gain_est, one of tic_capture with the 5 um
   halo and the first run of tic_lms were ended with the other jobs of the
   machine before they finished, and give no figures. The runs of

@@ -65,6 +65,16 @@ utilization_skew_window_x  := 3
 utilization_skew_window_s  := 3
 utilization_skew_window_s3 := 2
 
+# The RAMs of tic_capture are placed by hand in one column on the west edge, so that the clock
+# tree of its registers does not run around them. The die is as tall as that column with its
+# gaps, and as wide as its 3,539 pins need on the other three edges (494 um of edge), which
+# leaves a region of 62 um beside the RAMs for about 1,000 um2 of cells. No pin goes on the
+# west edge, which the RAMs block up to M4.
+die_tic_capture          := 0 0 104.76 285.12
+core_tic_capture         := 2.16 2.16 102.6 282.96
+macros_tic_capture       := $(TIC_ROOT)/syn/units/capture_macros.tcl
+pins_tic_capture         := -exclude left:*
+
 export DESIGN_NAME        = $(or $(top_$(UNIT)),$(UNIT))
 export DESIGN_NICKNAME    = $(UNIT)
 export VERILOG_FILES      = $(addprefix $(TIC_ROOT)/,$(top_files))
@@ -93,9 +103,13 @@ export GDS_ALLOW_EMPTY  = fake.*
 # channel of rows beside one of them unconnected (PDN-0179). The platform's 10 um leaves the
 # three RAMs no tiling on the die, so the halo is 5 um.
 export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACEMENT_TCL = $(macros_$(UNIT))
+export PLACE_PINS_ARGS  = $(pins_$(UNIT))
 
 # FLOORPLAN
-export CORE_UTILIZATION = $(or $(utilization_$(UNIT)),40)
+export DIE_AREA         = $(die_$(UNIT))
+export CORE_AREA        = $(core_$(UNIT))
+export CORE_UTILIZATION = $(if $(die_$(UNIT)),,$(or $(utilization_$(UNIT)),40))
 export PLACE_DENSITY    = 0.55
 
 # LAYOUT
