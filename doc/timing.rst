@@ -535,8 +535,10 @@ Misses
   BC the clock of a RAM arrives 51 ps after that of the flop that drives its
   address, against 50 ps of RAM hold time, so the repair reached its buffer
   limit (``RSZ-0060``) after 2,709 hold buffers with 26.4 ps still missing
-  at an address pin. A macro placement of our own (``MACRO_PLACEMENT_TCL``)
-  with the three RAMs in a row along one edge has not been run.
+  at an address pin. The third attempt uses a macro placement of our own
+  (``syn/units/capture_macros.tcl``): the three RAMs stand in one column on
+  the west edge of a die of 104.76 by 285.12 um, turned (MY) so that their
+  pins face the cells, and no port pin is placed on that edge.
 - The ten blocks without a finished run are the filters D2, D3 and E3,
   tic_gocorr, tic_qual_power, tic_qual_reject, tic_off_est, tic_skew_est,
   tic_coef_builder and tic_reg_file. tic_off_est has a stopped run, with
