@@ -182,7 +182,9 @@ synth-unit-%:
 # LAYOUT
 # make pnr-unit-<unit> takes one unit through the OpenROAD flow to a routed block, with the
 # config and SDC of the unit runs, then times it at both corners and writes
-# build/pnr/<unit>/summary.txt. One layout at a time, two threads, 8 GB of address space.
+# build/pnr/<unit>/summary.txt. One layout at a time, three threads, 14 GB of address space.
+# Detailed routing of skew_filter_d needs 7.5 GB of resident memory and more address space,
+# so the former 8 GB limit stopped it.
 # Units past 40,000 cells are taken by their parts, and the parts of tic_skewcorr are its
 # shared filters, stages and windows (syn/units/config.mk).
 PNR_SKEWCORR := skew_filter_d1 skew_filter_d2 skew_filter_e2_s1 skew_filter_d3 skew_filter_e2 \
@@ -193,8 +195,8 @@ PNR_COEF     := tic_coef_builder
 PNR_UNITS    := tic_core_ctrl tic_ingest tic_gocorr $(PNR_SKEWCORR) tic_core_cfg $(PNR_QUAL) \
   tic_batch_align tic_gain_est tic_off_est tic_skew_est tic_div tic_lms $(PNR_COEF) tic_capture \
   tic_reg_file
-PNR_CORES    ?= 2
-PNR_LIMIT    := prlimit --as=8000000000
+PNR_CORES    ?= 3
+PNR_LIMIT    := prlimit --as=14000000000
 PNR_FLOW      = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/units/config.mk UNIT=$* \
   WORK_HOME=$(CURDIR)/build/pnr/$* NUM_CORES=$(PNR_CORES) UNIT_LAYOUT=1
 

@@ -381,8 +381,8 @@ Flow
 ~~~~
 
 ``make pnr-unit-<block>`` runs the stock OpenROAD flow on one block from
-synthesis to the final step in ``build/pnr/<block>``, with two threads and
-8 GB of address space:
+synthesis to the final step in ``build/pnr/<block>``, with three threads and
+14 GB of address space:
 
 - The floorplan is sized for 40 % utilization and the placement density is
   0.55. A skew window has two to four thousand pins on a few hundred
