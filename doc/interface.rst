@@ -230,10 +230,10 @@ coefficients are scaled down, so the cascade applies ``r^2 / 2`` and
 ``r^3 / 6`` to the true derivatives while the filter outputs stay within
 their 20-bit format for full-scale signals up to Nyquist.
 
-A swap makes the built bank active from the next beat and adds one to the
-8-bit epoch, which wraps. With t the swap clock, the first clock in which
-``STATUS`` shows the new epoch, output beats from clock t + 50 on carry the
-new epoch and those before it the old one. The epoch of the bank that corrected a beat is in
+A swap makes the built bank active from the next beat and adds one to the 8-bit
+epoch, which wraps. With t the swap clock, the first clock in which ``STATUS``
+shows the new epoch, output beats from clock t + 50 on carry the new epoch and
+those before it the old one. The epoch of the bank that corrected a beat is in
 ``m_axis_tuser_o[23:16]``. Every sample of a beat is corrected by one bank.
 After a core reset both banks are neutral and the epoch is 0.
 
@@ -259,17 +259,17 @@ calibration enable, stage controls, bounds, slew limits and the rollback enable
 only at a commit, which a write of 1 to ``COMMIT.APPLY`` requests.
 ``STATUS.COMMIT_PENDING`` is set from the clock after the write until the swap
 of that commit. A ``STATUS`` read whose setup clock is the swap clock already
-shows the new epoch and active bank with ``COMMIT_PENDING`` still set, and reads from the next
-setup clock on show it clear. At the commit point the core takes the requested settings and
-the ``OVR_*`` values as they are in that clock, loads the store, builds the
-shadow bank and swaps. When calibration is enabled the commit point is the
-first beat of the next batch's guard, so the swap lands before its first
-accumulated beat. When calibration is disabled, or while qualification holds
-the framer off so that no guard comes, the commit point follows the write as
-given below, and the swap comes within 128 clocks of the write or of the swap
-or drain end that the commit waits for (see "Commits while held" in
-``doc/calibration.rst``). Every commit ends in exactly one swap, raises
-``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
+shows the new epoch and active bank with ``COMMIT_PENDING`` still set, and
+reads from the next setup clock on show it clear. At the commit point the core
+takes the requested settings and the ``OVR_*`` values as they are in that
+clock, loads the store, builds the shadow bank and swaps. When calibration is
+enabled the commit point is the first beat of the next batch's guard, so the
+swap lands before its first accumulated beat. When calibration is disabled, or
+while qualification holds the framer off so that no guard comes, the commit
+point follows the write as given below, and the swap comes within 128 clocks of
+the write or of the swap or drain end that the commit waits for (see "Commits
+while held" in ``doc/calibration.rst``). Every commit ends in exactly one swap,
+raises ``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
 
 Without a guard, the commit point of a ``COMMIT.APPLY`` or ``COMMIT.ROLLBACK``
 write with access clock W is the first clock from W + 1 on in which all of the
@@ -623,16 +623,16 @@ t + 2. A slip reaches the capture unit four clocks after the beat of its
 accumulation clock has left ingest, so in 16-way mode raw word 0 is the fourth
 beat after the slipped one.
 
-An enabled trigger in a clock with ``BUSY`` clear starts a capture. Raw word
-0 is the beat of the first beat slot at or after clock t, and word a is the
-beat a slots later. Beat slots are every clock in 16-way mode and every other
-clock in 8-way mode, as they leave on the output. Input clocks in which the
-core is in reset give no beat slot, so after a core reset whose pin rises in
-clock r the first beat slot holds the beat of input clock r + 3, the first
-clock out of reset, and a trigger before it stores that beat as raw word 0. With ``w_a`` the clock in
-which raw word a is taken, corrected word a is taken in clock ``w_a + 50``
-and holds ``m_axis_tdata_o`` of that clock, which is the raw word's beat after
-correction. So word a of both buffers is one beat before and after
+An enabled trigger in a clock with ``BUSY`` clear starts a capture. Raw word 0
+is the beat of the first beat slot at or after clock t, and word a is the beat
+a slots later. Beat slots are every clock in 16-way mode and every other clock
+in 8-way mode, as they leave on the output. Input clocks in which the core is
+in reset give no beat slot, so after a core reset whose pin rises in clock r
+the first beat slot holds the beat of input clock r + 3, the first clock out of
+reset, and a trigger before it stores that beat as raw word 0. With ``w_a`` the
+clock in which raw word a is taken, corrected word a is taken in clock
+``w_a + 50`` and holds ``m_axis_tdata_o`` of that clock, which is the raw word's beat
+after correction. So word a of both buffers is one beat before and after
 correction:
 
 * in 16-way mode ``w_a = w_0 + a`` with ``w_0`` equal to t outside the
