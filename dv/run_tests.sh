@@ -138,6 +138,9 @@ TESTS=(
   "capture_apb_reset 1091"
   "held_mode_write 1093"
   "capture_reset_edge 1097"
+  "drain_rollback_apply 1131"
+  "drain_rollback_cal 1133"
+  "qual_write 1139"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -60,6 +60,21 @@ class tic_scoreboard;
     bit          reset;  // reset values at the end of a register-file reset
   } settings_t;
 
+  // QUAL_* register values from a clock on
+  typedef struct {
+    int unsigned cycle;
+    qual_cfg_t qual;
+  } qual_write_t;
+
+  // the core's copy of QUAL_* and the values that the impulse test and the other tests use, in
+  // one clock
+  typedef struct {
+    int unsigned clock;
+    qual_cfg_t copy;
+    qual_cfg_t impulse;
+    qual_cfg_t other;
+  } qual_track_t;
+
   typedef struct {
     int unsigned lo;  // window of input cycles in which the event takes effect
     int unsigned hi;
@@ -204,7 +219,6 @@ class tic_scoreboard;
   // CNT_IMPULSE step, as before tic_qual drove the framer and core control.
   static bit qual_connected = 1'b1;
   tic_ref_cal_pkg::tic_ref_qual_check qual_check;
-  qual_cfg_t batch_qual;  // latched at the guard start
   store_t last_good;
   store_t batch_copy;
   bit held;  // the framer is held off after an abort
@@ -246,6 +260,30 @@ class tic_scoreboard;
   int unsigned drain_end;  // last clock of the last drain
   int unsigned last_idle_point;  // commit point of the last request taken without a guard
   int unsigned drain_load_seq;  // swap that carries it
+
+  // ROLLBACK BEHIND A DRAIN
+  // An abort's rollback that waits for the end of a drain has its commit point in the clock
+  // after it, and every request written before that clock acts in the same build and swap. The
+  // model takes them two clocks after that point, once every write up to it has been logged.
+  bit drain_rollback_due;
+  int unsigned drain_rollback_point;
+  int unsigned drain_rollback_write;
+  string drain_rollback_what;
+
+  // QUALIFICATION SETTINGS
+  // Every test takes its QUAL_* value in a fixed clock after its beat's input clock, from the
+  // registers, the core's copy or the value of the clock before ("Qualification settings" in
+  // doc/interface.rst). The clocks up to the framer's clock of the model are known, and the few
+  // clocks after it are predicted from the hold model, the batch schedule and the commit that
+  // the next guard start will take.
+  qual_write_t qual_writes[$];
+  qual_track_t qual_known;  // up to the clock the model has settled
+  bit qual_guard_cond[int unsigned];  // clocks in which the framer starts a guard
+  bit qual_impulse_anchor[int unsigned];  // test clocks of a guard's first beat
+  bit qual_other_anchor[int unsigned];
+  int unsigned qual_off_from;  // predicted start of calibration off, 0 for none
+  int unsigned qual_guard_next;  // predicted clock of the next guard start, 0 for none
+  bit qual_hold_ahead[int unsigned];  // predicted hold levels after the hold model's clock
 
   // ABORT AND HOLD TIMING
   // tic_qual's clocks equal the framer's, and its abort_o and hold_o are the framer's inputs.
@@ -332,6 +370,10 @@ class tic_scoreboard;
     live.nominal_max = '0;
     live.qual = '0;
     store = ref_neutral_store();
+    qual_known.clock = 0;
+    qual_known.copy = '0;
+    qual_known.impulse = '0;
+    qual_known.other = '0;
   endfunction
 
   static function batch_cfg_t default_cfg();
@@ -404,6 +446,14 @@ class tic_scoreboard;
     s.qual = '0;
     s.reset = 1'b1;
     settings.push_back(s);
+    qual_write(cycle, '0);
+  endfunction
+
+  protected function void qual_write(int unsigned cycle, qual_cfg_t qual);
+    qual_write_t w;
+    w.cycle = cycle;
+    w.qual  = qual;
+    qual_writes.push_back(w);
   endfunction
 
   function void settings_write(int unsigned cycle, batch_cfg_t cfg, logic [15:0] nominal_min,
@@ -416,6 +466,7 @@ class tic_scoreboard;
     s.qual = qual;
     s.reset = 1'b0;
     settings.push_back(s);
+    qual_write(cycle, qual);
   endfunction
 
   // COMMAND.APPLY written in write_cycle, with the settings and override values it will take
@@ -446,9 +497,12 @@ class tic_scoreboard;
     image_log.push_back(entry);
   endfunction
 
-  protected function void image_at(int unsigned point, ref request_t r);
+  // The requested settings and OVR_* as they are in clock point, from the last write logged
+  // after clock from. Commit points are taken in order, so the writes before the last one ahead
+  // of a point are dropped.
+  protected function void image_at(int unsigned point, ref request_t r, input int unsigned from = 0);
     while (image_log.size() > 1 && image_log[1].cycle < point) void'(image_log.pop_front());
-    if (image_log.size() == 0 || image_log[0].cycle >= point) return;
+    if (image_log.size() == 0 || image_log[0].cycle >= point || image_log[0].cycle <= from) return;
     r.applied = image_log[0].applied;
     r.ovr = image_log[0].ovr;
   endfunction
@@ -604,6 +658,7 @@ class tic_scoreboard;
     end
     if (cycle >= 4096 && guard_probe.exists(cycle - 4096)) guard_probe.delete(cycle - 4096);
     if (drain_load_due && cycle >= drain_load_clock + 2) take_drain_load();
+    take_drain_rollback();
     if (idle_request_waiting()) take_idle_requests();
 
     if (tvalid) begin
@@ -964,6 +1019,7 @@ class tic_scoreboard;
     mode_done_due = 1'b0;
     core_reset_state();
     drain_load_due = 1'b0;
+    drain_rollback_due = 1'b0;
     drain_end = 0;
     pending = after_reset;
     after_reset.delete();
@@ -986,6 +1042,10 @@ class tic_scoreboard;
     skew_est.reset();
     stats.restart();
     update_ready = 1'b0;
+    // an update whose swap the reset cut off is no longer running
+    last_update_guard = 0;
+    last_swapped_guard = 0;
+    last_update_swap = 0;
     sched_on = 1'b0;
     sched_wait_origin = 1'b0;
     fsm.disable_cal();
@@ -1089,6 +1149,8 @@ class tic_scoreboard;
   // merges into it. The model takes it two clocks after the point, once every write up to the
   // point has been logged, so that the load takes the image of the commit point's clock.
   protected function void take_idle_requests();
+    take_drain_rollback();
+    if (drain_rollback_due) return;
     while (requests.size() != 0 && !reset_pending && !applied.cal_en) begin
       int unsigned point = idle_point(requests[0].write_cycle + 1);
       if (point == NOT_SWAPPED || last_cycle < point + 2) break;
@@ -1126,17 +1188,8 @@ class tic_scoreboard;
       r.ovr = next.ovr;
       image_from = next.write_cycle;
     end
-    image_after(image_from, upto, r);
+    image_at(upto, r, image_from);
     return r;
-  endfunction
-
-  // the requested settings and OVR_* as they are in clock point, from the writes logged after from
-  protected function void image_after(int unsigned from, int unsigned point, ref request_t r);
-    foreach (image_log[i])
-    if (image_log[i].cycle > from && image_log[i].cycle < point) begin
-      r.applied = image_log[i].applied;
-      r.ovr = image_log[i].ovr;
-    end
   endfunction
 
   // While the framer is held, every request written before the commit point acts at that point
@@ -1173,6 +1226,7 @@ class tic_scoreboard;
       last_idle_point = point;
       // a mode change loads in the drain, LATENCY clocks on, with the OVR_* of that clock
       if (mode_change) begin
+        reclamp_store(r.applied.bounds, point);
         applied = r.applied;
         r.write_cycle = point;
         drain_load_due = 1'b1;
@@ -1212,6 +1266,21 @@ class tic_scoreboard;
       push_swap(c);
       if (mode_change) drain_load_seq = swaps_expected;
     end
+  endfunction
+
+  // New bounds applied at a commit point re-clamp the store in the clock after it, also when the
+  // load waits for a mode switch.
+  protected function void reclamp_store(bounds_t bounds, int unsigned point);
+    int clamps = 0;
+    if (bounds == applied.bounds) return;
+    if (drain_load_due) take_drain_load();
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      chan_param_t value = ref_clamp_param(store[m], bounds);
+      clamps += int'(value.gain != store[m].gain) + int'(value.offset != store[m].offset) +
+          int'(value.skew != store[m].skew);
+      store[m] = value;
+    end
+    log_event(EV_CLAMP, point, point + 4, clamps);
   endfunction
 
   protected function void load_store(request_t r);
@@ -1290,6 +1359,7 @@ class tic_scoreboard;
     tic_ref_cal_pkg::ref_qual_beat_t qual_beat;
     bit guard, accum, last, period_last, first_beat;
     bit stats_closed, skew_closed;
+    qual_cfg_t qual_spread = live.qual;
     longint slips_before, slips_now;
     int unsigned first_beat_clock;
     int unsigned probe = c + INGEST_LATENCY;  // the framer shows the beat of clock c here
@@ -1390,7 +1460,13 @@ class tic_scoreboard;
     // QUALIFICATION
     qual_beat.impulse = '0;
     if (beat_done) begin
-      qual_cfg_t cfg = (fsm.state == CAL_OFF || held || !sched_on) ? live.qual : batch_qual;
+      qual_cfg_t cfg;
+      if (guard_first_due) begin
+        qual_guard_cond[c+3] = 1'b1;
+        qual_impulse_anchor[c+10] = 1'b1;
+        qual_other_anchor[c+12] = 1'b1;
+      end
+      cfg = qual_test_cfg(c);
       if (guard_first_due || first_beat) hold_model.restart_block();
       qual_beat = qual_check.push_beat(
           seg_mode,
@@ -1404,6 +1480,7 @@ class tic_scoreboard;
           accum && beat_done
       );
       guard_first_due = 1'b0;
+      qual_spread = cfg;
       if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
     end
 
@@ -1474,7 +1551,7 @@ class tic_scoreboard;
       // BATCH-END REJECTS
       update_rejected = tic_ref_cal_pkg::ref_spread_reject(
           seg_mode,
-          batch_qual,
+          qual_spread,
           int'(batch_cfg.depth_log2),
           fsm.state,
           batch_stats.highpass,
@@ -1486,6 +1563,107 @@ class tic_scoreboard;
       batch_hit = 1'b0;
     end
     return qual_beat.impulse;
+  endfunction
+
+  // QUALIFICATION SETTINGS
+  // register values in clock t, from the writes whose access clock is before it
+  protected function qual_cfg_t qual_register(int unsigned t);
+    qual_cfg_t value = '0;
+    foreach (qual_writes[i]) begin
+      if (qual_writes[i].cycle >= t) break;
+      value = qual_writes[i].qual;
+    end
+    return value;
+  endfunction
+
+  protected function bit qual_off(int unsigned t);
+    return !cal_on_at(t) || (qual_off_from != 0 && t >= qual_off_from);
+  endfunction
+
+  protected function bit qual_hold(int unsigned t);
+    if (t <= hold_time) return hold_expected.exists(t) && hold_expected[t];
+    return qual_hold_ahead.exists(t) && qual_hold_ahead[t];
+  endfunction
+
+  // the copy takes the registers of the clock before while calibration is off, a drain runs, the
+  // hold is high or the framer starts a guard
+  protected function bit qual_copy_takes(int unsigned t);
+    if (qual_off(t) || qual_hold(t) || qual_guard_cond.exists(t)) return 1'b1;
+    if (drain_end != 0 && t + MODE_DRAIN_CLOCKS > drain_end && t <= drain_end) return 1'b1;
+    return qual_guard_next != 0 && t == qual_guard_next;
+  endfunction
+
+  // one clock on: the copy and the two test values of clock q.clock + 1
+  protected function void qual_step(ref qual_track_t q);
+    int unsigned t = q.clock + 1;
+    qual_cfg_t copy_before = q.copy;
+    if (qual_copy_takes(q.clock)) q.copy = qual_register(q.clock - 1);
+    if (qual_off(t) || qual_hold(t - 1) || qual_impulse_anchor.exists(t)) q.impulse = copy_before;
+    if (qual_off(t) || qual_hold(t - 1) || qual_other_anchor.exists(t)) q.other = copy_before;
+    q.clock = t;
+  endfunction
+
+  // The settings of the tests of the beat of input clock c. The clocks up to the hold model's
+  // are settled, and the later ones up to the count tests are predicted.
+  protected function qual_cfg_t qual_test_cfg(int unsigned c);
+    qual_cfg_t cfg;
+    qual_cfg_t tone;
+    qual_track_t q;
+    if (qual_known.clock + 4096 < c) begin
+      // after a long gap, such as a reset, the copy starts from the registers
+      qual_known.clock = c - 16;
+      qual_known.copy = qual_register(c - 16);
+      qual_known.impulse = qual_known.copy;
+      qual_known.other = qual_known.copy;
+    end
+    qual_off_from = 0;
+    qual_guard_next = 0;
+    qual_hold_ahead.delete();
+    while (qual_known.clock < hold_time) qual_step(qual_known);
+    while (qual_writes.size() > 1 && qual_writes[1].cycle + 4 < qual_known.clock)
+    void'(qual_writes.pop_front());
+    if (qual_writes.size() == 1 && qual_writes[0].cycle + 4 < qual_known.clock &&
+        qual_known.copy == qual_writes[0].qual && qual_known.impulse == qual_writes[0].qual &&
+        qual_known.other == qual_writes[0].qual)
+      return qual_known.copy;
+
+    qual_predict(c, c + 12);
+    q = qual_known;
+    while (q.clock < c + 10) qual_step(q);
+    cfg = q.impulse;
+    while (q.clock < c + 11) qual_step(q);
+    tone = q.other;
+    qual_step(q);
+    cfg.clip_limit = q.other.clip_limit;
+    cfg.impulse_limit = q.other.impulse_limit;
+    cfg.tone_fraction = tone.tone_fraction;
+    cfg.tone_shift = tone.tone_shift;
+    cfg.power_floor = tone.power_floor;
+    cfg.spread_gain = q.other.spread_gain;
+    cfg.spread_offset = q.other.spread_offset;
+    cfg.spread_skew = q.other.spread_skew;
+    cfg.spread_offset_track = q.other.spread_offset_track;
+    return cfg;
+  endfunction
+
+  // The hold levels after the hold model's clock, the next guard start and a commit at it that
+  // turns calibration off, as far as the model knows them now.
+  protected function void qual_predict(int unsigned c, int unsigned last);
+    tic_ref_cal_pkg::tic_ref_hold ahead;
+    if (sched_on && !held) begin
+      int unsigned first = last_at + 1 + ((seg_mode == MODE_8WAY) ? 1 : 0);
+      int unsigned point = first + INGEST_LATENCY;
+      if (first > c && first + 3 <= last) begin
+        qual_guard_next = first + 3;
+        foreach (requests[i])
+        if (requests[i].write_cycle < point && requests[i].apply)
+          qual_off_from = requests[i].applied.cal_en ? 0 : last_at + 1 + INGEST_LATENCY + 1;
+      end
+    end
+    if (!qual_connected) return;
+    ahead = new hold_model;
+    for (int unsigned t = hold_time + 1; t <= last; t++)
+      qual_hold_ahead[t] = ahead.step(longint'(t), !qual_off(t)).hold;
   endfunction
 
   // QUALIFICATION TIMING
@@ -1676,8 +1854,10 @@ class tic_scoreboard;
     if (need_rollback) begin
       commit_t entry = blank_commit();
       entry.write_cycle = running_update(q) ? last_update_guard + UPDATE_SWAP_CLOCKS : q;
-      // behind a drain the rollback waits for its end, and counts its bound from there
-      if (drain_end >= entry.write_cycle) entry.bound_from = drain_end;
+      if (drain_end >= entry.write_cycle) begin
+        defer_drain_rollback(entry.write_cycle, q);
+        return;
+      end
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
       rollback_store(applied, q);
@@ -1696,13 +1876,47 @@ class tic_scoreboard;
     foreach (requests[i]) if (requests[i].rollback && requests[i].write_cycle < point) merge = 1'b1;
     merge &= abort_rollback;
     take_held(point, merge);
-    if (abort_rollback && !merge) begin
+    if (abort_rollback && !merge && drain_end >= point) defer_drain_rollback(point, hold_from);
+    else if (abort_rollback && !merge) begin
       commit_t entry = blank_commit();
       entry.write_cycle = point;
-      if (drain_end >= point) entry.bound_from = drain_end;
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", hold_from);
       rollback_store(applied, point);
+      entry.state_after = fsm.state;
+      entry.store = store;
+      entry.bank = ref_build_bank(store, applied);
+      set_fitness(entry);
+      push_swap(entry);
+    end
+  endfunction
+
+  protected function void defer_drain_rollback(int unsigned write_cycle, int unsigned abort_cycle);
+    drain_rollback_due = 1'b1;
+    drain_rollback_point = drain_end + 1;
+    drain_rollback_write = write_cycle;
+    drain_rollback_what = $sformatf("automatic rollback after the abort in cycle %0d", abort_cycle);
+  endfunction
+
+  // The rollback restores last-good and a commit written during the drain loads on top, both with
+  // the settings of that commit, in one build and one swap.
+  protected function void take_drain_rollback();
+    int unsigned point = drain_rollback_point;
+    if (!drain_rollback_due || last_cycle < point + 2) return;
+    drain_rollback_due = 1'b0;
+    if (drain_load_due) take_drain_load();
+    if (requests.size() != 0 && requests[0].write_cycle < point) begin
+      request_t r = merge_requests(point);
+      r.what = {drain_rollback_what, " + ", r.what};
+      r.rollback = 1'b1;
+      take_one_request(r, point, drain_end);
+    end else begin
+      commit_t entry = blank_commit();
+      entry.write_cycle = drain_rollback_write;
+      entry.bound_from = drain_end;
+      entry.rollback = 1'b1;
+      entry.what = drain_rollback_what;
+      rollback_store(applied, drain_rollback_write);
       entry.state_after = fsm.state;
       entry.store = store;
       entry.bank = ref_build_bank(store, applied);
@@ -1717,6 +1931,8 @@ class tic_scoreboard;
   protected function void take_held_requests(int unsigned probe);
     int unsigned from;
     int unsigned point;
+    take_drain_rollback();
+    if (drain_rollback_due) return;
     if (!applied.cal_en || reset_pending) begin
       take_idle_requests();
       return;
@@ -1826,6 +2042,13 @@ class tic_scoreboard;
     commit_t entry = blank_commit();
     cal_update(entry, c);
     update_ready = 1'b0;
+    // The abort has already moved the state, and an update running at an abort leaves it in hold
+    // with the run at 0, accepted or not.
+    fsm.state = pre_update_state;
+    fsm.resume = pre_update_resume;
+    fsm.run = pre_update_run;
+    entry.entered_track = 1'b0;
+    entry.entered_hold = 1'b0;
     entry.cal_en = 1'b1;
     entry.guard = c;
     entry.accum_first = c + 1000000;
@@ -1948,6 +2171,7 @@ class tic_scoreboard;
       // count from the commit point
       merged.write_cycle = c;
       if (mode_change) begin
+        reclamp_store(merged.applied.bounds, point);
         applied = merged.applied;
         drain_load_due = 1'b1;
         drain_load = merged;
@@ -2012,7 +2236,6 @@ class tic_scoreboard;
     if (!disabled && !mode_change) begin
       batch_cfg = live.cfg;
       if (duty.guard_start(int'(batch_cfg.duty))) batch_index++;
-      batch_qual = live.qual;
       guard_at = c;
       accum_at = c + GUARD_CLOCKS;
       last_at = accum_at + (1 << int'(batch_cfg.depth_log2)) - 1;
@@ -2065,8 +2288,7 @@ class tic_scoreboard;
   protected function void take_drain_load();
     request_t image = drain_load;
     drain_load_due = 1'b0;
-    if (drain_load_from != 0) image_after(drain_load_from, drain_load_clock, image);
-    else image_at(drain_load_clock, image);
+    image_at(drain_load_clock, image, drain_load_from);
     drain_load.ovr = image.ovr;
     take_request(drain_load);
     foreach (pending[i])

@@ -150,6 +150,8 @@ package tic_tests_pkg;
   `include "test_held_mode_write.svh"
   `include "test_capture_reset_edge.svh"
   `include "test_commit_idle_ovr.svh"
+  `include "test_drain_rollback.svh"
+  `include "test_qual_write.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -256,6 +258,8 @@ package tic_tests_pkg;
       "commit_off_ovr": test_commit_off_ovr(env);
       "commit_behind_ovr": test_commit_behind_ovr(env);
       "commit_held_ovr": test_commit_held_ovr(env);
+      "drain_rollback_apply", "drain_rollback_cal": test_drain_rollback(env, name);
+      "qual_write": test_qual_write(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
