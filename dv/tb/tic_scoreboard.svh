@@ -1008,6 +1008,28 @@ class tic_scoreboard;
         log_event(EV_HOLD, lo, old_run, longint'(pending[i].entered_hold), 1'b1);
       end
     end
+    // The reset can keep a guard start from the model while the design has already taken the
+    // pending requests there and counted the clamps of their re-clamp or load.
+    if (sched_on && requests.size() != 0) begin
+      int unsigned point = last_at + 1 + ((seg_mode == MODE_8WAY) ? 1 : 0) + INGEST_LATENCY;
+      if (point > model_cycle + INGEST_LATENCY && point < old_run) begin
+        int clamps = 0;
+        foreach (requests[i])
+        if (requests[i].write_cycle < point) begin
+          clamps = 0;
+          foreach (store[m]) begin
+            chan_param_t value = ref_clamp_param(store[m], requests[i].applied.bounds);
+            clamps += int'(value.gain != store[m].gain) + int'(value.offset != store[m].offset) +
+                int'(value.skew != store[m].skew);
+          end
+          clamps += ref_commit_clamp_count(store, requests[i].applied, requests[i].ovr);
+          if (requests[i].rollback)
+            clamps += tic_ref_cal_pkg::ref_rollback_clamp_count(store, last_good,
+                                                                requests[i].applied);
+        end
+        log_event(EV_CLAMP, point, old_run + 4, clamps, 1'b1);
+      end
+    end
     // A batch whose last beat left the framer before the reset may have been counted, though
     // the reset kept its beats from the output and so from the model.
     if (sched_on && duty.active && model_cycle < last_at && last_at + INGEST_LATENCY < old_run)
