@@ -63,16 +63,16 @@ class tic_scoreboard;
   // QUAL_* register values from a clock on
   typedef struct {
     int unsigned cycle;
-    qual_cfg_t qual;
+    qual_cfg_t   qual;
   } qual_write_t;
 
   // the core's copy of QUAL_* and the values that the impulse test and the other tests use, in
   // one clock
   typedef struct {
     int unsigned clock;
-    qual_cfg_t copy;
-    qual_cfg_t impulse;
-    qual_cfg_t other;
+    qual_cfg_t   copy;
+    qual_cfg_t   impulse;
+    qual_cfg_t   other;
   } qual_track_t;
 
   typedef struct {
@@ -500,7 +500,8 @@ class tic_scoreboard;
   // The requested settings and OVR_* as they are in clock point, from the last write logged
   // after clock from. Commit points are taken in order, so the writes before the last one ahead
   // of a point are dropped.
-  protected function void image_at(int unsigned point, ref request_t r, input int unsigned from = 0);
+  protected function void image_at(int unsigned point, ref request_t r,
+                                   input int unsigned from = 0);
     while (image_log.size() > 1 && image_log[1].cycle < point) void'(image_log.pop_front());
     if (image_log.size() == 0 || image_log[0].cycle >= point || image_log[0].cycle <= from) return;
     r.applied = image_log[0].applied;
@@ -1024,8 +1025,9 @@ class tic_scoreboard;
           end
           clamps += ref_commit_clamp_count(store, requests[i].applied, requests[i].ovr);
           if (requests[i].rollback)
-            clamps += tic_ref_cal_pkg::ref_rollback_clamp_count(store, last_good,
-                                                                requests[i].applied);
+            clamps += tic_ref_cal_pkg::ref_rollback_clamp_count(
+                store, last_good, requests[i].applied
+            );
         end
         log_event(EV_CLAMP, point, old_run + 4, clamps, 1'b1);
       end
@@ -1618,7 +1620,7 @@ class tic_scoreboard;
   // one clock on: the copy and the two test values of clock q.clock + 1
   protected function void qual_step(ref qual_track_t q);
     int unsigned t = q.clock + 1;
-    qual_cfg_t copy_before = q.copy;
+    qual_cfg_t   copy_before = q.copy;
     if (qual_copy_takes(q.clock)) q.copy = qual_register(q.clock - 1);
     if (qual_off(t) || qual_hold(t - 1) || qual_impulse_anchor.exists(t)) q.impulse = copy_before;
     if (qual_off(t) || qual_hold(t - 1) || qual_other_anchor.exists(t)) q.other = copy_before;
@@ -1628,8 +1630,8 @@ class tic_scoreboard;
   // The settings of the tests of the beat of input clock c. The clocks up to the hold model's
   // are settled, and the later ones up to the count tests are predicted.
   protected function qual_cfg_t qual_test_cfg(int unsigned c);
-    qual_cfg_t cfg;
-    qual_cfg_t tone;
+    qual_cfg_t   cfg;
+    qual_cfg_t   tone;
     qual_track_t q;
     if (qual_known.clock + 4096 < c) begin
       // after a long gap, such as a reset, the copy starts from the registers
@@ -1638,7 +1640,7 @@ class tic_scoreboard;
       qual_known.impulse = qual_known.copy;
       qual_known.other = qual_known.copy;
     end
-    qual_off_from = 0;
+    qual_off_from   = 0;
     qual_guard_next = 0;
     qual_hold_ahead.delete();
     while (qual_known.clock < hold_time) qual_step(qual_known);
@@ -1685,7 +1687,7 @@ class tic_scoreboard;
     if (!qual_connected) return;
     ahead = new hold_model;
     for (int unsigned t = hold_time + 1; t <= last; t++)
-      qual_hold_ahead[t] = ahead.step(longint'(t), !qual_off(t)).hold;
+    qual_hold_ahead[t] = ahead.step(longint'(t), !qual_off(t)).hold;
   endfunction
 
   // QUALIFICATION TIMING

@@ -1,8 +1,9 @@
-// An abort under ROLLBACK_AUTO gives a pending commit to 8-way mode with calibration off its
-// commit point, so the abort's rollback waits for the end of the drain. A COMMIT.APPLY written in
-// the drain, after the drain's store load, changes the stages, the gain bounds and OVR_GAIN. The
-// rollback and that commit act at the clock after the drain in one build and one swap, with the
-// stages and bounds of the new commit (see "Commits" in doc/interface.rst).
+// An abort under ROLLBACK_AUTO gives a pending commit to 8-way mode its commit point, so the
+// abort's rollback waits for the end of the drain. The commit turns calibration off, or keeps it
+// on with the hold high in drain_rollback_cal. A COMMIT.APPLY written in the drain, after the
+// drain's store load, changes the stages, the gain bounds and OVR_GAIN. The rollback and that
+// commit act at the clock after the drain in one build and one swap, with the stages and bounds
+// of the new commit (see "Commits" in doc/interface.rst).
 localparam int DRAIN_ROLLBACK_DEPTH = 12;
 localparam int DRAIN_ROLLBACK_WATCH = 600;  // clocks after the abort in which swaps are taken
 localparam int DRAIN_ROLLBACK_WRITES = 80;  // writes start this many clocks after the abort
@@ -84,12 +85,14 @@ task automatic test_drain_rollback(tic_env env, string name);
   env.commit_expect($sformatf("%s: commit written in the drain", name), apply_cycle);
   $display("%s: abort at the framer in clock %0d, APPLY written in clock %0d", name, abort_clock,
            apply_cycle);
-  tb_check(apply_cycle > abort_clock + DRAIN_LOAD_CLOCK &&
-               apply_cycle <= abort_clock + MODE_DRAIN_CLOCKS, $sformatf(
-           "%s: APPLY in clock %0d, not inside the drain after its load, stimulus is wrong",
-           name,
-           apply_cycle
-           ));
+  tb_check(
+      apply_cycle > abort_clock + DRAIN_LOAD_CLOCK &&
+               apply_cycle <= abort_clock + MODE_DRAIN_CLOCKS,
+      $sformatf(
+      "%s: APPLY in clock %0d, not inside the drain after its load, stimulus is wrong",
+      name,
+      apply_cycle
+      ));
   loaded = env.sb.store;
   wait (watched);
   env.wait_swaps_seen(4000);
@@ -123,21 +126,22 @@ task automatic test_drain_rollback(tic_env env, string name);
            DRAIN_ROLLBACK_WATCH
            ));
   if (swap_clock.size() == 2)
-    tb_check(swap_clock[1] > env.sb.drain_end &&
+    tb_check(
+        swap_clock[1] > env.sb.drain_end &&
                  swap_clock[1] <= env.sb.drain_end + COMMIT_IDLE_CLOCKS + INGEST_LATENCY,
-             $sformatf(
-             "%s: the swap after the drain in clock %0d, the drain ends in clock %0d",
-             name,
-             swap_clock[1],
-             env.sb.drain_end
-             ));
+        $sformatf(
+        "%s: the swap after the drain in clock %0d, the drain ends in clock %0d",
+        name,
+        swap_clock[1],
+        env.sb.drain_end
+        ));
 
   // STORE
   // Gain takes the clamped override, offset keeps its value and skew takes last-good, each
   // clamped to the bounds of the new commit.
   model = env.sb.model_store();
-  good = env.sb.last_good;
-  ovr = env.ovr_values();
+  good  = env.sb.last_good;
+  ovr   = env.ovr_values();
   for (int m = 0; m < NUM_CHANNELS; m++) begin
     chan_param_t expected;
     expected.gain = ovr[m].gain;
@@ -148,8 +152,12 @@ task automatic test_drain_rollback(tic_env env, string name);
              "%s: channel %0d model store %s, the rule gives %s",
              name,
              m,
-             param_text(model[m]),
-             param_text(expected)
+             param_text(
+                 model[m]
+             ),
+             param_text(
+                 expected
+             )
              ));
   end
   cal.check_store($sformatf("%s: store after the swap", name));
@@ -159,10 +167,9 @@ task automatic test_drain_rollback(tic_env env, string name);
   // to the model's windows, and the bits of the collision must be among them.
   env.vif.wait_cycles(2 * GUARD_CLOCKS);
   env.apb.read(ADDR_IRQ_STATUS, irq);
-  tb_check(irq[IRQ_ABORT] && irq[IRQ_ROLLBACK] && irq[IRQ_COMMIT_DONE] && irq[IRQ_MODE_DONE],
-           $sformatf(
-           "%s: IRQ_STATUS 0x%03h, ABORT, ROLLBACK, COMMIT_DONE and MODE_DONE must be set", name,
-           irq));
+  tb_check(
+      irq[IRQ_ABORT] && irq[IRQ_ROLLBACK] && irq[IRQ_COMMIT_DONE] && irq[IRQ_MODE_DONE], $sformatf(
+      "%s: IRQ_STATUS 0x%03h, ABORT, ROLLBACK, COMMIT_DONE and MODE_DONE must be set", name, irq));
   env.cal_checkpoint($sformatf("%s: after the swap", name));
   env.apb.read(ADDR_STATUS, status);
   tb_check(!status[3] && int'(status[15:8]) == env.sb.swaps_expected % 256, $sformatf(

@@ -83,7 +83,7 @@ class tic_qual_write_steps;
 
     // events of clock c + 12 in the clear's access clock or later, and before the read's setup
     first = clear_cycle - 12;
-    last = setup_cycle - 13;
+    last  = setup_cycle - 13;
     for (int unsigned c = first - QUAL_REACH_BEATS; c <= last + QUAL_REACH_BEATS; c++) begin
       bit known;
       flagged[c] = impulses_of(c, known);
