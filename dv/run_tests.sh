@@ -129,6 +129,11 @@ TESTS=(
   "soak_cal 1109"
   "soak_cal 1130"
   "soak_cal 1138"
+  "soak_cal 1203"
+  "soak_cal 1213"
+  "soak_cal 1222"
+  "soak_cal 1228"
+  "soak_cal 1233"
   "held_rollback_apply 1051"
   "held_rollback_mode 1053"
   "held_rollback_disable 1061"
@@ -142,6 +147,9 @@ TESTS=(
   "capture_trigger_apb_reset 1123"
   "reset_first_access 1129"
   "core_release_capture 1151"
+  "drain_rollback_apply 1131"
+  "drain_rollback_cal 1133"
+  "qual_write 1139"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -153,6 +153,8 @@ package tic_tests_pkg;
   `include "test_status_swap_read.svh"
   `include "test_capture_trigger_apb_reset.svh"
   `include "test_reset_first_access.svh"
+  `include "test_drain_rollback.svh"
+  `include "test_qual_write.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -263,6 +265,8 @@ package tic_tests_pkg;
       "capture_trigger_apb_reset": test_capture_trigger_apb_reset(env);
       "reset_first_access": test_reset_first_access(env);
       "core_release_capture": test_core_release_capture(env);
+      "drain_rollback_apply", "drain_rollback_cal": test_drain_rollback(env, name);
+      "qual_write": test_qual_write(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
