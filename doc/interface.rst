@@ -1067,6 +1067,9 @@ Where requests meet
 * The rollback that an abort requests under ``ROLLBACK_AUTO`` merges with a
   pending host rollback, and with the automatic rollback of a rejected update
   that is issued before its commit point, into one rollback and one swap.
+  This holds for an abort in the clock of the commit point that takes the host
+  rollback too, unlike a ``COMMIT.ROLLBACK`` written in that clock, because
+  both restore the same last-good store.
 * An abort in the clock in which a commit disables calibration or changes the
   mode leaves the state to the commit (off or acquire). An abort in the clock
   of an update's outcome sends the state to hold whatever the outcome.
