@@ -157,6 +157,10 @@ Test                           Seed        What it checks
                                            each value counted once in ``CNT_CLAMP``
 ``irq``                        421         every interrupt source with its enable and ``irq_o``, W1C and counter writes
                                            in and after a slip, the interrupt state over both resets
+``status_swap_read``           1117        ``STATUS`` reads set up in every clock around automatic swaps, merged host
+                                           commits and commits with calibration off: epoch and ``COMMIT_PENDING``
+                                           as in "Commits", with the swap clock t found from the first output beat
+                                           of the new epoch in t + 50
 ``latency``                    61          53 clocks on marker beats in both modes and after a core and a register
                                            file reset
 ``valid_drop``                 97          invalid input and its qualified window of six beats
@@ -229,6 +233,11 @@ Test                           Seed        What it checks
                                            sub-block in the clock computed by the test
 ``cal_hold_8way``              397         abort, hold end and next guard of an 8-way batch, computed by the test
 ``cal_qual_latch``             393         ``QUAL_FLOOR`` raised mid-batch acts from the next guard's first sub-block
+``qual_write``                 1139        ``QUAL_IMPULSE`` threshold and limit written at random clocks while a tone
+                                           gives impulses, with calibration off and in a hold: ``CNT_IMPULSE``
+                                           exactly against the test's own count from the output (the value of
+                                           clock c + 7, counted in c + 12), the qualified bit of every beat, the
+                                           hold and the aborts per clock
 ``cal_clip``                   463         five clips in one beat with ``QUAL_CLIP.LIMIT = 4`` abort by clip alone and
                                            capture, then two slips in a row
 ``clip_count_in_hold``         913         no beat accumulated in a hold, so the hold falls within 522 clocks of the
@@ -293,6 +302,12 @@ Test                           Seed        What it checks
 ``held_last_beat_mode``        903         the same with a mode change, state acquire
 ``held_mode_write``            1093        mode commits while held with no update: commit point at once, drain,
                                            ``COMMIT_PENDING`` clear within the idle bound and the drain
+``drain_rollback_apply``       1131        an abort under ``ROLLBACK_AUTO`` gives a pending commit to 8-way mode its
+                                           P, which disables calibration, and an ``APPLY`` written in the drain
+                                           changes stages, bounds and ``OVR_GAIN``: one swap after the drain, the
+                                           store rule of "Commits" (clamped override, kept value, last-good),
+                                           counters, interrupts and ``STATUS`` against the model
+``drain_rollback_cal``         1133        the same collision with calibration on and the hold high
 =============================  ==========  ===================================================================
 
 Resets
@@ -315,6 +330,13 @@ Test                           Seed        What it checks
                                            complete in r + 4, later ones a clock after setup, a write in r + 3 taken
 ``core_release_clip``          1087        clips from r - 4 to r + 11 of a core release in both modes: counted and
                                            passed on exactly from r + 3
+``reset_first_access``         1129        ``CAP_DATA`` set up in the last clock of a core reset gets PSLVERR without
+                                           wait states and in the first clock after it five wait states, and
+                                           ``LIVE_GAIN``, ``CAP_STATUS`` and ``CAP_DATA`` set up in the first clock
+                                           after a register file reset read what the running core kept
+``core_release_capture``       1151        a ``COMMIT.CAPTURE`` set up in the first clock after a core reset: raw
+                                           word 0 is the beat of input clock r + 3, every word of both buffers and
+                                           the end of ``BUSY`` to the clock
 =============================  ==========  ===================================================================
 
 Capture
@@ -336,6 +358,9 @@ Test                           Seed        What it checks
                                            clock and apart
 ``capture_reset_edge``         1097        a core reset just before a waiting raw read's data: PSLVERR in the next clock
 ``capture_apb_reset``          1091        a register file reset under a waiting read, the next read of its own slice
+``capture_trigger_apb_reset``  1123        host, abort, slip and history triggers while the register file is in
+                                           reset: no capture and no record, ``CAP_STATUS``, ``HIST_NEXT`` and both
+                                           buffers unchanged, the waiting ``COMMIT.CAPTURE`` completing in r + 4
 =============================  ==========  ===================================================================
 
 Convergence and interference
@@ -367,10 +392,16 @@ Test                           Seed        What it checks
                                            are below -60 dBc after seven updates, and track follows within three
 ``soak``                       127, 227    a random mix of host commits, bounds, stage controls, mode switches,
                                            invalid, clip and interference events, core resets and input changes
-``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak" (1130 and 1138
-                               84, 1101,   are known issues)
-                               1109,
-                               1130, 1138
+``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak". 1130 and
+                               84, 1101,   1138 pass since the order of "Commits" and the clocks of
+                               1109,       "Qualification settings" were specified, and 1203, 1213, 1222, 1228
+                               1130,       and 1233 each found a testbench fault or a gap in the specification
+                               1138,
+                               1203,
+                               1213,
+                               1222,
+                               1228,
+                               1233
 =============================  ==========  ===================================================================
 
 Corner cases and invariants
@@ -488,24 +519,13 @@ out what the model does not place to the clock:
 * ``LIVE_*`` with a commit, rollback or update in flight, within 600 clocks
   of a disturbance or near a guard start.
 
-The random tests were also run outside CI on the merge at 9615c9f with a
-``LIST`` file: ``soak_cal`` on seeds 1101 to 1140, ``soak`` on 2101 to 2120,
-``host_banks`` on 3001 to 3020 and ``bounds`` on 3101 to 3120. Every seed
-passed but three of ``soak_cal``:
-
-* 1111 finds only one quiet point, because its disturbances hold the framer
-  for most of the run. Nothing disagrees with the model, and the seed is not
-  in the suite.
-* 1130 (a known issue): an abort in clock 25436 gives a pending commit to
-  another mode its commit point, and a host commit is written in 25446. The
-  design takes both after the drain in one build and one swap, and the
-  scoreboard takes only the rollback there. ``doc/interface.rst`` does not
-  give the order of the two.
-* 1138 (a known issue) counts 14,233 in ``CNT_IMPULSE`` against 14,221 to
-  14,224 in the model, with changes of ``QUAL_IMPULSE.THRESH`` while
-  calibration is off. Such a change may act within four clocks and the
-  model takes it in one fixed clock, which may explain the difference, but
-  that is not shown.
+The random tests are also run outside CI with a ``LIST`` file on seeds
+that are not in the suite: ``soak_cal`` on 1101 to 1140 and 1201 to 1240,
+``soak`` on 2101 to 2120, ``host_banks`` on 3001 to 3020 and ``bounds`` on
+3101 to 3120. Every seed passes but 1111 of ``soak_cal``, which finds only
+one quiet point because its disturbances hold the framer for most of the
+run. Nothing disagrees with the model there, and the seed is not in the
+suite. The seeds that found a fault are in the suite.
 
 Formal proofs
 -------------
@@ -849,10 +869,13 @@ proof. The figures of the last runs are in the results table of the README.
 Not covered
 -----------
 
-- A ``STATUS`` read set up exactly in a swap clock (``STATUS`` is polled).
-- A capture trigger or history record while the register file is in reset.
-- Counter saturation at the top level. The regs unit testbench covers it,
-  and the coverage excludes it.
+- Counter saturation at the top level. Every counter has 32 bits, and the
+  fastest counts at most 16 a clock, so it saturates after 2^28 clocks, about
+  ten hours of simulation. The regs unit testbench covers it, and the
+  coverage excludes it.
+- The swap clock is not predicted by the model. ``status_swap_read`` finds
+  it from the first output beat of the new epoch, 50 clocks later, and the
+  active bank bit of ``STATUS`` is not checked.
 - ``coef_build`` beyond 60 clocks and on lanes other than 0 and 15. The
   twins of ``tic_coef_checks``, which compare all lanes, run only in the coef
   unit testbench.
@@ -860,8 +883,7 @@ Not covered
   twins in simulation.
 - The +-0.15 Ts corner, which ``make converge`` does not run and whose
   spurs do not reach -60 dBc.
-- The cases that the soak leaves out (see "Calibration soak"), and those of
-  its failing seeds 1130 and 1138.
+- The cases that the soak leaves out (see "Calibration soak").
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not
