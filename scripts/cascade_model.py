@@ -57,15 +57,23 @@ def even_filter(u, h):
 
 # CASCADE
 
-def cascade_float(x, r, filters):
+def cascade_lines(x, r, filters):
+    # the output, the pre-stage output s1, its product line r D1(x) and the last step's D(s3)
     scale = 2.0 ** -filters["frac"]
     d1, d2, d3, d, e2, e3 = (filters[name] * scale for name in ("d1", "d2", "d3", "d", "e2", "e3"))
     q = 2 * r**2
     c = 16 * r**3 / 3
-    s1 = x - r * odd_filter(x, d1)
+    product = r * odd_filter(x, d1)
+    s1 = x - product
     s2 = x - r * odd_filter(s1, d2) - q * even_filter(s1, e2)
     s3 = x - r * odd_filter(s2, d3) - q * even_filter(s2, e2)
-    return x - r * odd_filter(s3, d) - q * even_filter(s3, e2) - c * odd_filter(s3, e3)
+    derivative = odd_filter(s3, d)
+    y = x - r * derivative - q * even_filter(s3, e2) - c * odd_filter(s3, e3)
+    return y, s1, product, derivative
+
+
+def cascade_float(x, r, filters):
+    return cascade_lines(x, r, filters)[0]
 
 
 def saturate(value, width):
