@@ -6,7 +6,7 @@ BUILD     := build/top
 WAIVERS   := syn/verilator_waivers.vlt
 
 .PHONY: lint lint-verilator lint-slang elab test test-units test-top coverage spur calmodel converge \
-  filters mutants synth clean
+  bwmodel filters mutants synth clean
 
 # LINT
 lint: lint-verilator lint-slang lint-format
@@ -77,9 +77,16 @@ calmodel:
 converge:
 	BUILD=build/converge LIST=dv/tests/sweep.txt dv/run_tests.sh
 
-# Regenerates rtl/tic_filter_pkg.sv
+# Float model of the bandwidth-mismatch loop: detector gain, the tone sweep from reset with the
+# equalizer automatic and in bypass, and the noise runs to 2^23 samples per channel. Not run in
+# CI, two worker processes.
+bwmodel:
+	OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 python3 scripts/bweq_model.py --noise
+
+# Regenerates rtl/tic_filter_pkg.sv and rtl/tic_bweq_pkg.sv
 filters:
 	python3 scripts/design_filters.py
+	python3 scripts/design_bweq.py
 
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each run on a copy of the RTL

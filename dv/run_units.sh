@@ -24,9 +24,11 @@ CHECKS=(
   "ref_model|bash dv/ref/selftest/run.sh"
   "ref_cal_model|bash dv/ref/selftest_cal/run.sh"
   "filter_package|python3 scripts/design_filters.py --check"
+  "bweq_package|python3 scripts/design_bweq.py --check"
   "register_header|python3 scripts/check_header.py"
   "spur_sweep|python3 scripts/cascade_model.py"
   "loop_model|python3 scripts/calibration_model.py"
+  "bw_loop_model|OMP_NUM_THREADS=1 python3 scripts/bweq_model.py --short"
 )
 
 # An optional ONLY list (names separated by spaces) runs a subset.
@@ -53,7 +55,7 @@ export -f run_one
 export LOGS
 
 # The longest checks start first, in this order, so that the last ones to finish are short.
-LONG_CHECKS=(coef skewcorr loop_model ref_cal_model regs ref_model lib skew_est gain_est capture qual)
+LONG_CHECKS=(coef skewcorr loop_model bw_loop_model ref_cal_model regs ref_model lib skew_est gain_est capture qual)
 for entry in "${CHECKS[@]}"; do
   rank=${#LONG_CHECKS[@]}
   for index in "${!LONG_CHECKS[@]}"; do

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 import argparse
 import csv
-import os
 import sys
 import time
 from multiprocessing import Pool
@@ -548,7 +547,7 @@ def main():
     parser.add_argument("--noise-only", action="store_true", help="only the noise sweep")
     parser.add_argument("--batches", type=int, default=NOISE_SAMPLES // PERIOD,
                         help="batches of a noise run")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
+    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
     args = parser.parse_args()
 
     started = time.time()
@@ -562,10 +561,11 @@ def main():
 
     if not args.noise_only:
         # detector sign and loop gain per unit mu
+        noise_draws = draws[:1] if args.short else draws[:2]
+        detector_cases = [(mode, draw, fraction) for mode in modes for draw in draws[:2] for fraction in tones]
+        detector_cases += [(mode, draw, None) for mode in modes for draw in noise_draws]
         detector_specs = [(mode, draw, fraction, 0.0, SEED + index)
-                          for index, (mode, draw, fraction) in enumerate(
-                              (mode, draw, fraction) for mode in modes for draw in draws[:2]
-                              for fraction in tones + [None])]
+                          for index, (mode, draw, fraction) in enumerate(detector_cases)]
         detector = run_all(detector_gain, detector_specs, args.jobs)
         print(f"detector at the true mismatch: loop gain per unit mu and bias (% rms), one batch for "
               f"tones, {DETECTOR_BATCHES} for noise, nominal corner")
@@ -579,11 +579,13 @@ def main():
             failed = True
 
         rows = run_all(tone_run, tone_specs(modes, draws, tones, corners, False), args.jobs)
-        bypass_rows = run_all(tone_run, tone_specs(modes, draws, tones, [0.0], True), args.jobs)
+        bypass_rows = [] if args.short else run_all(tone_run, tone_specs(modes, draws, tones, [0.0], True),
+                                                    args.jobs)
         if not args.short:
             print_tone_rows(rows, "spur (dBc) after n updates, equalizer automatic")
         summarize_tones(rows, "equalizer automatic")
-        summarize_tones(bypass_rows, "equalizer in bypass")
+        if bypass_rows:
+            summarize_tones(bypass_rows, "equalizer in bypass")
         fields = ["mode", "draw", "tone", "corner", "bypass", "required", "beta_error"]
         write_csv(BUILD / ("short.csv" if args.short else "tones.csv"), rows + bypass_rows, fields)
         for row in rows:
