@@ -406,3 +406,196 @@ period-8 pattern -55.2 dBc, so the corner does not meet -60 dBc for these
 patterns. Alternating, period-4 and random skew stay below -60 dBc, and
 8-way mode stays below -78 dBc. The requirement's target covers +-0.1 Ts,
 so the corner is reported and not checked.
+
+Bandwidth-equalizer filters
+===========================
+
+Each sub-ADC's front end is a first-order lowpass with the time constant
+``tau_m = tau0 (1 + b_m)``. Relative to the nominal channel, channel m has the
+error ``1 - b_m F(w)`` to first order, with
+
+``F(w) = j w tau0 / (1 + j w tau0)``
+
+The nominal corner is 1.3 times the 16-way Nyquist frequency (4.99 GHz), which
+is 0.65 of the sample rate in 16-way mode and 1.3 of the 3.84 GS/s rate in
+8-way mode, so ``tau0`` is 0.2449 samples in 16-way mode and 0.1224 samples in
+8-way mode. Each mode has its own F. The equalizer adds ``beta' F(x)`` to the
+gain and offset sum, with ``beta' = G beta``, on the gocorr input.
+
+F acts on the interleaved stream, whose samples carry each channel's skew, so
+the branch leaves the residue ``beta (r F(D(x)) - F(r D1(x)))`` to first order
+in ``r``. The last step of the cascade adds two cross terms that cancel it:
+
+* ``beta r FD(s1)``, with FD a fixed filter approximating F after an ideal
+  differentiator, ``j w F(w)``
+* ``-beta FL(r D1(x))``, with FL approximating F, on the product line of the
+  pre-stage
+
+FD reads the pre-stage output ``s1`` rather than ``x``. On ``x`` the cross
+term picks up the skew once more and leaves its own error of order
+``b r^2``. With exact filters, ``beta`` equal to the mismatch and the
+alternating +-1 % pattern with period-4 skews at 0.85 of Nyquist, FD on ``x``
+gives -64.2 dBc and FD on ``s1`` -66.5 dBc. ``s1`` is held by the cascade's
+window anyway, so this costs nothing.
+
+Design
+------
+
+The three filters have the general form
+
+``F(u)[n] = f[0] u[n] + sum_{k=1..H} fe[k] (u[n+k] + u[n-k]) + sum_{k=1..H} fo[k] (u[n+k] - u[n-k])``
+
+The even taps fit the real part of the target and the odd taps its imaginary
+part. A response error ``e(w)`` leaves an image spur of about ``b |e(w)|`` at
+a tone of frequency w, so each part is fitted for the smallest largest error
+over 0 to 0.85 of Nyquist, the highest tone of the requirement, by least
+squares with Lawson's reweighting (100 passes). Above 0.85 of Nyquist the
+response is free. A least-squares fit over 0 to 0.9 of Nyquist, as for the
+cascade's filters, leaves 2.0e-2 at 0.85 of Nyquist for F at 15 taps against
+6.8e-3 for the minimax fit.
+
+The taps are rounded to integers with 16 fraction bits, as the cascade's. The
+centre tap is then recomputed from the rounded outer even taps, so that the
+taps of every filter sum to exactly zero. F therefore has no gain at DC and
+an offset never enters the correction. The RTL forms every constant
+multiplication as shift-and-add over the non-adjacent signed digits of the
+integers.
+
+``scripts/design_bweq.py`` writes ``rtl/tic_bweq_pkg.sv`` and fails when the
+taps of a filter do not sum to zero or a peak gain up to Nyquist is 4 or more.
+With ``--check`` it regenerates the package in memory and fails when the
+committed file differs (``make test``, check ``bweq_package``). With
+``--sweep`` it runs the length sweep below. ``make filters`` regenerates both
+filter packages. The package is not yet in the RTL file list.
+
+.. list-table:: Bandwidth-equalizer filters
+   :header-rows: 1
+
+   * - Mode
+     - Filter
+     - Taps
+     - Largest error to 0.85 Nyquist
+     - Largest error to 0.9 Nyquist
+     - Peak gain to Nyquist
+     - Signed digits
+   * - 16-way
+     - F
+     - 15
+     - 6.8e-3
+     - 8.6e-2
+     - 0.543
+     - 65
+   * - 16-way
+     - FD
+     - 7
+     - 1.5e-1
+     - 4.3e-1
+     - 1.387
+     - 35
+   * - 16-way
+     - FL
+     - 17
+     - 4.0e-3
+     - 7.3e-2
+     - 0.544
+     - 69
+   * - 8-way
+     - F
+     - 15
+     - 4.7e-3
+     - 5.9e-2
+     - 0.307
+     - 60
+   * - 8-way
+     - FD
+     - 7
+     - 5.3e-2
+     - 1.5e-1
+     - 0.888
+     - 37
+   * - 8-way
+     - FL
+     - 17
+     - 2.8e-3
+     - 5.1e-2
+     - 0.308
+     - 63
+
+F reaches 7 samples on the gocorr input. FD reads ``s1`` within 3 samples of
+the output sample and FL reads the product line within 8 samples, which
+reaches ``x`` within 16 samples. Both stay inside the cascade's reach of 66
+samples, so the cross terms add no look-ahead.
+
+Length sizing
+-------------
+
+The lengths come from an open-loop float model (``open_loop_figures`` in
+``scripts/bweq_model.py``): gain and offset neutral, exact skew in float,
+``beta`` equal to the true mismatch, nominal corner, the six draws of the loop
+model (below) and its eight tones from 0.05 to 0.85 of Nyquist, in both
+modes, 96 cases. Each filter is swept with the other two at their longest
+(F at 7, FD and FL at 12). A length fits when no case is more than 0.5 dB
+above its figure with all three at their longest, unless the case stays below
+-75 dBc. The chosen length is the shortest from which every longer one fits.
+
+We judge the filters together rather than each against its exact response.
+F acts on the skew images of the stream at any frequency up to Nyquist, where
+FL removes them again, so their errors up there cancel when the two match and
+not against exact responses. Measured one by one against exact responses, F
+at 15 taps and FL at any length showed a constant -65.5 dBc of difference,
+which was this mismatch and not a property of either filter.
+
+.. list-table:: Length sweep, worst spur of the 96 cases in dBc (exact filters -66.0, all at their longest -65.0)
+   :header-rows: 1
+
+   * - Filter and half length
+     - Worst
+     - Largest loss of a case above -75 dBc (dB)
+     - Fits
+   * - F, 5
+     - -63.2
+     - 18.1
+     - no
+   * - F, 6
+     - -64.4
+     - 1.1
+     - no
+   * - F, 7
+     - -65.0
+     - 0.0
+     - yes
+   * - FD, 1
+     - -65.0
+     - 16.5
+     - no
+   * - FD, 2
+     - -65.0
+     - 8.8
+     - no
+   * - FD, 3
+     - -65.0
+     - 0.4
+     - yes
+   * - FL, 3
+     - -65.1
+     - 2.4
+     - no
+   * - FL, 5
+     - -65.1
+     - 1.1
+     - no
+   * - FL, 7
+     - -65.1
+     - 0.6
+     - no
+   * - FL, 8
+     - -65.0
+     - 0.4
+     - yes
+
+F needs its full 15 taps. FD fits from 7 taps, and FL from 17. FL taken
+equal to F (the same 15 taps, no constants of its own) loses 0.6 dB on one
+case, just over the budget. With the chosen lengths the worst case is
+-65.0 dBc (16-way, alternating +-1 % with alternating skews, 0.85 of Nyquist),
+1 dB above exact filters and 0.7 dB above the cascade alone with the same
+skews, because the first-order cross terms leave terms of order ``b r^2``.

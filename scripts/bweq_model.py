@@ -53,7 +53,11 @@ QUOTIENT_LIMIT = 1 << BETA_FRAC
 LEAK = 12  # leakage shift, 0 for none
 # Step shift by update index, the last entry repeating. Each shift is held about as many
 # updates as its step divides, which averages the estimate noise like a running mean.
-MU_SCHEDULE = [0, 1, 2, 2] + [3] * 4 + [4] * 8 + [5] * 16 + [6] * 32 + [7]
+MU_SCHEDULE = [0, 0, 1, 1, 1, 1, 2, 2] + [3] * 4 + [4] * 8 + [5] * 16 + [6] * 32 + [7]
+# Gain and offset statistics at the skewcorr output. At the gocorr output they include the skew
+# images that F makes of the skewed stream, which only the cross terms in skewcorr remove, and
+# the gain loop then holds a gain error of about 1e-3 against them.
+GAIN_TAPS = ("output", "gocorr")
 SLOPES = ("d", "f")  # slope filter: the cascade's D(s3) scaled by tau, or the odd part of F
 SLOPE = "d"
 
@@ -88,6 +92,7 @@ def make_case(rng, channels, draw, corner):
     mismatch["bw"] = np.zeros(CHANNELS)
     mismatch["bw"][cal.active_channels(channels)] = bw_pattern(bw_name, channels, rng)
     mismatch["corner"] = corner
+    mismatch["draw"] = "/".join(draw)
     return mismatch
 
 
@@ -179,7 +184,7 @@ def correct(x, bank, mode, skew_filters, bw_filters, slope=SLOPE):
     if bank["beta"].any():
         g = g + gain * beta * apply_filter(stream, "f", mode, bw_filters)
     y, s1, product, derivative = cascade.cascade_lines(g, r, skew_filters)
-    if bank["beta"].any():
+    if bank["beta"].any() and bank.get("cross", True):
         y = y + beta * r * apply_filter(s1, "fd", mode, bw_filters) \
             - beta * apply_filter(product, "fl", mode, bw_filters)
     if slope == "d":
@@ -267,6 +272,7 @@ class Loop:
         self.mode = "16-way" if channels == CHANNELS else "8-way"
         self.skew_filters, self.bw_filters = skew_filters, bw_filters
         self.bypass, self.skew_auto = bypass, skew_auto
+        self.gain_tap = GAIN_TAPS[0]
         self.store = cal.new_store(channels)
         self.beta = np.zeros(channels, dtype=np.int64)
         self.skew_taken = False
@@ -281,7 +287,8 @@ class Loop:
     def batch(self, x, frozen=False):
         active = cal.active_channels(self.channels)
         g, y, derivative = correct(x, self.bank(), self.mode, self.skew_filters, self.bw_filters)
-        highpass, sums = gain_statistics(g)
+        tap = g if self.gain_tap == "gocorr" else y.reshape(g.shape)
+        highpass, sums = gain_statistics(tap)
         words = cal.phase_words(self.mismatch["skew"], PERIOD, self.rng, resolution=self.resolution)
         target, _ = self.estimator.batch(words[:, active], GUARD)
         error = bw_target(bw_statistics(y, derivative, self.channels))
@@ -338,7 +345,7 @@ def difference_spur(y, reference, tone, channels):
 # after n updates.
 
 def tone_run(spec):
-    mode, draw, fraction, corner, bypass, seed = spec
+    mode, draw, fraction, corner, bypass, seed, gain_tap = spec
     rng = np.random.default_rng(seed)
     channels = MODES[mode]
     filters = cascade.load_package()
@@ -348,6 +355,7 @@ def tone_run(spec):
     freq = tone / (POINTS * (CHANNELS // channels))
     analog = tone_analog(mismatch, freq, BATCH, channels, rng.uniform(0, 2 * np.pi))
     loop = Loop(mismatch, channels, filters, bw_filters, rng, bypass)
+    loop.gain_tap = gain_tap
     spurs = []
     for _ in range(PERIODS):
         spurs.append(window_spur(mismatch, fraction, channels, loop.bank(), filters, bw_filters, rng))
@@ -412,6 +420,7 @@ def noise_run(spec):
 # its sign the detector's sign. Noise sums DETECTOR_BATCHES batches first.
 
 DETECTOR_BATCHES = 16
+GAIN_RANGE = 0.5
 
 
 def detector_gain(spec):
@@ -465,6 +474,28 @@ def open_loop_figures(bw_filters, corner=0.0):
                      for case in open_loop_cases(corner)])
 
 
+def open_loop_table():
+    # worst spur over the tones per draw: beta 0, beta = b without the cross terms, and with them
+    skew_filters = cascade.load_package()
+    bw_filters = design.load_package()
+    rows = {}
+    for corner in CORNERS:
+        for mismatch, fraction, channels, bank, rng in open_loop_cases(corner):
+            mode = "16-way" if channels == CHANNELS else "8-way"
+            key = (mode, mismatch["draw"], corner)
+            variants = ({**bank, "beta": 0 * bank["beta"]}, {**bank, "cross": False}, bank)
+            state = rng.bit_generator.state
+            figures = []
+            for variant in variants:
+                rng.bit_generator.state = state
+                figures.append(window_spur(mismatch, fraction, channels, variant, skew_filters, bw_filters,
+                                           rng, phase=0.5))
+            rows[key] = np.maximum(rows.get(key, np.full(3, -999.0)), figures)
+    print("open loop, worst over the tones (dBc): beta 0, beta = b without cross terms, with them")
+    for (mode, draw, corner), figures in rows.items():
+        print(f"  {mode:7s} {draw:28s} {corner:+5.2f} " + " ".join(f"{v:7.1f}" for v in figures))
+
+
 def filter_error_spurs(bw_filters, corner=0.0):
     # the spur of the difference between the output with bw_filters and with exact filters
     skew_filters = cascade.load_package()
@@ -487,14 +518,14 @@ def run_all(function, specs, jobs):
     return [function(spec) for spec in specs]
 
 
-def tone_specs(modes, draws, tones, corners, bypass):
+def tone_specs(modes, draws, tones, corners, bypass, gain_tap=GAIN_TAPS[0]):
     specs, seed = [], SEED
     for mode in modes:
         for draw in draws:
             for corner in corners:
                 for fraction in tones:
                     seed += 1
-                    specs.append((mode, draw, fraction, corner, bypass, seed))
+                    specs.append((mode, draw, fraction, corner, bypass, seed, gain_tap))
     return specs
 
 
@@ -543,21 +574,39 @@ def write_csv(path, rows, fields):
 def main():
     parser = argparse.ArgumentParser(description="Float model of the bandwidth-mismatch loop.")
     parser.add_argument("--short", action="store_true", help="the short run of make test")
+    parser.add_argument("--open-loop", action="store_true",
+                        help="spurs with beta at the true mismatch, with and without the cross terms")
     parser.add_argument("--noise", action="store_true", help="also run the noise sweep")
     parser.add_argument("--noise-only", action="store_true", help="only the noise sweep")
     parser.add_argument("--batches", type=int, default=NOISE_SAMPLES // PERIOD,
                         help="batches of a noise run")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
+    parser.add_argument("--gain-tap", choices=GAIN_TAPS, default=GAIN_TAPS[0],
+                        help="run only the tone sweep with gain and offset estimated at this tap")
     args = parser.parse_args()
 
     started = time.time()
     failed = False
     BUILD.mkdir(parents=True, exist_ok=True)
+    if args.open_loop:
+        open_loop_table()
+        return 0
 
     if args.short:
-        modes, draws, tones, corners = list(MODES), [DRAWS[0], DRAWS[2], DRAWS[5]], [0.15, 0.50, 0.85], [0.2]
+        modes, draws, tones, corners = list(MODES), [DRAWS[0], DRAWS[3], DRAWS[5]], [0.15, 0.50, 0.85], [0.2]
     else:
         modes, draws, tones, corners = list(MODES), DRAWS, TONES, CORNERS
+
+    if args.gain_tap != GAIN_TAPS[0]:
+        rows = run_all(tone_run, tone_specs(modes, draws, tones, corners, False, args.gain_tap), args.jobs)
+        summarize_tones(rows, f"equalizer automatic, gain and offset estimated at the {args.gain_tap} tap")
+        write_csv(BUILD / f"tones_{args.gain_tap}.csv", rows, ["mode", "draw", "tone", "corner", "required"])
+        missed = [row for row in rows if row["required"] >= REQUIREMENT_DBC]
+        for row in missed:
+            print(f"FAIL: {row['mode']}, {row['draw']}, corner {row['corner']:+.2f}, tone {row['tone']}: "
+                  f"{row['required']:.1f} dBc after {REQUIRED_UPDATES} updates")
+        print(f"run time {time.time() - started:.0f} s")
+        return 1 if missed else 0
 
     if not args.noise_only:
         # detector sign and loop gain per unit mu
@@ -572,11 +621,13 @@ def main():
         for row in detector:
             tone = "noise" if row["tone"] is None else f"{row['tone']:.2f}"
             print(f"  {row['mode']:7s} {row['draw']:28s} {tone:>6s} {row['gain']:7.3f} {row['bias']:7.3f}")
+        # A step of mu = 1 must at least halve the error, whatever the tone.
         gains = [row["gain"] for row in detector]
-        if min(gains) <= 0.5 or max(gains) > 1.05:
+        if min(gains) < 1 - GAIN_RANGE or max(gains) > 1 + GAIN_RANGE:
             print(f"FAIL: loop gain per unit mu from {min(gains):.3f} to {max(gains):.3f}, "
-                  f"outside 0.5 to 1.05")
+                  f"outside {1 - GAIN_RANGE} to {1 + GAIN_RANGE}")
             failed = True
+        print(f"loop gain per unit mu from {min(gains):.3f} to {max(gains):.3f}")
 
         rows = run_all(tone_run, tone_specs(modes, draws, tones, corners, False), args.jobs)
         bypass_rows = [] if args.short else run_all(tone_run, tone_specs(modes, draws, tones, [0.0], True),
