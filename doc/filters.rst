@@ -433,10 +433,83 @@ in ``r``. The last step of the cascade adds two cross terms that cancel it:
 
 FD reads the pre-stage output ``s1`` rather than ``x``. On ``x`` the cross
 term picks up the skew once more and leaves its own error of order
-``b r^2``. With exact filters, ``beta`` equal to the mismatch and the
-alternating +-1 % pattern with period-4 skews at 0.85 of Nyquist, FD on ``x``
-gives -64.2 dBc and FD on ``s1`` -66.5 dBc. ``s1`` is held by the cascade's
-window anyway, so this costs nothing.
+``b r^2``. For the alternating +-1 % pattern with period-4 skews, FD on ``x``
+leaves -63.2 dBc and FD on ``s1`` -65.3 dBc (table below). ``s1`` is held by
+the cascade's window anyway, so this costs nothing.
+
+``scripts/bweq_model.py --open-loop`` measures what each part removes, with
+the package filters, gain and offset neutral, exact skew in float and
+``beta`` either 0 or equal to the mismatch, over the tones and draws of the
+loop model (see "Bandwidth-mismatch loop" in ``doc/calibration_model.rst``) at
+the nominal corner. Each figure is the worst over the eight tones.
+
+.. list-table:: Open-loop worst spur in dBc, nominal corner
+   :header-rows: 1
+
+   * - Mode
+     - Bandwidth and skew patterns
+     - Beta 0
+     - Beta = b, no cross terms
+     - Cross terms, FD on x
+     - Cross terms, FD on s1
+   * - 16-way
+     - single, alternating
+     - -66.8
+     - -75.3
+     - -74.8
+     - -74.9
+   * - 16-way
+     - gradient, split
+     - -53.0
+     - -68.5
+     - -67.7
+     - -69.3
+   * - 16-way
+     - alternating, alternating
+     - -44.9
+     - -66.2
+     - -65.1
+     - -65.0
+   * - 16-way
+     - alternating, period 4
+     - -45.2
+     - -56.0
+     - -63.2
+     - -65.3
+   * - 16-way
+     - split, split
+     - -48.4
+     - -61.5
+     - -67.0
+     - -67.1
+   * - 16-way
+     - random, random
+     - -55.1
+     - -70.9
+     - -81.8
+     - -80.7
+   * - 8-way
+     - alternating, period 4
+     - -50.2
+     - -65.9
+     - -79.7
+     - -81.7
+   * - 8-way
+     - split, split
+     - -53.7
+     - -73.7
+     - -80.7
+     - -82.7
+
+The other 8-way draws are below -77 dBc with the cross terms. When the
+alternating patterns of bandwidth and skew coincide, ``beta r`` is the same on
+every channel and the first-order residue makes no spur, so the cross terms
+cannot help there, and their second-order terms cost about 1 dB. At a common
+corner 20 % off nominal, ``beta = b`` is no longer the best setting, and the
+worst open-loop figure in 16-way mode is -61.7 dBc at -20 % and -57.3 dBc at
++20 %. The loop
+does better, because it finds its own ``beta`` and the gain loop takes up the
+remaining magnitude error at the tone (see the loop results).
 
 Design
 ------
@@ -451,8 +524,9 @@ a tone of frequency w, so each part is fitted for the smallest largest error
 over 0 to 0.85 of Nyquist, the highest tone of the requirement, by least
 squares with Lawson's reweighting (100 passes). Above 0.85 of Nyquist the
 response is free. A least-squares fit over 0 to 0.9 of Nyquist, as for the
-cascade's filters, leaves 2.0e-2 at 0.85 of Nyquist for F at 15 taps against
-6.8e-3 for the minimax fit.
+cascade's filters, would leave a largest error up to 0.85 of Nyquist of
+2.0e-2 for F at 15 taps in 16-way mode, against 6.8e-3 for the minimax fit
+(``--sweep`` prints both).
 
 The taps are rounded to integers with 16 fraction bits, as the cascade's. The
 centre tap is then recomputed from the rounded outer even taps, so that the
@@ -540,10 +614,8 @@ above its figure with all three at their longest, unless the case stays below
 
 We judge the filters together rather than each against its exact response.
 F acts on the skew images of the stream at any frequency up to Nyquist, where
-FL removes them again, so their errors up there cancel when the two match and
-not against exact responses. Measured one by one against exact responses, F
-at 15 taps and FL at any length showed a constant -65.5 dBc of difference,
-which was this mismatch and not a property of either filter.
+FL removes them again, so above the fitted band their errors cancel when the
+two match, and not when one of them is compared with an exact response.
 
 .. list-table:: Length sweep, worst spur of the 96 cases in dBc (exact filters -66.0, all at their longest -65.0)
    :header-rows: 1
@@ -597,5 +669,5 @@ F needs its full 15 taps. FD fits from 7 taps, and FL from 17. FL taken
 equal to F (the same 15 taps, no constants of its own) loses 0.6 dB on one
 case, just over the budget. With the chosen lengths the worst case is
 -65.0 dBc (16-way, alternating +-1 % with alternating skews, 0.85 of Nyquist),
-1 dB above exact filters and 0.7 dB above the cascade alone with the same
-skews, because the first-order cross terms leave terms of order ``b r^2``.
+1 dB above exact filters. Exact filters leave -66.0 dBc there because the
+cross terms are of first order and leave terms of order ``b r^2``.

@@ -56,10 +56,8 @@ LEAK = 12  # leakage shift, 0 for none
 MU_SCHEDULE = [0, 0, 1, 1, 1, 1, 2, 2] + [3] * 4 + [4] * 8 + [5] * 16 + [6] * 32 + [7]
 # Gain and offset statistics at the skewcorr output. At the gocorr output they include the skew
 # images that F makes of the skewed stream, which only the cross terms in skewcorr remove, and
-# the gain loop then holds a gain error of about 1e-3 against them.
+# the gain loop then settles on a gain error against them.
 GAIN_TAPS = ("output", "gocorr")
-SLOPES = ("d", "f")  # slope filter: the cascade's D(s3) scaled by tau, or the odd part of F
-SLOPE = "d"
 
 
 def rnd(value, shift):
@@ -155,8 +153,8 @@ def quantize(analog, rng):
 # CORRECTION
 # gocorr adds beta' F(x) with beta' = G beta on its own input, and the last step of skewcorr
 # adds beta r FD(s1) - beta FL(r D1(g)), the two cross terms. FD reads the pre-stage output
-# s1 rather than g, which drops the cross term's own skew error of order b r^2. A bank is per active channel in
-# float, with r in periods of the mode.
+# s1 rather than g, which drops the cross term's own skew error of order b r^2. A bank is per
+# active channel in float, with r in periods of the mode.
 
 def fir(u, taps, frac):
     even, odd = (np.asarray(values, dtype=float) / 2**frac for values in taps)
@@ -175,7 +173,7 @@ def apply_filter(u, kind, mode, filters):
     return fir(u, filters[mode][kind], filters["frac"])
 
 
-def correct(x, bank, mode, skew_filters, bw_filters, slope=SLOPE):
+def correct(x, bank, mode, skew_filters, bw_filters):
     channels = x.shape[1]
     lane = np.arange(x.size) % channels
     gain, offset, r, beta = (bank[name][lane] for name in ("gain", "offset", "r", "beta"))
@@ -185,16 +183,11 @@ def correct(x, bank, mode, skew_filters, bw_filters, slope=SLOPE):
         g = g + gain * beta * apply_filter(stream, "f", mode, bw_filters)
     y, s1, product, derivative = cascade.cascade_lines(g, r, skew_filters)
     if bank["beta"].any() and bank.get("cross", True):
-        y = y + beta * r * apply_filter(s1, "fd", mode, bw_filters) \
+        source = s1 if bank.get("fd_source", "s1") == "s1" else g
+        y = y + beta * r * apply_filter(source, "fd", mode, bw_filters) \
             - beta * apply_filter(product, "fl", mode, bw_filters)
-    if slope == "d":
-        derivative = derivative * design.tau(mode)
-    elif bw_filters is None:
-        w = 2 * np.pi * np.fft.rfftfreq(y.size)
-        derivative = np.fft.irfft(np.fft.rfft(y) * 1j * design.response_f(w, mode).imag, y.size)
-    else:
-        derivative = cascade.odd_filter(y, bw_filters[mode]["f"][1] / 2**bw_filters["frac"])
-    return g.reshape(x.shape), y, derivative
+    # The slope filter is D(s3) scaled by tau0, the delay that F gives at low frequency.
+    return g.reshape(x.shape), y, derivative * design.tau(mode)
 
 
 # ESTIMATOR
@@ -327,19 +320,6 @@ def window_spur(mismatch, fraction, channels, bank, skew_filters, bw_filters, rn
     return cascade.worst_spur(y, tone, channels)
 
 
-def difference_spur(y, reference, tone, channels):
-    # worst interleaving spur of y - reference against the tone of the reference
-    def power(u):
-        return np.abs(np.fft.rfft((u - u.mean()) * cascade.WINDOW)) ** 2
-
-    error, carrier = power(y - reference), power(reference)
-    band = lambda p, center: p[max(center - 3, 0):center + 4].sum()  # noqa: E731
-    step = POINTS // channels
-    locations = {min(v % POINTS, POINTS - v % POINTS) for k in range(1, channels)
-                 for v in (k * step, k * step + tone, k * step - tone)}
-    return 10 * np.log10(max(band(error, v) for v in locations if abs(v - tone) > 6) / band(carrier, tone))
-
-
 # TONE RUN
 # From reset, one batch per period, the spur measured in a window with the bank in force
 # after n updates.
@@ -442,8 +422,8 @@ def detector_gain(spec):
         records = [quantize(tone_analog(mismatch, freq, BATCH, channels, rng.uniform(0, 2 * np.pi)), rng)]
     targets = []
     for beta in (truth, truth + step):
-        stats = [bw_statistics(*correct(x, exact_bank(mismatch, channels, beta), mode, filters, bw_filters)[1:],
-                               channels) for x in records]
+        bank = exact_bank(mismatch, channels, beta)
+        stats = [bw_statistics(*correct(x, bank, mode, filters, bw_filters)[1:], channels) for x in records]
         targets.append(bw_target({key: sum(s[key] for s in stats) for key in stats[0]}))
     gain = float(np.dot(targets[1] - targets[0], step) / np.dot(step, step))
     bias = float(np.sqrt((targets[0].astype(float) ** 2).mean()) / 2**BETA_FRAC * 100)
@@ -475,7 +455,8 @@ def open_loop_figures(bw_filters, corner=0.0):
 
 
 def open_loop_table():
-    # worst spur over the tones per draw: beta 0, beta = b without the cross terms, and with them
+    # worst spur over the tones per draw: beta 0, beta = b without the cross terms, with them
+    # and FD on x, and with them as built
     skew_filters = cascade.load_package()
     bw_filters = design.load_package()
     rows = {}
@@ -483,30 +464,19 @@ def open_loop_table():
         for mismatch, fraction, channels, bank, rng in open_loop_cases(corner):
             mode = "16-way" if channels == CHANNELS else "8-way"
             key = (mode, mismatch["draw"], corner)
-            variants = ({**bank, "beta": 0 * bank["beta"]}, {**bank, "cross": False}, bank)
+            variants = ({**bank, "beta": 0 * bank["beta"]}, {**bank, "cross": False},
+                        {**bank, "fd_source": "x"}, bank)
             state = rng.bit_generator.state
             figures = []
             for variant in variants:
                 rng.bit_generator.state = state
                 figures.append(window_spur(mismatch, fraction, channels, variant, skew_filters, bw_filters,
                                            rng, phase=0.5))
-            rows[key] = np.maximum(rows.get(key, np.full(3, -999.0)), figures)
-    print("open loop, worst over the tones (dBc): beta 0, beta = b without cross terms, with them")
+            rows[key] = np.maximum(rows.get(key, np.full(len(variants), -999.0)), figures)
+    print("open loop, worst over the tones (dBc): beta 0, beta = b without cross terms, with them "
+          "and FD on x, with them and FD on s1")
     for (mode, draw, corner), figures in rows.items():
         print(f"  {mode:7s} {draw:28s} {corner:+5.2f} " + " ".join(f"{v:7.1f}" for v in figures))
-
-
-def filter_error_spurs(bw_filters, corner=0.0):
-    # the spur of the difference between the output with bw_filters and with exact filters
-    skew_filters = cascade.load_package()
-    figures = []
-    for mismatch, fraction, channels, bank, rng in open_loop_cases(corner):
-        state = rng.bit_generator.state
-        y, tone = window_output(mismatch, fraction, channels, bank, skew_filters, bw_filters, rng, 0.5)
-        rng.bit_generator.state = state
-        reference, _ = window_output(mismatch, fraction, channels, bank, skew_filters, None, rng, 0.5)
-        figures.append(difference_spur(y, reference, tone, channels))
-    return np.array(figures)
 
 
 # REPORT
@@ -600,7 +570,12 @@ def main():
     if args.gain_tap != GAIN_TAPS[0]:
         rows = run_all(tone_run, tone_specs(modes, draws, tones, corners, False, args.gain_tap), args.jobs)
         summarize_tones(rows, f"equalizer automatic, gain and offset estimated at the {args.gain_tap} tap")
-        write_csv(BUILD / f"tones_{args.gain_tap}.csv", rows, ["mode", "draw", "tone", "corner", "required"])
+        write_csv(BUILD / f"tones_{args.gain_tap}.csv", rows,
+                  ["mode", "draw", "tone", "corner", "required", "beta_error"])
+        for mode in modes:
+            members = [row for row in rows if row["mode"] == mode]
+            largest = max(row["beta_error"] for row in members)
+            print(f"  {mode}: largest beta error after {PERIODS} updates {largest:.2f} %")
         missed = [row for row in rows if row["required"] >= REQUIREMENT_DBC]
         for row in missed:
             print(f"FAIL: {row['mode']}, {row['draw']}, corner {row['corner']:+.2f}, tone {row['tone']}: "
@@ -611,7 +586,8 @@ def main():
     if not args.noise_only:
         # detector sign and loop gain per unit mu
         noise_draws = draws[:1] if args.short else draws[:2]
-        detector_cases = [(mode, draw, fraction) for mode in modes for draw in draws[:2] for fraction in tones]
+        detector_cases = [(mode, draw, fraction) for mode in modes for draw in draws[:2]
+                          for fraction in tones]
         detector_cases += [(mode, draw, None) for mode in modes for draw in noise_draws]
         detector_specs = [(mode, draw, fraction, 0.0, SEED + index)
                           for index, (mode, draw, fraction) in enumerate(detector_cases)]

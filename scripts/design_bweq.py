@@ -224,6 +224,28 @@ def length_sweep():
     print("shortest within budget: " + ", ".join(f"{NAMES[k]}_HALF = {v}" for k, v in chosen.items())
           + f", worst {figures.max():.1f} dBc, {'fits' if fits(figures, reference) else 'over budget'}")
 
+    # FL taken equal to F, with no constants of its own
+    filters = design(chosen)
+    for mode in SPACING:
+        filters[mode]["fl"] = filters[mode]["f"]
+    figures = model.open_loop_figures(filters)
+    loss = np.where(figures < FLOOR_DBC, 0.0, figures - reference).max()
+    print(f"FL equal to F: worst {figures.max():.1f} dBc, largest loss {loss:+.1f} dB, "
+          f"{'fits' if fits(figures, reference) else 'over budget'}")
+
+    # least squares over 0.9 of Nyquist, as for the cascade's filters
+    w = np.linspace(0.0, BAND * np.pi, GRID)
+    wide = np.linspace(0.0, 0.9 * np.pi, GRID)
+    k = np.arange(F_HALF + 1)
+    for mode in SPACING:
+        basis = np.where(k == 0, 1.0, 2.0 * np.cos(np.outer(wide, k)))
+        even = linalg.lstsq(basis, response_f(wide, mode).real)[0]
+        odd = linalg.lstsq(2.0 * np.sin(np.outer(wide, k[1:])), response_f(wide, mode).imag)[0]
+        error = np.abs(response((even, odd), w, 0) - response_f(w, mode)).max()
+        minimax = np.abs(response(filters[mode]["f"], w) - response_f(w, mode)).max()
+        print(f"{mode} F, largest error to {BAND} of Nyquist: least squares to 0.9 {error:.2e}, "
+              f"minimax {minimax:.2e}")
+
 
 def main():
     parser = argparse.ArgumentParser(description="Design the bandwidth-equalizer filters.")

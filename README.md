@@ -88,11 +88,12 @@ uninitialized variables start from random values drawn from the test's seed.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design (waivers in `syn/verilator_waivers.vlt`), and the Verible layout of every RTL file (`syn/verible.flags`) |
 | `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net |
-| `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model and the top-level tests |
+| `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model, the short run of the bandwidth loop model and the top-level tests |
 | `make coverage` | merges and counts with `verilator_coverage` the line, branch and cover point data of the last `make test`, whose top-level tests are built with coverage counters in `rtl/` (`COVERAGE=0` turns them off), and checks 90 % of the RTL's lines and branches, the exclusions of `dv/coverage_exclusions.txt` and every test-plan cover point (see "Coverage" in `doc/verification.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make calmodel` | the float model of the whole calibration loop from reset, both modes |
+| `make bwmodel` | the float model of the bandwidth-mismatch loop: detector gain, the tone sweep from reset with the equalizer automatic and in bypass, and the band-limited noise runs (not run in CI, about 25 minutes on two cores) |
 | `make converge` | the convergence sweep from reset, every tone and skew pattern in both modes (not run in CI, about 40 s a run) |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, bounded ones with their depth |
 | `make synth-units` | synthesis and slow-corner timing of each unit on ASAP7 (not run in CI) |
