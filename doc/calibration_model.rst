@@ -454,7 +454,8 @@ short form (``--short``, check ``bw_loop_model``): the detector check at
 three tones and for noise, and the tone sweep of three draws by three tones
 at the +20 % corner in both modes, in about 50 s.
 ``scripts/bweq_model.py --gain-tap gocorr`` runs the tone sweep with the
-gain tap of today's design. ``scripts/bweq_model.py --open-loop`` prints the spur per
+gain tap of today's design, and ``--noise-only --final-shift N`` the noise
+runs with a schedule that ends at shift N. ``scripts/bweq_model.py --open-loop`` prints the spur per
 draw with ``beta`` at the mismatch, with and without the cross terms.
 
 Results
@@ -703,5 +704,10 @@ corner it crossed -60 dBc at checks as late as batch 480 (-59.2 dBc), so that
 run counts as settled only at its end, although its frozen figure is
 -63.5 dBc. The other runs settle between 0.5 and 4.8 million samples per
 channel. The smallest margin on noise is 1.2 dB, so the noise target is met
-with little to spare in 16-way mode. A final step of 2^-8 would halve the
-variance of ``beta`` at the price of slower tracking, and was not run.
+with little to spare in 16-way mode.
+
+With a final step of 2^-8, reached after 64 more updates at 2^-7
+(``scripts/bweq_model.py --noise-only --final-shift 8``), ``beta`` ends 0.12
+to 0.37 % rms from the mismatch and the worst frozen figure is -61.8 dBc, in
+the same run. The worst case is therefore not set by the jitter of ``beta``
+alone, and the reset schedule keeps 2^-7 for its faster tracking.

@@ -502,12 +502,11 @@ the nominal corner. Each figure is the worst over the eight tones.
      - -82.7
 
 The other 8-way draws are below -77 dBc with the cross terms. When the
-alternating patterns of bandwidth and skew coincide, ``beta r`` is the same on
-every channel and the first-order residue makes no spur, so the cross terms
-cannot help there, and their second-order terms cost about 1 dB. At a common
-corner 20 % off nominal, ``beta = b`` is no longer the best setting, and the
-worst open-loop figure in 16-way mode is -61.7 dBc at -20 % and -57.3 dBc at
-+20 %. The loop
+alternating patterns of bandwidth and skew coincide, the first-order residue
+is small (-66.2 dBc without the cross terms), and the cross terms then cost
+about 1 dB through their own second-order terms. At a common corner 20 % off
+nominal, ``beta = b`` is no longer the best setting, and the worst open-loop
+figure in 16-way mode is -61.7 dBc at -20 % and -57.3 dBc at +20 %. The loop
 does better, because it finds its own ``beta`` and the gain loop takes up the
 remaining magnitude error at the tone (see the loop results).
 
@@ -531,9 +530,9 @@ cascade's filters, would leave a largest error up to 0.85 of Nyquist of
 The taps are rounded to integers with 16 fraction bits, as the cascade's. The
 centre tap is then recomputed from the rounded outer even taps, so that the
 taps of every filter sum to exactly zero. F therefore has no gain at DC and
-an offset never enters the correction. The RTL forms every constant
-multiplication as shift-and-add over the non-adjacent signed digits of the
-integers.
+an offset never enters the correction. The signed-digit counts in the table
+below are those of the non-adjacent form, which the cascade's shift-and-add
+trees use.
 
 ``scripts/design_bweq.py`` writes ``rtl/tic_bweq_pkg.sv`` and fails when the
 taps of a filter do not sum to zero or a peak gain up to Nyquist is 4 or more.

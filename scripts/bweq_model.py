@@ -60,6 +60,15 @@ MU_SCHEDULE = [0, 0, 1, 1, 1, 1, 2, 2] + [3] * 4 + [4] * 8 + [5] * 16 + [6] * 32
 GAIN_TAPS = ("output", "gocorr")
 
 
+def schedule(final_shift):
+    # A final shift past the schedule's own is reached after as many updates at each shift on
+    # the way as that shift's step divides.
+    steps = MU_SCHEDULE[:-1]
+    for shift in range(MU_SCHEDULE[-1], final_shift):
+        steps = steps + [shift] * (1 << (shift - 1))
+    return steps + [final_shift]
+
+
 def rnd(value, shift):
     return cal.rnd(value, shift)
 
@@ -266,6 +275,7 @@ class Loop:
         self.skew_filters, self.bw_filters = skew_filters, bw_filters
         self.bypass, self.skew_auto = bypass, skew_auto
         self.gain_tap = GAIN_TAPS[0]
+        self.schedule = MU_SCHEDULE
         self.store = cal.new_store(channels)
         self.beta = np.zeros(channels, dtype=np.int64)
         self.skew_taken = False
@@ -294,7 +304,7 @@ class Loop:
             target = None
         cal.update(self.store, highpass, sums, target, (1, 1, 0))
         if move:
-            shift = MU_SCHEDULE[min(self.updates, len(MU_SCHEDULE) - 1)]
+            shift = self.schedule[min(self.updates, len(self.schedule) - 1)]
             self.beta = bw_update(self.beta, error, shift, self.channels != CHANNELS)
             self.updates += 1
         self.skew_taken |= target is not None
@@ -352,13 +362,14 @@ def tone_run(spec):
 # more updates of gain, offset and skew.
 
 def noise_run(spec):
-    mode, draw, corner, seed, batches = spec
+    mode, draw, corner, seed, batches, final_shift = spec
     rng = np.random.default_rng(seed)
     channels = MODES[mode]
     filters = cascade.load_package()
     bw_filters = design.load_package()
     mismatch = make_case(rng, channels, draw, corner)
     loop = Loop(mismatch, channels, filters, bw_filters, rng)
+    loop.schedule = schedule(final_shift)
     checks, beta_rms = [], []
     shaping = noise_shaping(mismatch, BATCH, channels)
     for index in range(batches):
@@ -551,6 +562,8 @@ def main():
     parser.add_argument("--batches", type=int, default=NOISE_SAMPLES // PERIOD,
                         help="batches of a noise run")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
+    parser.add_argument("--final-shift", type=int, default=MU_SCHEDULE[-1],
+                        help="last step shift of the beta schedule in the noise runs")
     parser.add_argument("--gain-tap", choices=GAIN_TAPS, default=GAIN_TAPS[0],
                         help="run only the tone sweep with gain and offset estimated at this tap")
     args = parser.parse_args()
@@ -636,11 +649,12 @@ def main():
             print("skew stage not automatic: beta stays 0 over 4 batches")
 
     if args.noise or args.noise_only:
-        noise_specs = [(mode, draw, CORNERS[index % len(CORNERS)], SEED + 100 + index, args.batches)
-                       for mode in MODES for index, draw in enumerate(DRAWS)]
+        noise_specs = [(mode, draw, CORNERS[index % len(CORNERS)], SEED + 100 + index, args.batches,
+                        args.final_shift) for mode in MODES for index, draw in enumerate(DRAWS)]
         noise_rows = run_all(noise_run, noise_specs, args.jobs)
         print(f"\nband-limited noise, {NOISE_RMS} of full scale rms, {NOISE_BAND[0]} to {NOISE_BAND[1]} "
-              f"of Nyquist, {args.batches} batches ({args.batches * PERIOD} samples per channel)")
+              f"of Nyquist, {args.batches} batches ({args.batches * PERIOD} samples per channel), "
+              f"final step shift {args.final_shift}")
         print(f"{'mode':7s} {'draw':28s} {'corner':>6s} {'est noise %':>11s} {'beta rms %':>10s} "
               f"{'exact others':>12s} {'frozen, tones':>13s} {'settled':>8s}")
         for row in noise_rows:
@@ -651,7 +665,7 @@ def main():
                 print(f"FAIL: noise run {row['mode']}, {row['draw']}: {row['frozen']:.1f} dBc with tones "
                       f"after the loop is frozen")
                 failed = True
-        with open(BUILD / "noise.csv", "w", newline="") as handle:
+        with open(BUILD / f"noise_{args.final_shift}.csv", "w", newline="") as handle:
             writer = csv.writer(handle)
             writer.writerow(["mode", "draw", "corner", "batch", "beta_rms", "check_dbc"])
             for row in noise_rows:

@@ -120,6 +120,10 @@ uninitialized variables start from random values drawn from the test's seed.
 | Worst interleaving spur of the cascade alone, +-0.1 Ts, tones up to 0.85 of Nyquist, 16-way | -67.3 dBc | below -60 dBc | `make spur` |
 | Same, 8-way | -88.2 dBc | below -60 dBc | `make spur` |
 | Float loop model from reset, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way | -67.5 dBc, -78.2 dBc | below -60 dBc | `make calmodel` |
+| Float bandwidth loop model from reset, +-1 % bandwidth mismatch in five patterns with +-0.1 Ts skew, gain and offset at their limits, common corner -20 %, 0 and +20 %, 8 tones up to 0.85 of Nyquist, worst spur in the window ending at sample 131,072 per channel, 16-way and 8-way, 288 cases | -67.9 dBc, -74.9 dBc, gain and offset estimated at the skewcorr output | below -60 dBc | `make bwmodel` |
+| Same with gain and offset estimated at the gocorr output | -58.3 dBc (alternating +-1 % with period-4 skews), -65.3 dBc: FAIL in 16-way mode | below -60 dBc | `scripts/bweq_model.py --gain-tap gocorr` |
+| Same with the bandwidth stage in bypass, nominal corner | -45.8 dBc, -50.4 dBc | stated only | `make bwmodel` |
+| Band-limited noise from reset to 2^23 samples per channel, then tones with the bandwidth loop frozen, 12 runs | -61.2 dBc worst, estimate noise of one default batch 2.9 to 3.1 % rms (16-way) and 3.9 to 4.4 % rms (8-way), the equalizer alone below -60 dBc from 0.5 to 4.8 million samples per channel on in 11 runs, and only at the end in one 16-way run | below -60 dBc | `make bwmodel` |
 | Update path, last accumulated beat to the swap, worst case stated and asserted | 178 clocks, asserted in every top-level run | before the next batch's first accumulated beat, 257 clocks | `make test` (assertion in tic_core_ctrl) |
 | Latency, both modes and after either reset | 53 clocks | at most 64 clocks | `make test` (latency) |
 | Cells and cell area of tic_top after synthesis, commit e8af83f | 2,079,508 cells, 292,128 um2 | past 40,000, laid out unit by unit | `make synth` |
