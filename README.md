@@ -75,12 +75,13 @@ drawn from the seed of each test.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design (waivers in `syn/verilator_waivers.vlt`), and the Verible layout of every RTL file (`syn/verible.flags`) |
 | `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net |
-| `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model and the top-level tests |
+| `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model, a short run of the bandwidth loop model and the top-level tests |
 | `make coverage` | line, branch and cover point counts of the top-level tests of the last `make test` (see "Coverage" in `doc/verification.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make spur` | the float and bit-accurate spur sweep of the skew cascade |
 | `make calmodel` | the float model of the whole calibration loop from reset, both modes |
+| `make bwmodel` | the float model of the bandwidth-mismatch loop of the equalizer that comes after release 1.0: the tone sweep from reset, the equalizer in bypass and the band-limited noise runs (not in CI, about 25 minutes on two cores) |
 | `make converge` | the convergence sweep, every tone and skew pattern in both modes (not in CI, about 40 s a run) |
 | `make synth-units` | synthesis and slow-corner timing of single units (not in CI) |
 | `make synth` | synthesis of tic_top, block timing at WC, the reset tree check and the budget check of every connection and port (not in CI, 75 to 95 minutes) |
@@ -108,6 +109,7 @@ noted. Their checks run in every `make test`, which passed on e28ae13.
 | Update path, last accumulated beat to the swap | 178 clocks, asserted in every top-level run | before the next batch's first accumulated beat, 257 clocks | `make test` | |
 | Skew cascade alone, +-0.1 Ts, tones up to 0.85 of Nyquist | -67.3 dBc (16-way), -88.2 dBc (8-way) | below -60 dBc | `make spur` | |
 | Float loop model from reset, worst spur at sample 131,072 per channel | -67.5 dBc (16-way), -78.2 dBc (8-way) | below -60 dBc | `make calmodel` | |
+| Float model of the bandwidth loop (equalizer not yet in the RTL), +-1 % mismatch with the skew, gain and offset limits, 288 tone cases from reset, worst spur at sample 131,072 per channel | -67.9 dBc (16-way), -74.9 dBc (8-way), with gain and offset estimated at the output ("Bandwidth-mismatch loop" in `doc/calibration_model.rst`) | below -60 dBc | `make bwmodel` | |
 | Cells and cell area of tic_top after synthesis | 2,079,508 cells, 292,128 um2 | none | `make synth` | e8af83f |
 | Worst slack after synthesis at WC, block by block | setup +195 ps (tic_qual), hold +22.7 ps | not negative | `make synth` | e8af83f |
 | Budget check | 187 connections within one period (worst 1,682 ps with the wire allowance), 244 ports within their budget, 61 budgeted connections (tightest 2,076 ps) | every connection at most 2083 ps, every port within its budget | `make synth` | e8af83f |
