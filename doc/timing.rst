@@ -478,13 +478,12 @@ violation, or a slew or capacitance violation.
    tic_off_est, , , , 672 GR, , , , , not run,
    tic_skew_est, , , , , , , , , not run,
    tic_div, "21,015", "20,652", 41 %, 618.7, 66.3, 1238.7, 16.7, 6.4 GB, "PASS, earlier SDC", ff966ae
-   tic_lms, "15,806", "17,949", 45 %, -38.4, 58.8, 82.9, 17.7, 5.9 GB, FAIL, e8af83f
+   tic_lms, "15,433", "17,579", 45 %, 412.5, 62.9, 844.8, 17.7, 6.0 GB, PASS, 7890f79
    tic_coef_builder, , , , , , , , , not run,
    tic_capture, , , , , , , , , miss, e8af83f
    tic_reg_file, , , , , , , , , not run,
 
-Of the 29 blocks, 15 pass, tic_lms fails its first attempt, three are
-misses and ten have no finished run. ``make pnr`` has not been run as a
+Of the 29 blocks, 16 pass, three are misses and ten have no finished run. ``make pnr`` has not been run as a
 whole, and it fails while any block has no passing summary.
 
 For each block except ``skew_filter_e2``, the RTL that the layout read is
@@ -509,19 +508,9 @@ into the product register, and the windows from their mode select flops and
 Misses
 ~~~~~~
 
-- tic_lms missed setup at WC by 38.4 ps in its first attempt, from
-  ``skew_req_i`` to ``div_den_o``, the divider request that it passed on
-  while it yielded to tic_skew_est. The present RTL removes that path:
-  tic_skew_est announces each request a clock ahead from a flop
-  (``div_req_next_o`` into ``skew_req_next_i``), tic_lms decides its own
-  request from flops only, and both requesters drive the divider from
-  flops, so the ports keep the default budget. ``make synth-unit-tic_lms``
-  shows no path from an input to an output and 535.2 ps of setup slack
-  (``highpass_sum_i`` into the numerator register of the gain request), and
-  ``make synth-unit-tic_skew_est`` 798.4 ps. The second layout runs on this
-  RTL.
 - tic_div passed with 625 ps outside its request inputs, the default that
-  the present SDC also charges there, on the RTL before the change above.
+  the present SDC also charges there, on the RTL before tic_lms drove its
+  divider request from flops, and runs again on the present RTL.
 - ``skew_filter_d`` has no summary after two attempts. The first was stopped
   for time and the second by the out-of-memory handler of the kernel in
   detailed routing. No path failed after global routing.
