@@ -61,6 +61,7 @@ TESTS=(
   "cal_collide_off 463"
   "cal_collide_mode 467"
   "cal_collide_merge 479"
+  "cal_collide_merge_point 1153"
   "converge 706"
   "converge 707"
   "converge 711"
@@ -267,7 +268,8 @@ export BUILD LOGS TIMEOUT WALL_TIMEOUT TEST_TAG TEST_PLUSARGS
 # duty take as long as a convergence run, with the spur checks they run in Python.
 LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_limit_8way skew_error cal_states"
 LONG_TESTS+=" interf_tone1 interf_tone3 interf_clip interf_impulse interf_off interf_slip"
-LONG_TESTS+=" interf_fs16_reset duty cal_collide cal_collide_abort mode_switch converge_8way_reset "
+LONG_TESTS+=" interf_fs16_reset duty cal_collide cal_collide_abort cal_collide_merge_point mode_switch"
+LONG_TESTS+=" converge_8way_reset "
 for entry in "${TESTS[@]}"; do
   read -r name _ <<< "${entry}"
   [[ ${LONG_TESTS} == *" ${name} "* ]] && echo "0 ${entry}" || echo "1 ${entry}"

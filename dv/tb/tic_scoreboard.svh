@@ -6,6 +6,8 @@
 class tic_scoreboard;
 
   localparam int unsigned NOT_SWAPPED = 32'hf000_0000;  // a swap the design has not made yet
+  localparam int unsigned IMPULSE_EVENT_CLOCKS = 12;  // CNT_IMPULSE event after the input clock
+  localparam int unsigned READ_LAG_CLOCKS = 2;  // event clock to the access clock of a read
 
   // one expected swap
   typedef struct {
@@ -241,6 +243,8 @@ class tic_scoreboard;
   bit last_update_rolled_back;
   int unsigned rollbacks_modelled;
   int unsigned last_point;  // commit point of the last host commit taken at a guard
+  int unsigned host_rollback_from;  // guard start clock and commit point of the last host rollback
+  int unsigned host_rollback_point;  // taken at a guard, 0 for none
   bit last_point_restart;  // that commit disabled calibration or changed the mode
   cal_state_e pre_update_state;  // state machine before the last update's outcome
   cal_state_e pre_update_resume;
@@ -1010,25 +1014,16 @@ class tic_scoreboard;
       end
     end
     // The reset can keep a guard start from the model while the design has already taken the
-    // pending requests there and counted the clamps of their re-clamp or load.
+    // pending requests there and counted the clamps of their re-clamp or load. The count is the
+    // one the model gives that commit, and a reset between the re-clamp and the load can show
+    // part of it.
     if (sched_on && requests.size() != 0) begin
       int unsigned point = last_at + 1 + ((seg_mode == MODE_8WAY) ? 1 : 0) + INGEST_LATENCY;
       if (point > model_cycle + INGEST_LATENCY && point < old_run) begin
-        int clamps = 0;
-        foreach (requests[i])
-        if (requests[i].write_cycle < point) begin
-          clamps = 0;
-          foreach (store[m]) begin
-            chan_param_t value = ref_clamp_param(store[m], requests[i].applied.bounds);
-            clamps += int'(value.gain != store[m].gain) + int'(value.offset != store[m].offset) +
-                int'(value.skew != store[m].skew);
-          end
-          clamps += ref_commit_clamp_count(store, requests[i].applied, requests[i].ovr);
-          if (requests[i].rollback)
-            clamps += tic_ref_cal_pkg::ref_rollback_clamp_count(
-                store, last_good, requests[i].applied
-            );
-        end
+        int clamps = hidden_commit_clamps(point, old_run);
+        $display(
+            "[%0d] sb: the core reset in cycle %0d may cut off the guard commit at %0d, up to %0d clamps",
+            last_cycle, reset_cycle, point, clamps);
         log_event(EV_CLAMP, point, old_run + 4, clamps, 1'b1);
       end
     end
@@ -1329,8 +1324,18 @@ class tic_scoreboard;
   // A rollback with a load gives every value once, from last-good, the override or the store,
   // and clamps it once, so an override value replaces the present one before the clamp counts.
   protected function void rollback_and_load(request_t r);
+    int clamps;
+    store = rollback_load_result(r, clamps);
+    applied = r.applied;
+    last_commit_clamps = clamps;
+    log_event(EV_CLAMP, r.write_cycle, r.write_cycle + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS,
+              clamps);
+    rollbacks_modelled++;
+  endfunction
+
+  protected function store_t rollback_load_result(request_t r, output int clamps);
     store_t result;
-    int clamps = 0;
+    clamps = 0;
     for (int m = 0; m < NUM_CHANNELS; m++) begin
       chan_param_t value = store[m];
       if (r.applied.stages.gain == STAGE_AUTO) value.gain = last_good[m].gain;
@@ -1343,11 +1348,56 @@ class tic_scoreboard;
       clamps += int'(value.gain != result[m].gain) + int'(value.offset != result[m].offset) +
           int'(value.skew != result[m].skew);
     end
-    store = result;
-    applied = r.applied;
-    last_commit_clamps = clamps;
-    log_event(EV_CLAMP, r.write_cycle, r.write_cycle + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, clamps);
-    rollbacks_modelled++;
+    return result;
+  endfunction
+
+  // Clamps of the requests that a guard start at point would take, as guard_start counts them,
+  // with the drain load of a mode change when it comes before the reset at old_run.
+  protected function int hidden_commit_clamps(int unsigned point, int unsigned old_run);
+    request_t merged;
+    bit took = 1'b0;
+    int clamps = 0;
+    int count;
+    store_t reclamped = store;
+    foreach (requests[i])
+    if (requests[i].write_cycle < point || requests[i].at_release) begin
+      if (!took) merged = requests[i];
+      else begin
+        merged.rollback |= requests[i].rollback;
+        if (requests[i].apply) begin
+          merged.applied = requests[i].applied;
+          merged.ovr = requests[i].ovr;
+        end
+        merged.apply |= requests[i].apply;
+      end
+      took = 1'b1;
+    end
+    if (!took) return 0;
+    if (merged.apply) image_at(point, merged);
+
+    // mode change, re-clamp at the point and the load in the drain
+    if (merged.apply && merged.applied.mode != applied.mode) begin
+      if (merged.applied.bounds != applied.bounds)
+        for (int m = 0; m < NUM_CHANNELS; m++) begin
+          reclamped[m] = ref_clamp_param(store[m], merged.applied.bounds);
+          clamps += int'(reclamped[m].gain != store[m].gain) +
+              int'(reclamped[m].offset != store[m].offset) +
+              int'(reclamped[m].skew != store[m].skew);
+        end
+      if (point + LATENCY >= old_run) return clamps;
+    end
+
+    if (merged.rollback && merged.apply) begin
+      request_t r = merged;
+      store_t   saved = store;
+      store = reclamped;
+      void'(rollback_load_result(r, count));
+      store = saved;
+      return clamps + count;
+    end
+    if (merged.rollback)
+      return clamps + tic_ref_cal_pkg::ref_rollback_clamp_count(reclamped, last_good, applied);
+    return clamps + ref_commit_clamp_count(reclamped, merged.applied, merged.ovr);
   endfunction
 
   protected function void rollback_store(applied_t settings_in_force, int unsigned lo);
@@ -1505,7 +1555,11 @@ class tic_scoreboard;
       );
       guard_first_due = 1'b0;
       qual_spread = cfg;
-      if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
+      // The impulses count in clock c + 12, and a counter read shows the events up to the clock
+      // before its setup clock, so they show from the read whose access clock is c + 14.
+      if (qual_connected)
+        log_event(EV_IMPULSE, c + IMPULSE_EVENT_CLOCKS + READ_LAG_CLOCKS,
+                  c + IMPULSE_EVENT_CLOCKS + READ_LAG_CLOCKS, qual_beat.impulses);
     end
 
     // The estimators are idle while calibration is off, and the guard before the first
@@ -1864,6 +1918,15 @@ class tic_scoreboard;
     // Requests written before the hold take their commit point at the abort, or after the swap of
     // an update still running then, and count their bound from there.
     need_rollback = applied.rollback_auto && !(running_update(q) && last_update_rolled_back);
+    // An abort from the guard start up to the commit point of a host rollback that the guard
+    // takes, that point included, merges into that rollback and its swap.
+    if (need_rollback && host_rollback_point != 0 && q >= host_rollback_from &&
+        q <= host_rollback_point) begin
+      $display(
+          "[%0d] sb: the rollback of the abort in cycle %0d merges with the host rollback at %0d",
+          last_cycle, q, host_rollback_point);
+      need_rollback = 1'b0;
+    end
     point = held_point(q);
     waiting = 1'b0;
     foreach (requests[i]) if (requests[i].write_cycle < q) waiting = 1'b1;
@@ -2206,6 +2269,10 @@ class tic_scoreboard;
       rolled_back = merged.rollback;
       applied_commit = merged.apply;
       last_point = point;
+      if (rolled_back) begin
+        host_rollback_from  = c + INGEST_LATENCY;
+        host_rollback_point = point;
+      end
       last_point_restart = mode_change || disabled;
     end
     entry.rollback = rolled_back;

@@ -304,7 +304,9 @@ task automatic test_cal_collide_abort(tic_env env, string name);
   string what;
 
   tb_watchdog_cycles = 400000;
-  steps.start(name == "cal_collide_abort" || name == "cal_collide_merge");
+  steps.start(
+      name == "cal_collide_abort" || name == "cal_collide_merge" ||
+              name == "cal_collide_merge_point");
   case (name)
     "cal_collide_abort": begin
       // ABORT WHILE A REJECTED UPDATE RUNS
@@ -371,9 +373,83 @@ task automatic test_cal_collide_abort(tic_env env, string name);
       steps.settle();
       steps.check_all({what, ", recovered"});
     end
+    "cal_collide_merge_point": test_cal_collide_merge_point(env, steps);
     default: $fatal(1, "unknown test %s", name);
   endcase
   steps.check_all({name, " end"});
+endtask
+
+// ABORT AT THE COMMIT POINT OF A HOST ROLLBACK
+// A ROLLBACK written well before the next guard waits for its commit point, the clock in which
+// the framer starts that guard, and interference aims an abort at exactly that clock. The abort's
+// automatic rollback merges with the host rollback, so the counters, the epoch and IRQ_STATUS
+// are checked against one rollback and one swap as well as against the model.
+task automatic test_cal_collide_merge_point(tic_env env, tic_collide_steps steps);
+  string what = "abort in the clock of the commit point of a host rollback";
+  int unsigned guard_clock;
+  int unsigned point;
+  int unsigned aborts;
+  int unsigned rollbacks;
+  int unsigned swaps;
+  logic [31:0] status;
+  logic [31:0] irq;
+  logic [31:0] rollback_count[2];
+  logic [31:0] swap_count[2];
+  logic [31:0] epoch[2];
+
+  // A batch period is 256 + N clocks, and the framer starts a guard in clock c + 3 of the
+  // input clock c of its first beat.
+  steps.settle();
+  guard_clock = env.sb.guard_at + GUARD_CLOCKS + (1 << 12);
+  point = guard_clock + 3;
+  tb_check(point == steps.next_point(), $sformatf(
+           "%s: commit point %0d from the batch period, the model has %0d",
+           what,
+           point,
+           steps.next_point()
+           ));
+  tb_check(point > env.vif.cycle + 700, {what, ": commit point too close"});
+  env.cal_checkpoint({what, ", before"});
+  env.read_counter(CNT_ROLLBACK, rollback_count[0]);
+  env.read_counter(CNT_SWAP, swap_count[0]);
+  env.apb.read(ADDR_STATUS, status);
+  epoch[0] = status[15:8];
+  rollbacks = env.sb.rollbacks_modelled;
+  swaps = env.sb.swaps_expected;
+  aborts = env.sb.aborts_seen;
+
+  env.drv.pulse_interf(steps.interf_for_abort(point), 1);
+  steps.rollback(what, point - 500);
+  steps.wait_abort(point, aborts, what);
+  tb_check(env.sb.hold_from == point, $sformatf(
+           "%s: abort in clock %0d, expected %0d", what, env.sb.hold_from, point));
+  tb_check(env.sb.guard_probe.exists(point), $sformatf(
+           "%s: the framer does not start the guard in clock %0d", what, point));
+  steps.expect_model(env.sb.rollbacks_modelled == rollbacks + 1, 1'b1, {what, ", one rollback"});
+  steps.expect_model(env.sb.swaps_expected == swaps + 1, 1'b1, {what, ", one swap"});
+  steps.after_point(point);
+  env.wait_swaps_seen(2000);
+
+  // COUNTERS, EPOCH AND INTERRUPTS
+  env.read_counter(CNT_ROLLBACK, rollback_count[1]);
+  env.read_counter(CNT_SWAP, swap_count[1]);
+  env.apb.read(ADDR_STATUS, status);
+  epoch[1] = status[15:8];
+  env.apb.read(ADDR_IRQ_STATUS, irq);
+  tb_check(rollback_count[1] == rollback_count[0] + 1, $sformatf(
+           "%s: CNT_ROLLBACK rose by %0d, expected 1", what, rollback_count[1] - rollback_count[0]
+           ));
+  tb_check(swap_count[1] == swap_count[0] + 1, $sformatf(
+           "%s: CNT_SWAP rose by %0d, expected 1", what, swap_count[1] - swap_count[0]));
+  tb_check(epoch[1] == ((epoch[0] + 1) & 8'hFF), $sformatf(
+           "%s: epoch %0d after %0d, expected one swap", what, epoch[1], epoch[0]));
+  tb_check(irq[IRQ_ROLLBACK] && irq[IRQ_ABORT] && irq[IRQ_HOLD] && !irq[IRQ_CONVERGED], $sformatf(
+           "%s: IRQ_STATUS 0x%03h, expected ROLLBACK, ABORT and HOLD, not CONVERGED", what, irq));
+  steps.cal.check_store(what);
+  env.cal_checkpoint(what);
+  steps.cal.wait_updates(2);
+  steps.settle();
+  steps.check_all({what, ", recovered"});
 endtask
 
 // Aborts placed on the clock of an update's outcome and of a commit point that disables

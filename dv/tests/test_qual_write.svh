@@ -69,8 +69,9 @@ class tic_qual_write_steps;
 
     env.apb.write(12'(ADDR_CNT_BASE + 4 * int'(CNT_IMPULSE)), 32'h0);
     clear_cycle = env.apb.last_end_cycle;
+    // the clear keeps the events from its access clock on, as a read one clock later would
     env.counter_seen[CNT_IMPULSE] = '0;
-    env.counter_cycle[CNT_IMPULSE] = clear_cycle;
+    env.counter_cycle[CNT_IMPULSE] = clear_cycle + 1;
     for (int k = 0; k < QUAL_WRITE_COUNT; k++) begin
       env.vif.wait_cycles($urandom_range(20, 300));
       write_impulse(limit, (k % 2 == 0) ? QUAL_WRITE_HIGH : QUAL_WRITE_LOW);

@@ -198,7 +198,8 @@ package tic_tests_pkg;
       "cal_commit_enable_guard": test_cal_commit_enable_guard(env);
       "cal_commit_guard_window": test_cal_commit_guard_window(env);
       "cal_collide": test_cal_collide(env);
-      "cal_collide_abort", "cal_collide_off", "cal_collide_mode", "cal_collide_merge":
+      "cal_collide_abort", "cal_collide_off", "cal_collide_mode", "cal_collide_merge",
+          "cal_collide_merge_point":
       test_cal_collide_abort(env, name);
       "converge": test_converge(env);
       "converge_8way": test_converge_8way(env);
