@@ -135,6 +135,8 @@ TESTS=(
   "soak_cal 1222"
   "soak_cal 1228"
   "soak_cal 1233"
+  "soak_cal 1312"
+  "soak_cal 1319"
   "held_rollback_apply 1051"
   "held_rollback_mode 1053"
   "held_rollback_disable 1061"

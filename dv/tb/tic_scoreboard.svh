@@ -225,6 +225,9 @@ class tic_scoreboard;
   store_t batch_copy;
   bit held;  // the framer is held off after an abort
   bit held_rollback_due;  // an abort's rollback waits with the held requests for an update's swap
+  bit abort_rollback_waits;  // an abort's rollback alone waits for the swap of that update
+  int unsigned abort_rollback_seq;  // and the swap that carries it
+  int unsigned abort_rollback_guard;  // guard of that update
   bit origin_after_hold;  // the next origin ends a hold
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
@@ -1014,17 +1017,23 @@ class tic_scoreboard;
       end
     end
     // The reset can keep a guard start from the model while the design has already taken the
-    // pending requests there and counted the clamps of their re-clamp or load. The count is the
-    // one the model gives that commit, and a reset between the re-clamp and the load can show
-    // part of it.
+    // pending requests there, counted the clamps of their re-clamp or load, and swapped in the
+    // clocks between the fall of rst_ni and the core's reset, where the testbench sees no swap.
+    // The clamp count is the one the model gives that commit, and a reset between the re-clamp
+    // and the load can show part of it.
     if (sched_on && requests.size() != 0) begin
       int unsigned point = last_at + 1 + ((seg_mode == MODE_8WAY) ? 1 : 0) + INGEST_LATENCY;
       if (point > model_cycle + INGEST_LATENCY && point < old_run) begin
-        int clamps = hidden_commit_clamps(point, old_run);
+        bit apply;
+        bit rollback;
+        int clamps = hidden_commit_clamps(point, old_run, apply, rollback);
         $display(
             "[%0d] sb: the core reset in cycle %0d may cut off the guard commit at %0d, up to %0d clamps",
             last_cycle, reset_cycle, point, clamps);
         log_event(EV_CLAMP, point, old_run + 4, clamps, 1'b1);
+        log_event(EV_SWAP, point, old_run + 4, 1, 1'b1);
+        log_event(EV_COMMIT_DONE, point, old_run + 4, longint'(apply), 1'b1);
+        log_event(EV_ROLLBACK, point, old_run + 4, longint'(rollback), 1'b1);
       end
     end
     // A batch whose last beat left the framer before the reset may have been counted, though
@@ -1050,6 +1059,7 @@ class tic_scoreboard;
     batch_copy = ref_neutral_store();
     held = 1'b0;
     held_rollback_due = 1'b0;
+    abort_rollback_waits = 1'b0;
     origin_after_hold = 1'b0;
     hold_model.reset();
     abort_due.delete();
@@ -1353,12 +1363,15 @@ class tic_scoreboard;
 
   // Clamps of the requests that a guard start at point would take, as guard_start counts them,
   // with the drain load of a mode change when it comes before the reset at old_run.
-  protected function int hidden_commit_clamps(int unsigned point, int unsigned old_run);
+  protected function int hidden_commit_clamps(int unsigned point, int unsigned old_run,
+                                              output bit apply, output bit rollback);
     request_t merged;
     bit took = 1'b0;
     int clamps = 0;
     int count;
     store_t reclamped = store;
+    apply = 1'b0;
+    rollback = 1'b0;
     foreach (requests[i])
     if (requests[i].write_cycle < point || requests[i].at_release) begin
       if (!took) merged = requests[i];
@@ -1373,6 +1386,8 @@ class tic_scoreboard;
       took = 1'b1;
     end
     if (!took) return 0;
+    apply = merged.apply;
+    rollback = merged.rollback;
     if (merged.apply) image_at(point, merged);
 
     // mode change, re-clamp at the point and the load in the drain
@@ -1857,6 +1872,7 @@ class tic_scoreboard;
     aborts_seen++;
     abort_origin = prior_state;
     hold_from = q;
+    abort_rollback_waits = 1'b0;
     $display("[%0d] sb: abort in cycle %0d, causes %b, state %s", last_cycle, q, causes,
              prior_state.name());
 
@@ -1953,6 +1969,29 @@ class tic_scoreboard;
       entry.bank = ref_build_bank(store, applied);
       set_fitness(entry);
       push_swap(entry);
+      abort_rollback_waits = running_update(q);
+      abort_rollback_seq   = swaps_expected;
+      abort_rollback_guard = last_update_guard;
+    end
+  endfunction
+
+  // A host ROLLBACK alone that is written up to the swap of the update that an abort's rollback
+  // waits for merges into that rollback, whose commit point is the clock after that swap.
+  protected function void merge_waiting_rollback();
+    while (abort_rollback_waits && requests.size() != 0) begin
+      int unsigned swap_clock = update_swap_clock();
+      if (swap_clock == NOT_SWAPPED && last_update_guard == abort_rollback_guard) return;
+      if (last_update_guard != abort_rollback_guard || !requests[0].rollback || requests[0].apply || requests[0].at_release ||
+          requests[0].write_cycle > swap_clock) begin
+        abort_rollback_waits = 1'b0;
+        return;
+      end
+      $display("[%0d] sb: %s merges with the automatic rollback after the update's swap in %0d",
+               last_cycle, requests[0].what, swap_clock);
+      foreach (pending[i])
+      if (pending[i].seq == abort_rollback_seq)
+        pending[i].what = {pending[i].what, " + ", requests[0].what};
+      void'(requests.pop_front());
     end
   endfunction
 
@@ -2024,6 +2063,8 @@ class tic_scoreboard;
       take_idle_requests();
       return;
     end
+    if (requests.size() == 0 || requests[0].write_cycle >= probe) return;
+    merge_waiting_rollback();
     if (requests.size() == 0 || requests[0].write_cycle >= probe) return;
     from = requests[0].write_cycle + 1;
     if (hold_from > from) from = hold_from;
