@@ -6,6 +6,8 @@
 class tic_scoreboard;
 
   localparam int unsigned NOT_SWAPPED = 32'hf000_0000;  // a swap the design has not made yet
+  localparam int unsigned IMPULSE_EVENT_CLOCKS = 12;  // CNT_IMPULSE event after the input clock
+  localparam int unsigned READ_LAG_CLOCKS = 2;  // event clock to the access clock of a read
 
   // one expected swap
   typedef struct {
@@ -223,6 +225,9 @@ class tic_scoreboard;
   store_t batch_copy;
   bit held;  // the framer is held off after an abort
   bit held_rollback_due;  // an abort's rollback waits with the held requests for an update's swap
+  bit abort_rollback_waits;  // an abort's rollback alone waits for the swap of that update
+  int unsigned abort_rollback_seq;  // and the swap that carries it
+  int unsigned abort_rollback_guard;  // guard of that update
   bit origin_after_hold;  // the next origin ends a hold
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
@@ -241,6 +246,8 @@ class tic_scoreboard;
   bit last_update_rolled_back;
   int unsigned rollbacks_modelled;
   int unsigned last_point;  // commit point of the last host commit taken at a guard
+  int unsigned host_rollback_from;  // guard start clock and commit point of the last host rollback
+  int unsigned host_rollback_point;  // taken at a guard, 0 for none
   bit last_point_restart;  // that commit disabled calibration or changed the mode
   cal_state_e pre_update_state;  // state machine before the last update's outcome
   cal_state_e pre_update_resume;
@@ -1010,26 +1017,23 @@ class tic_scoreboard;
       end
     end
     // The reset can keep a guard start from the model while the design has already taken the
-    // pending requests there and counted the clamps of their re-clamp or load.
+    // pending requests there, counted the clamps of their re-clamp or load, and swapped in the
+    // clocks between the fall of rst_ni and the core's reset, where the testbench sees no swap.
+    // The clamp count is the one the model gives that commit, and a reset between the re-clamp
+    // and the load can show part of it.
     if (sched_on && requests.size() != 0) begin
       int unsigned point = last_at + 1 + ((seg_mode == MODE_8WAY) ? 1 : 0) + INGEST_LATENCY;
       if (point > model_cycle + INGEST_LATENCY && point < old_run) begin
-        int clamps = 0;
-        foreach (requests[i])
-        if (requests[i].write_cycle < point) begin
-          clamps = 0;
-          foreach (store[m]) begin
-            chan_param_t value = ref_clamp_param(store[m], requests[i].applied.bounds);
-            clamps += int'(value.gain != store[m].gain) + int'(value.offset != store[m].offset) +
-                int'(value.skew != store[m].skew);
-          end
-          clamps += ref_commit_clamp_count(store, requests[i].applied, requests[i].ovr);
-          if (requests[i].rollback)
-            clamps += tic_ref_cal_pkg::ref_rollback_clamp_count(
-                store, last_good, requests[i].applied
-            );
-        end
+        bit apply;
+        bit rollback;
+        int clamps = hidden_commit_clamps(point, old_run, apply, rollback);
+        $display(
+            "[%0d] sb: the core reset in cycle %0d may cut off the guard commit at %0d, up to %0d clamps",
+            last_cycle, reset_cycle, point, clamps);
         log_event(EV_CLAMP, point, old_run + 4, clamps, 1'b1);
+        log_event(EV_SWAP, point, old_run + 4, 1, 1'b1);
+        log_event(EV_COMMIT_DONE, point, old_run + 4, longint'(apply), 1'b1);
+        log_event(EV_ROLLBACK, point, old_run + 4, longint'(rollback), 1'b1);
       end
     end
     // A batch whose last beat left the framer before the reset may have been counted, though
@@ -1055,6 +1059,7 @@ class tic_scoreboard;
     batch_copy = ref_neutral_store();
     held = 1'b0;
     held_rollback_due = 1'b0;
+    abort_rollback_waits = 1'b0;
     origin_after_hold = 1'b0;
     hold_model.reset();
     abort_due.delete();
@@ -1329,8 +1334,18 @@ class tic_scoreboard;
   // A rollback with a load gives every value once, from last-good, the override or the store,
   // and clamps it once, so an override value replaces the present one before the clamp counts.
   protected function void rollback_and_load(request_t r);
+    int clamps;
+    store = rollback_load_result(r, clamps);
+    applied = r.applied;
+    last_commit_clamps = clamps;
+    log_event(EV_CLAMP, r.write_cycle, r.write_cycle + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS,
+              clamps);
+    rollbacks_modelled++;
+  endfunction
+
+  protected function store_t rollback_load_result(request_t r, output int clamps);
     store_t result;
-    int clamps = 0;
+    clamps = 0;
     for (int m = 0; m < NUM_CHANNELS; m++) begin
       chan_param_t value = store[m];
       if (r.applied.stages.gain == STAGE_AUTO) value.gain = last_good[m].gain;
@@ -1343,11 +1358,61 @@ class tic_scoreboard;
       clamps += int'(value.gain != result[m].gain) + int'(value.offset != result[m].offset) +
           int'(value.skew != result[m].skew);
     end
-    store = result;
-    applied = r.applied;
-    last_commit_clamps = clamps;
-    log_event(EV_CLAMP, r.write_cycle, r.write_cycle + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, clamps);
-    rollbacks_modelled++;
+    return result;
+  endfunction
+
+  // Clamps of the requests that a guard start at point would take, as guard_start counts them,
+  // with the drain load of a mode change when it comes before the reset at old_run.
+  protected function int hidden_commit_clamps(int unsigned point, int unsigned old_run,
+                                              output bit apply, output bit rollback);
+    request_t merged;
+    bit took = 1'b0;
+    int clamps = 0;
+    int count;
+    store_t reclamped = store;
+    apply = 1'b0;
+    rollback = 1'b0;
+    foreach (requests[i])
+    if (requests[i].write_cycle < point || requests[i].at_release) begin
+      if (!took) merged = requests[i];
+      else begin
+        merged.rollback |= requests[i].rollback;
+        if (requests[i].apply) begin
+          merged.applied = requests[i].applied;
+          merged.ovr = requests[i].ovr;
+        end
+        merged.apply |= requests[i].apply;
+      end
+      took = 1'b1;
+    end
+    if (!took) return 0;
+    apply = merged.apply;
+    rollback = merged.rollback;
+    if (merged.apply) image_at(point, merged);
+
+    // mode change, re-clamp at the point and the load in the drain
+    if (merged.apply && merged.applied.mode != applied.mode) begin
+      if (merged.applied.bounds != applied.bounds)
+        for (int m = 0; m < NUM_CHANNELS; m++) begin
+          reclamped[m] = ref_clamp_param(store[m], merged.applied.bounds);
+          clamps += int'(reclamped[m].gain != store[m].gain) +
+              int'(reclamped[m].offset != store[m].offset) +
+              int'(reclamped[m].skew != store[m].skew);
+        end
+      if (point + LATENCY >= old_run) return clamps;
+    end
+
+    if (merged.rollback && merged.apply) begin
+      request_t r = merged;
+      store_t   saved = store;
+      store = reclamped;
+      void'(rollback_load_result(r, count));
+      store = saved;
+      return clamps + count;
+    end
+    if (merged.rollback)
+      return clamps + tic_ref_cal_pkg::ref_rollback_clamp_count(reclamped, last_good, applied);
+    return clamps + ref_commit_clamp_count(reclamped, merged.applied, merged.ovr);
   endfunction
 
   protected function void rollback_store(applied_t settings_in_force, int unsigned lo);
@@ -1505,7 +1570,11 @@ class tic_scoreboard;
       );
       guard_first_due = 1'b0;
       qual_spread = cfg;
-      if (qual_connected) log_event(EV_IMPULSE, c, c + 16, qual_beat.impulses);
+      // The impulses count in clock c + 12, and a counter read shows the events up to the clock
+      // before its setup clock, so they show from the read whose access clock is c + 14.
+      if (qual_connected)
+        log_event(EV_IMPULSE, c + IMPULSE_EVENT_CLOCKS + READ_LAG_CLOCKS,
+                  c + IMPULSE_EVENT_CLOCKS + READ_LAG_CLOCKS, qual_beat.impulses);
     end
 
     // The estimators are idle while calibration is off, and the guard before the first
@@ -1803,6 +1872,7 @@ class tic_scoreboard;
     aborts_seen++;
     abort_origin = prior_state;
     hold_from = q;
+    abort_rollback_waits = 1'b0;
     $display("[%0d] sb: abort in cycle %0d, causes %b, state %s", last_cycle, q, causes,
              prior_state.name());
 
@@ -1864,6 +1934,15 @@ class tic_scoreboard;
     // Requests written before the hold take their commit point at the abort, or after the swap of
     // an update still running then, and count their bound from there.
     need_rollback = applied.rollback_auto && !(running_update(q) && last_update_rolled_back);
+    // An abort from the guard start up to the commit point of a host rollback that the guard
+    // takes, that point included, merges into that rollback and its swap.
+    if (need_rollback && host_rollback_point != 0 && q >= host_rollback_from &&
+        q <= host_rollback_point) begin
+      $display(
+          "[%0d] sb: the rollback of the abort in cycle %0d merges with the host rollback at %0d",
+          last_cycle, q, host_rollback_point);
+      need_rollback = 1'b0;
+    end
     point = held_point(q);
     waiting = 1'b0;
     foreach (requests[i]) if (requests[i].write_cycle < q) waiting = 1'b1;
@@ -1890,6 +1969,29 @@ class tic_scoreboard;
       entry.bank = ref_build_bank(store, applied);
       set_fitness(entry);
       push_swap(entry);
+      abort_rollback_waits = running_update(q);
+      abort_rollback_seq   = swaps_expected;
+      abort_rollback_guard = last_update_guard;
+    end
+  endfunction
+
+  // A host ROLLBACK alone that is written up to the swap of the update that an abort's rollback
+  // waits for merges into that rollback, whose commit point is the clock after that swap.
+  protected function void merge_waiting_rollback();
+    while (abort_rollback_waits && requests.size() != 0) begin
+      int unsigned swap_clock = update_swap_clock();
+      if (swap_clock == NOT_SWAPPED && last_update_guard == abort_rollback_guard) return;
+      if (last_update_guard != abort_rollback_guard || !requests[0].rollback || requests[0].apply || requests[0].at_release ||
+          requests[0].write_cycle > swap_clock) begin
+        abort_rollback_waits = 1'b0;
+        return;
+      end
+      $display("[%0d] sb: %s merges with the automatic rollback after the update's swap in %0d",
+               last_cycle, requests[0].what, swap_clock);
+      foreach (pending[i])
+      if (pending[i].seq == abort_rollback_seq)
+        pending[i].what = {pending[i].what, " + ", requests[0].what};
+      void'(requests.pop_front());
     end
   endfunction
 
@@ -1961,6 +2063,8 @@ class tic_scoreboard;
       take_idle_requests();
       return;
     end
+    if (requests.size() == 0 || requests[0].write_cycle >= probe) return;
+    merge_waiting_rollback();
     if (requests.size() == 0 || requests[0].write_cycle >= probe) return;
     from = requests[0].write_cycle + 1;
     if (hold_from > from) from = hold_from;
@@ -2206,6 +2310,10 @@ class tic_scoreboard;
       rolled_back = merged.rollback;
       applied_commit = merged.apply;
       last_point = point;
+      if (rolled_back) begin
+        host_rollback_from  = c + INGEST_LATENCY;
+        host_rollback_point = point;
+      end
       last_point_restart = mode_change || disabled;
     end
     entry.rollback = rolled_back;
