@@ -1061,6 +1061,9 @@ Where requests meet
   point with one swap. The rollback acts first and the load second, both with
   the settings applied at that point (see "Rollback" in
   ``doc/calibration.rst``).
+* A ``COMMIT.ROLLBACK`` without ``APPLY`` raises ``IRQ_STATUS.ROLLBACK`` at
+  its swap but neither sets ``STATUS.COMMIT_PENDING`` nor raises
+  ``COMMIT_DONE``, which belong to ``APPLY``.
 * A host rollback at a commit point drops the update in flight and has a swap
   of its own. An automatic rollback shares the swap of the update that it
   replaces.

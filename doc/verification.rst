@@ -279,6 +279,10 @@ Test                           Seed        What it checks
 ``cal_collide_off``            463         an abort one clock before a P that disables calibration
 ``cal_collide_mode``           467         an abort one clock before a P that changes the mode
 ``cal_collide_merge``          479         an abort rollback with a host rollback pending: one rollback, one swap
+``cal_collide_merge_point``    1153        an abort in exactly the clock of a guard's commit point, predicted from
+                                           the framer timing, that takes a pending host rollback: one rollback and
+                                           one swap, ``CNT_ROLLBACK``, ``CNT_SWAP``, the epoch, the interrupt bits
+                                           and the store
 ``commit_mode_ovr``            977         ``OVR_GAIN`` writes from C - 2 to C + 140 of a mode commit: taken up to
                                            C + 52, not from C + 53
 ``commit_off_ovr``             1051        calibration off: ``OVR_*`` writes from P - 3 to P + 3 of an ``APPLY`` with
@@ -394,14 +398,16 @@ Test                           Seed        What it checks
                                            invalid, clip and interference events, core resets and input changes
 ``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak". 1130 and
                                84, 1101,   1138 pass since the order of "Commits" and the clocks of
-                               1109,       "Qualification settings" were specified, and 1203, 1213, 1222, 1228
-                               1130,       and 1233 each found a testbench fault or a gap in the specification
+                               1109,       "Qualification settings" were specified, and each later seed found a
+                               1130,       testbench fault or a gap in the specification
                                1138,
                                1203,
                                1213,
                                1222,
                                1228,
-                               1233
+                               1233,
+                               1312,
+                               1319
 =============================  ==========  ===================================================================
 
 Corner cases and invariants
@@ -520,9 +526,9 @@ out what the model does not place to the clock:
   of a disturbance or near a guard start.
 
 The random tests are also run outside CI with a ``LIST`` file on seeds
-that are not in the suite: ``soak_cal`` on 1101 to 1140 and 1201 to 1240,
-``soak`` on 2101 to 2120, ``host_banks`` on 3001 to 3020 and ``bounds`` on
-3101 to 3120. Every seed passes but 1111 of ``soak_cal``, which finds only
+that are not in the suite: ``soak_cal`` on 1101 to 1140, 1201 to 1240 and 1301 to 1320,
+``soak`` on 2101 to 2120 and 1301 to 1320, ``host_banks`` on 3001 to 3020
+and 1301 to 1320, and ``bounds`` on 3101 to 3120 and 1301 to 1320. Every seed passes but 1111 of ``soak_cal``, which finds only
 one quiet point because its disturbances hold the framer for most of the
 run. Nothing disagrees with the model there, and the seed is not in the
 suite. The seeds that found a fault are in the suite.
@@ -884,6 +890,12 @@ Not covered
 - The +-0.15 Ts corner, which ``make converge`` does not run and whose
   spurs do not reach -60 dBc.
 - The cases that the soak leaves out (see "Calibration soak").
+- Two points that the specification leaves open. The clock in which
+  ``CNT_CLAMP`` counts the clamps of a commit's store load is not given, so
+  after a core reset right after a commit point the scoreboard accepts any
+  part of that commit's clamps. What an ``APPLY`` with ``ROLLBACK`` written
+  while an abort's rollback waits for an update's swap does is not given,
+  and the model gives it a swap of its own.
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not
