@@ -272,14 +272,7 @@ def main():
             return 1
 
     if args.check:
-        if not args.output.exists():
-            print(f"{args.output} is missing")
-            return 1
-        if args.output.read_text() != text:
-            print(f"{args.output} differs from scripts/design_bweq.py; rerun it")
-            return 1
-        print(f"{args.output} matches its design")
-        return 0
+        return design_filters.check_package(args.output, text, "scripts/design_bweq.py")
 
     args.output.write_text(text)
     print_summary(filters)

@@ -184,6 +184,18 @@ def length_sweep():
     print(f"shortest within budget: E2_HALF = {chosen[0]}, E3_HALF = {chosen[1]}")
 
 
+def check_package(path, text, generator):
+    """Exit status of comparing a committed package with the text its generator writes."""
+    if not path.exists():
+        print(f"{path} is missing")
+        return 1
+    if path.read_text() != text:
+        print(f"{path} differs from {generator}; rerun it")
+        return 1
+    print(f"{path} matches its design")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Design the skew-correction filters.")
     parser.add_argument("--check", action="store_true",
@@ -203,14 +215,7 @@ def main():
         return 1
 
     if args.check:
-        if not args.output.exists():
-            print(f"{args.output} is missing")
-            return 1
-        if args.output.read_text() != text:
-            print(f"{args.output} differs from scripts/design_filters.py; rerun it")
-            return 1
-        print(f"{args.output} matches its design")
-        return 0
+        return check_package(args.output, text, "scripts/design_filters.py")
 
     args.output.write_text(text)
     print(summary(filters))
