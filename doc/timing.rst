@@ -455,7 +455,7 @@ violation, or a slew or capacitance violation.
 
    tic_core_ctrl, "1,053", "1,659", 53 %, 23.3, 72.7, 128.7, 19.8, 1.3 GB, PASS, 86c963c
    tic_ingest, "4,115", "8,103", 55 %, 80.3, 62.0, 336.7, 14.8, 2.6 GB, PASS, 86c963c
-   tic_gocorr, , , , , , , , , not run,
+   tic_gocorr, "36,471", "38,704", 42 %, 414.6, 57.1, 949.6, 15.1, 11.1 GB, PASS, 7890f79
    ``skew_filter_d1``, "6,608", "6,645", 42 %, 595.4, 65.4, 1041.8, 17.6, 3.3 GB, PASS, 86c963c
    ``skew_filter_d2``, , , , , , , , , not run,
    ``skew_filter_e2_s1``, "7,030", "7,089", 42 %, 467.4, 62.1, 983.5, 17.5, 3.2 GB, PASS, 86c963c
@@ -483,7 +483,7 @@ violation, or a slew or capacitance violation.
    tic_capture, , , , , , , , , miss, e8af83f
    tic_reg_file, , , , , , , , , not run,
 
-Of the 29 blocks, 16 pass, three are misses and ten have no finished run. ``make pnr`` has not been run as a
+Of the 29 blocks, 17 pass, three are misses and nine have no finished run. ``make pnr`` has not been run as a
 whole, and it fails while any block has no passing summary.
 
 For each block except ``skew_filter_e2``, the RTL that the layout read is
@@ -528,7 +528,7 @@ Misses
   (``syn/units/capture_macros.tcl``): the three RAMs stand in one column on
   the west edge of a die of 104.76 by 285.12 um, turned (MY) so that their
   pins face the cells, and no port pin is placed on that edge.
-- The ten blocks without a finished run are the filters D2, D3 and E3,
-  tic_gocorr, tic_qual_power, tic_qual_reject, tic_off_est, tic_skew_est,
+- The nine blocks without a finished run are the filters D2, D3 and E3,
+  tic_qual_power, tic_qual_reject, tic_off_est, tic_skew_est,
   tic_coef_builder and tic_reg_file. tic_off_est has a stopped run, with
   672 ps of setup slack after global routing.
