@@ -271,3 +271,73 @@ only by one of these, the row says so.
        duty cycle of 3, the qualified bits around each one checked),
        ``test_duty`` (a clipped sample in an idle period with a duty cycle
        of 3 clears the qualified bits around it)
+
+Bandwidth-mismatch equalizer
+----------------------------
+
+The plan of the bandwidth-mismatch equalizer had a review of its own, which
+found the cases below. The equalizer is not yet in the RTL, so each row is
+covered today by the float model of "Bandwidth-mismatch loop" in
+``doc/calibration_model.rst`` (``make bwmodel``, with a short form in
+``make test``), and its RTL tests come with the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 24
+     - A slow channel looks early below half Nyquist, so the planned update
+       drove ``beta`` away from the mismatch, and the planned normalizer (the
+       mean correlation) is zero at half Nyquist and negative above it.
+     - serious
+     - Correlations normalized by the two channels' own powers at the same
+       tap, sign fixed in the model.
+     - ``make bwmodel`` (detector gain per unit mu positive at every tone,
+       tone sweep from reset below, at and above half Nyquist with gain and
+       offset at their limits)
+   * - 25
+     - A difference of adjacent correlations is a second difference of the
+       delays, whose loop gain varies 26 to 1 across patterns, and the
+       detector's gain varies 14 to 1 across tones.
+     - serious
+     - Correlations integrated to positions like the skew sequencer, scaled
+       by a slope measured in the same batch.
+     - ``make bwmodel`` (gradient, alternating, split and random patterns
+       over the tone sweep, window ending at sample 131,072 per channel)
+   * - 26
+     - Front-end filtering and skew do not commute, which leaves about
+       -58.8 dBc with ``beta`` exactly equal to the mismatch.
+     - serious
+     - Two short cross-term branches in skewcorr.
+     - ``scripts/design_bweq.py --sweep`` and ``make bwmodel`` (the
+       alternating pattern with period-4 skews at 0.85 of Nyquist)
+   * - 27
+     - Band-limited noise gives about 3.5 % rms of estimate noise per
+       default batch against the +-1 % to remove.
+     - serious
+     - A mu schedule that ends at 2^-7, and a noise settling target of 2^23
+       samples per channel.
+     - ``make bwmodel`` (noise runs to 2^23 samples per channel in both
+       modes, then tones with the loop frozen)
+   * - 28
+     - With the skew stage in bypass or override, uncorrected skew reads as
+       mismatch and drives ``beta`` to its bound.
+     - serious
+     - ``beta`` moves only while the skew stage is automatic and has an
+       accepted update since reset or the last mode change.
+     - ``make bwmodel`` (the rule is in the model's update), RTL test with
+       the RTL
+   * - 29
+     - In 8-way mode leakage pulls the even channels' mean of ``beta``
+       toward 0, F reaches beyond the flag stretch, and the output tap needs
+       the swap earlier.
+     - minor
+     - Even channels referred to their stored mean, the flag stretch over
+       the larger reach, and the update path restated from the output tap.
+     - ``make bwmodel`` (8-way runs with the even-channel reference), RTL
+       tests with the RTL
