@@ -461,7 +461,7 @@ violation, or a slew or capacitance violation.
    ``skew_filter_e2_s1``, "7,030", "7,089", 42 %, 467.4, 62.1, 983.5, 17.5, 3.2 GB, PASS, 86c963c
    ``skew_filter_d3``, , , , , , , , , not run,
    ``skew_filter_e2``, "6,948", "7,022", 42 %, 446.1, 62.8, 973.6, 18.3, 2.7 GB, PASS, not recorded
-   ``skew_filter_d``, "23,380", , , 358.9 GR, 20.2 GR, , , , miss, ff966ae
+   ``skew_filter_d``, "23,380", "23,915", 42 %, 403.0, 64.8, 949.2, 18.5, 7.6 GB, PASS, cf182ff
    ``skew_filter_e3``, , , , , , , , , not run,
    ``skew_stage_1``, "2,512", "2,527", 41 %, 714.0, 73.5, 1282.4, 20.6, 1.6 GB, PASS, 4b6425f
    ``skew_stage_2``, "5,187", "5,179", 41 %, 559.9, 64.1, 1261.1, 26.1, 2.1 GB, PASS, 88f771e
@@ -483,7 +483,7 @@ violation, or a slew or capacitance violation.
    tic_capture, , , , , , , , , miss, e8af83f
    tic_reg_file, , , , , , , , , not run,
 
-Of the 29 blocks, 17 pass, three are misses and nine have no finished run. ``make pnr`` has not been run as a
+Of the 29 blocks, 18 pass, two are misses and nine have no finished run. ``make pnr`` has not been run as a
 whole, and it fails while any block has no passing summary.
 
 For each block except ``skew_filter_e2``, the RTL that the layout read is
@@ -511,9 +511,6 @@ Misses
 - tic_div passed with 625 ps outside its request inputs, the default that
   the present SDC also charges there, on the RTL before tic_lms drove its
   divider request from flops, and runs again on the present RTL.
-- ``skew_filter_d`` has no summary after two attempts. The first was stopped
-  for time and the second by the out-of-memory handler of the kernel in
-  detailed routing. No path failed after global routing.
 - ``skew_window_s3`` stopped in pin placement in both attempts, because its
   4,259 pins need a die edge of 409 um and the 40 % floorplan gave 113 um.
   The die of every window is now sized for its pins, and ``skew_window_s3``

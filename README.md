@@ -93,7 +93,7 @@ drawn from the seed of each test.
 ## Results
 
 The rows without a commit were recorded on an earlier commit that was not
-noted. Their checks run in every `make test`, which passed on e28ae13.
+noted. Their checks run in every `make test`, which passed on ffbbc6c.
 
 | Figure | Value | Target | Run by | Commit |
 |---|---|---|---|---|
@@ -115,36 +115,36 @@ noted. Their checks run in every `make test`, which passed on e28ae13.
 | Budget check | 187 connections within one period (worst 1,682 ps with the wire allowance), 244 ports within their budget, 61 budgeted connections (tightest 2,076 ps) | every connection at most 2083 ps, every port within its budget | `make synth` | e8af83f |
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
-| Coverage of `rtl/` by the top-level tests | 2,489 of 2,491 lines, 814 of 814 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | e28ae13 |
-| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 15 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
-| CI on 8 cores, 224 checks | 224 passed, 2153 s, 5820 s CPU | about half an hour | `.ci/run` | e28ae13 |
-| CI pinned to 2 cores, 224 checks | 224 passed, 3071 s, 5636 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | e28ae13 |
+| Coverage of `rtl/` by the top-level tests | 2,495 of 2,497 lines, 806 of 806 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | ffbbc6c |
+| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 18 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
+| CI on 8 cores, 243 checks | 243 passed, 1279 s, 4806 s CPU | about half an hour | `.ci/run` | ffbbc6c |
+| CI pinned to 2 cores, 224 checks | 224 passed, 3071 s, 5636 s CPU, not repeated on ffbbc6c, whose run needs 4806 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | e28ae13 |
 
 ## Release 1.0
 
 Release 1.0 holds every feature listed above, in 16-way and 8-way mode. It
 has passed CI (lint, elaboration, unit and top-level tests, 76 mutants
 killed or proved equivalent with none waived, the proofs and coverage) on
-e28ae13, the synthesis and budget checks on e8af83f, the gate-level runs,
+ffbbc6c, the synthesis and budget checks on e8af83f, the gate-level runs,
 the bounded equivalence of tic_ingest and the convergence sweep (74 of 74
-runs), with the figures above. After e28ae13 the assertion of tic_sync2
-changed, and lint, the ingest unit test and six reset and bypass tests were
-run again on it.
+runs), with the figures above. The RTL has changed since e8af83f in
+tic_lms, tic_skew_est and tic_qual, so `make synth` and the sweep have to
+be run again on the release commit.
 
 The release is not signed off while the layout misses below stand. No known
 issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
-- Layout is incomplete. `skew_filter_d`, `skew_window_s3` and
-  tic_capture are misses after two attempts, tic_lms missed setup by
-  38.4 ps in its first attempt on a path that the present RTL removes, and ten blocks have no finished run. The glue logic
-  of tic_qual, tic_coef and tic_skewcorr outside their parts is not laid out.
-  No layout has run on the present RTL, whose widths come from the packages
-  ("Layout" in `doc/timing.rst`).
+- Layout is incomplete: 18 of the 29 blocks pass. tic_capture is a miss
+  after two attempts and has a third running with a macro placement of our
+  own, `skew_window_s3` has not run on its pin-sized die, tic_div passed on
+  the RTL before its requesters were registered, and nine blocks have no
+  finished run. The glue logic of tic_qual, tic_coef and tic_skewcorr
+  outside their parts is not laid out ("Layout" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
   fit in memory. `make synth` has not run since `applied_o` of core control
-  was narrowed to `run_cfg_o`.
+  was narrowed to `run_cfg_o` and the divider requests were registered.
 - Neither simulator loads the whole netlist. The skew filters and stages are
   never simulated at cell level, tic_qual, tic_coef and tic_gocorr only in
   `make gatesim-x`, and no calibration test runs on the netlist.
