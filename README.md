@@ -137,10 +137,10 @@ issue is a data corruption or a hang that a test shows.
 ## Known issues
 
 - Layout is incomplete: 18 of the 29 blocks pass. tic_capture is a miss
-  after two attempts and has a third running with a macro placement of our
-  own, `skew_window_s3` has not run on its pin-sized die, tic_div passed on
-  the RTL before its requesters were registered, and nine blocks have no
-  finished run. The glue logic of tic_qual, tic_coef and tic_skewcorr
+  after two attempts, and its third, with a macro placement of our own, has
+  no finished run. `skew_window_s3` has no finished run on its pin-sized
+  die, tic_div passed on the RTL before its requesters were registered, and
+  nine more blocks have no finished run. The glue logic of tic_qual, tic_coef and tic_skewcorr
   outside their parts is not laid out ("Layout" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
   fit in memory. `make synth` has not run since `applied_o` of core control
