@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 import argparse
-import re
 import sys
 from pathlib import Path
 
 import numpy as np
 from scipy.signal import windows
+
+import design_filters
 
 PACKAGE = Path(__file__).resolve().parent.parent / "rtl" / "tic_filter_pkg.sv"
 
@@ -25,11 +26,7 @@ RANDOM_DRAWS = 8
 # COEFFICIENTS
 
 def load_package(path=PACKAGE):
-    text = Path(path).read_text()
-    scalars = {name: int(value) for name, value in
-               re.findall(r"localparam int (\w+) = (-?\d+);", text)}
-    arrays = {name: np.array([int(v) for v in re.findall(r"-?\d+", body)], dtype=np.int64)
-              for name, body in re.findall(r"localparam int (\w+)\[\w+\] = '\{(.*?)\}", text, re.S)}
+    scalars, arrays = design_filters.package_constants(path)
     e2 = np.concatenate([[scalars["E2_CENTER"]], arrays["E2_COEF"]])
     filters = {name: arrays[f"{name.upper()}_COEF"] for name in ("d1", "d2", "d3", "d", "e3")}
     return {**filters, "e2": e2, "frac": scalars["COEF_FRAC"]}

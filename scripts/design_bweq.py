@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import re
 import sys
 from pathlib import Path
 
@@ -143,11 +142,7 @@ def package_text(filters):
 
 
 def load_package(path=PACKAGE):
-    text = Path(path).read_text()
-    scalars = {name: int(value) for name, value in
-               re.findall(r"localparam int (\w+) = (-?\d+);", text)}
-    arrays = {name: np.array([int(v) for v in re.findall(r"-?\d+", body)], dtype=np.int64)
-              for name, body in re.findall(r"localparam int (\w+)\[\w+\] = '\{(.*?)\}", text, re.S)}
+    scalars, arrays = design_filters.package_constants(path)
     filters = {"frac": scalars["COEF_FRAC"]}
     for mode in SPACING:
         suffix = mode.split("-")[0]

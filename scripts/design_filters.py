@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import re
 import sys
 from pathlib import Path
 
@@ -182,6 +183,16 @@ def length_sweep():
     combined = sweep_figures(chosen)
     print("  --  chosen  " + "  ".join(f"{combined[key]:13.1f}" for key in keys))
     print(f"shortest within budget: E2_HALF = {chosen[0]}, E3_HALF = {chosen[1]}")
+
+
+def package_constants(path):
+    """Scalar and array localparams of a generated package, by name."""
+    text = Path(path).read_text()
+    scalars = {name: int(value) for name, value in
+               re.findall(r"localparam int (\w+) = (-?\d+);", text)}
+    arrays = {name: np.array([int(v) for v in re.findall(r"-?\d+", body)], dtype=np.int64)
+              for name, body in re.findall(r"localparam int (\w+)\[\w+\] = '\{(.*?)\}", text, re.S)}
+    return scalars, arrays
 
 
 def check_package(path, text, generator):
