@@ -469,7 +469,7 @@ violation, or a slew or capacitance violation.
    ``skew_stage_4``, "7,624", "7,567", 41 %, 578.7, 74.2, 1281.5, 23.0, 2.7 GB, PASS, 86c963c
    ``skew_window_x``, "1,409", "2,647", 5 %, 959.4, 85.7, 1209.0, 67.9, 3.1 GB, PASS, 88f771e
    ``skew_window_s``, "1,681", "3,138", 5 %, 933.8, 93.2, 1199.1, 65.3, 3.6 GB, PASS, e8af83f
-   ``skew_window_s3``, , , , , , , , , not run,
+   ``skew_window_s3``, "3,025", "5,595", 4 %, 803.5, 95.2, 1085.9, 66.7, 7.9 GB, PASS, cf182ff
    tic_core_cfg, "1,280", "1,986", 51 %, 14.9, 69.0, 127.8, 18.2, 1.4 GB, PASS, 86c963c
    tic_qual_flags, 181, 385, 61 %, 1109.1, 64.2, 1286.3, 18.2, 1.0 GB, PASS, 4b6425f
    tic_qual_power, , , , , , , , , not run,
@@ -484,8 +484,8 @@ violation, or a slew or capacitance violation.
    tic_capture, , , , , , , , , miss, e8af83f
    tic_reg_file, , , , , , , , , not run,
 
-Of the 29 blocks, 18 pass, tic_capture is a miss with a third attempt
-under way, and ten have no finished run. ``make pnr`` has not been run as a
+Of the 29 blocks, 19 pass, tic_capture is a miss with a third attempt
+under way, and nine have no finished run. ``make pnr`` has not been run as a
 whole, and it fails while any block has no passing summary.
 
 For each block except ``skew_filter_e2``, the RTL that the layout read is
@@ -513,10 +513,6 @@ Misses
 - tic_div passed with 625 ps outside its request inputs, the default that
   the present SDC also charges there, on the RTL before tic_lms drove its
   divider request from flops, and runs again on the present RTL.
-- ``skew_window_s3`` stopped in pin placement in two runs, because its
-  4,259 pins need a die edge of 409 um and the 40 % floorplan gave 113 um.
-  The die of every window is now sized for its pins, and ``skew_window_s3``
-  has no finished run with it, so those two runs do not count as attempts.
 - tic_capture stopped in clock tree synthesis in its second attempt. The
   macro placer put two RAMs at the bottom left and the third at the right
   edge, and the register tree runs around them with 209 ps of hold skew. At
@@ -529,7 +525,7 @@ Misses
   pins face the cells, and no port pin is placed on that edge. With it the
   hold repair of clock tree synthesis stays within its limit (1,031
   buffers), but the third attempt has no finished run yet.
-- The other nine blocks without a finished run are the filters D2, D3 and
-  E3, tic_qual_power, tic_qual_reject, tic_off_est, tic_skew_est,
+- The nine blocks without a finished run are the filters D2, D3 and E3,
+  tic_qual_power, tic_qual_reject, tic_off_est, tic_skew_est,
   tic_coef_builder and tic_reg_file. tic_off_est has a stopped run, with
   672 ps of setup slack after global routing.

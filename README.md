@@ -116,7 +116,7 @@ noted. Their checks run in every `make test`, which passed on ffbbc6c.
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
 | Coverage of `rtl/` by the top-level tests | 2,495 of 2,497 lines, 806 of 806 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | ffbbc6c |
-| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 18 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
+| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 19 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
 | CI on 8 cores, 243 checks | 243 passed, 1279 s, 4806 s CPU | about half an hour | `.ci/run` | ffbbc6c |
 | CI pinned to 2 cores, 224 checks | 224 passed, 3071 s, 5636 s CPU, not repeated on ffbbc6c, whose run needs 4806 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | e28ae13 |
 
@@ -136,11 +136,10 @@ issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
-- Layout is incomplete: 18 of the 29 blocks pass. tic_capture is a miss
+- Layout is incomplete: 19 of the 29 blocks pass. tic_capture is a miss
   after two attempts, and its third, with a macro placement of our own, has
-  no finished run. `skew_window_s3` has no finished run on its pin-sized
-  die, tic_div passed on the RTL before its requesters were registered, and
-  nine more blocks have no finished run. The glue logic of tic_qual, tic_coef and tic_skewcorr
+  no finished run. tic_div passed on the RTL before its requesters were
+  registered, and nine blocks have no finished run. The glue logic of tic_qual, tic_coef and tic_skewcorr
   outside their parts is not laid out ("Layout" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
   fit in memory. `make synth` has not run since `applied_o` of core control
