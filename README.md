@@ -139,8 +139,9 @@ issue is a data corruption or a hang that a test shows.
 - Layout is incomplete: 19 of the 29 blocks pass. tic_capture is a miss
   after two attempts, and its third, with a macro placement of our own, has
   no finished run. tic_div passed on the RTL before its requesters were
-  registered, and nine blocks have no finished run. The glue logic of tic_qual, tic_coef and tic_skewcorr
-  outside their parts is not laid out ("Layout" in `doc/timing.rst`).
+  registered, and nine blocks have no finished run. The glue logic of
+  tic_qual, tic_coef and tic_skewcorr outside their parts is not laid out
+  ("Layout" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
   fit in memory. `make synth` has not run since `applied_o` of core control
   was narrowed to `run_cfg_o` and the divider requests were registered.
