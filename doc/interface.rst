@@ -288,6 +288,18 @@ the commit point is taken, and a write in that clock or later waits for the
 next commit. A commit that changes the mode loads at its switch instead (see
 "Mode drain").
 
+The values that a commit point P clamps count in ``CNT_CLAMP`` together, as
+events of clock P + 3. These are the values of the store load, of a rollback
+taken at P and of the re-clamp by the bounds applied at P (a commit that
+changes the mode loads later, see "Mode drain"). A ``CNT_CLAMP`` read whose
+setup clock is P + 4 or later shows them, and ``IRQ_STATUS.CLAMP`` reads 1
+from P + 4. A core reset whose first clock is P + 4 or earlier (``rst_ni``
+falling in clock P + 1 or earlier) drops all of them, because
+``STATUS.CORE_RESET`` then reads 1 in clock P + 3 and core events are not
+counted. A core reset that starts in P + 5 or later leaves all of them
+counted. The store is neutral after either reset, and the commit pending
+after it counts the clamps of its own load.
+
 The rollback that an abort requests under ``ROLLBACK_AUTO`` waits for a
 commit point like a host rollback. When it waits behind a mode drain and a
 ``COMMIT.APPLY`` written during the drain is pending, both take the same
@@ -310,6 +322,34 @@ The two share one build and one swap:
 
 When that ``APPLY`` changes the mode again, the rollback and the load wait
 together for its mode switch (see "Mode drain").
+
+A rollback that an abort requests while an update is running or waiting for
+its swap waits for that swap, in clock t (see "Commits while held" in
+``doc/calibration.rst``). A ``COMMIT`` write with both ``APPLY`` and
+``ROLLBACK`` while it waits, with an access clock of t or earlier, gives two
+swaps, the update's in clock t and the commit's in a later clock t':
+
+* The update's swap raises no ``COMMIT_DONE``. When the update has a rejected
+  part, the automatic rollback that replaces it also serves an abort that came
+  while the update was running. The swap then counts in ``CNT_ROLLBACK`` and
+  ``CNT_REJECT`` as events of clock t + 1, and ``IRQ_STATUS.ROLLBACK`` reads 1
+  from t + 2.
+* The ``APPLY``, the host rollback and the abort's rollback, unless the
+  update's rollback has served it, take one commit point, clock t + 1. When
+  the hold has fallen by then, it is the first beat of the next guard. They
+  share one build and the swap t', which counts once in ``CNT_SWAP`` and once
+  in ``CNT_ROLLBACK``. ``IRQ_STATUS.COMMIT_DONE`` and ``IRQ_STATUS.ROLLBACK``
+  are set by the event of clock t' + 1 and read 1 from t' + 2.
+* ``STATUS.COMMIT_PENDING`` is set from the clock after the write until t',
+  through the update's swap.
+* Last-good is the batch copy of the update's batch when the update has no
+  rejected part, and is unchanged otherwise. The stages that the ``APPLY``
+  puts in automatic mode take last-good, the stages in override take the
+  ``OVR_*`` values of the commit point, and the stages in freeze or bypass
+  keep their values after the update's swap. Every value then passes the
+  bound clamp with the new bounds.
+* From t' the active bank is built from that store with the settings that the
+  ``APPLY`` applies. The other bank holds the bank of the update's swap.
 
 Commits are taken one at a time, so a commit waits for the swap of the one
 before it. A guard can start while a commit taken with calibration off or
@@ -337,8 +377,11 @@ C + 128 produce only bubbles. The new mode is applied in clock C + 53, when the
 last beat of the old mode leaves the output. The store load of the commit
 happens in that clock too, so it takes the ``OVR_*`` values as they are in
 clock C + 53 instead of C, and a write whose access clock is C + 52 or earlier
-is taken. The bank for the new mode is then built and swapped while only
-bubbles are in flight, and input beats resume in the new mode at C + 129.
+is taken. The values that this load, and a rollback that waits with it, clamp
+count in ``CNT_CLAMP`` in clock C + 56, and those that the new bounds re-clamp
+at C count in clock C + 3. The bank for the new mode is then built and swapped
+while only bubbles are in flight, and input beats resume in the new mode at
+C + 129.
 
 In 8-way mode a pair whose second clock falls in the drain becomes a bubble,
 so when C is the first clock of a pair its samples are dropped and the last
@@ -998,7 +1041,8 @@ The counters at ``0x0C0 + 4i`` count the following events.
      - every bank swap, of a commit, of an update or of both merged
    * - 15
      - ``CNT_CLAMP``
-     - clamped values
+     - clamped values, those of a commit point P in clock P + 3 (see
+       "Commits" and "Mode drain")
 
 A batch whose update is dropped by a commit still counts in ``CNT_BATCH``.
 
@@ -1072,7 +1116,10 @@ Where requests meet
   that is issued before its commit point, into one rollback and one swap.
   This holds for an abort in the clock of the commit point that takes the host
   rollback too, unlike a ``COMMIT.ROLLBACK`` written in that clock, because
-  both restore the same last-good store.
+  both restore the same last-good store. When a host rollback is pending as
+  well, an abort that comes while a rejected update is running goes with that
+  update's rollback and swap, and the host rollback keeps a commit point and
+  a swap of its own (see "Commits").
 * An abort in the clock in which a commit disables calibration or changes the
   mode leaves the state to the commit (off or acquire). An abort in the clock
   of an update's outcome sends the state to hold whatever the outcome.
