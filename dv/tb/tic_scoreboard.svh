@@ -1366,26 +1366,12 @@ class tic_scoreboard;
   protected function int hidden_commit_clamps(int unsigned point, int unsigned old_run,
                                               output bit apply, output bit rollback);
     request_t merged;
-    bit took = 1'b0;
     int clamps = 0;
     int count;
     store_t reclamped = store;
     apply = 1'b0;
     rollback = 1'b0;
-    foreach (requests[i])
-    if (requests[i].write_cycle < point || requests[i].at_release) begin
-      if (!took) merged = requests[i];
-      else begin
-        merged.rollback |= requests[i].rollback;
-        if (requests[i].apply) begin
-          merged.applied = requests[i].applied;
-          merged.ovr = requests[i].ovr;
-        end
-        merged.apply |= requests[i].apply;
-      end
-      took = 1'b1;
-    end
-    if (!took) return 0;
+    if (fold_guard_requests(point, merged) == 0) return 0;
     apply = merged.apply;
     rollback = merged.rollback;
     if (merged.apply) image_at(point, merged);
@@ -2238,6 +2224,29 @@ class tic_scoreboard;
     end
   endfunction
 
+  // Requests that a commit point takes, those at the head of the queue written before it or
+  // pending from a core release, merged into one. Their number is returned and they stay queued.
+  protected function int fold_guard_requests(int unsigned point, output request_t merged);
+    int count = 0;
+    while (count < requests.size() &&
+           (requests[count].write_cycle < point || requests[count].at_release)) begin
+      request_t r = requests[count];
+      if (count == 0) merged = r;
+      else begin
+        merged.rollback |= r.rollback;
+        merged.at_release |= r.at_release;
+        merged.write_cycle = r.write_cycle;
+        if (r.apply) begin
+          merged.applied = r.applied;
+          merged.ovr = r.ovr;
+        end
+        merged.apply |= r.apply;
+      end
+      count++;
+    end
+    return count;
+  endfunction
+
   // commit point, the update of the batch that just ended, and the start of the next batch
   protected function void guard_start(int unsigned c);
     commit_t entry = blank_commit();
@@ -2271,20 +2280,8 @@ class tic_scoreboard;
     // OVR_* of that clock. A write in that clock or later waits for the next commit point. A
     // mode change moves the load and the rollback into the drain, LATENCY clocks on, where they
     // take the OVR_* of that clock.
-    while (requests.size() != 0 && (requests[0].write_cycle < point || requests[0].at_release))
-    begin
+    repeat (fold_guard_requests(point, merged)) begin
       request_t r = requests.pop_front();
-      if (!took) merged = r;
-      else begin
-        merged.rollback |= r.rollback;
-        merged.at_release |= r.at_release;
-        merged.write_cycle = r.write_cycle;
-        if (r.apply) begin
-          merged.applied = r.applied;
-          merged.ovr = r.ovr;
-        end
-        merged.apply |= r.apply;
-      end
       took_what = (took_what == "") ? r.what : {took_what, " + ", r.what};
       took = 1'b1;
     end
