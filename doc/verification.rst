@@ -174,6 +174,20 @@ Test                           Seed        What it checks
                                            reading 0 up to C + 129 and 1 from C + 130, all three rows hit
 ``drain_clip_8way``            983         clips from C - 4 to C + 140 around a switch to 16-way mode: ``CNT_CLIP``
                                            counts 6, nothing of the pair that the drain turns into a bubble
+``reg_strobe``                 1171        ``COMMIT`` writes without byte 0 strobed request nothing, ``APPLY``,
+                                           ``ROLLBACK`` and ``CAPTURE`` with byte 0 alone act, W1C by byte, PSTRB
+                                           merges of ``IRQ_ENABLE``, ``CAP_CTRL`` and ``CAP_ADDR``, PSLVERR without
+                                           wait states in every gap of the map and for read-only writes with and
+                                           without strobes, ``CAP_DATA`` reads back to back with zero-wait ones
+``irq_w1c_edge``               1187        W1C of every bit in e, e + 1 and e + 2 of a capture that ends in e, and
+                                           of ``MODE_DONE`` in C + 129 and C + 130, ``IRQ_ENABLE`` set and cleared
+                                           in e + 1 and e + 2, ``irq_o`` in every clock, C = W + 1 checked from the
+                                           first beat of the new mode
+``counter_read_edge``          1193        ``CNT_IMPULSE`` reads set up and clears written from c + 10 to c + 15 of
+                                           an impulse in beats c and c + 1, 300 reads and clears back to back on a
+                                           tone, and in 8-way mode reads set up from c + 10 to c + 17 of a code
+                                           forced on either clock of a pair or on an odd channel, each read
+                                           against the model's impulse events
 ``sb_selfcheck``               131         the scoreboard reports a deliberately wrong bank
 =============================  ==========  ===================================================================
 
@@ -365,6 +379,19 @@ Test                           Seed        What it checks
 ``capture_trigger_apb_reset``  1123        host, abort, slip and history triggers while the register file is in
                                            reset: no capture and no record, ``CAP_STATUS``, ``HIST_NEXT`` and both
                                            buffers unchanged, the waiting ``COMMIT.CAPTURE`` completing in r + 4
+``capture_end_trigger``        1181        raw and corrected reads set up from four clocks before to one after
+                                           the buffer's last word, completing in the fifth clock after it or in
+                                           p + 6, ``CAP_STATUS`` and ``IRQ_STATUS`` set up in e to e + 2 of a
+                                           capture that ends in e, a second host trigger in e - 1, e and e + 1:
+                                           ``MISSED`` and the capture kept, or a new capture from e + 1 with
+                                           ``DONE`` and ``MISSED`` clear and corrected word 255 still the output
+                                           of clock e, a trigger in e with ``HOST`` cleared, which sets no
+                                           ``MISSED``, and triggers in e and e + 1 in 8-way mode
+``history_enable_edge``        1201        ``CAP_CTRL.HISTORY`` set and cleared from t - 2 to t + 1 of a commit's
+                                           swap, with t found from the output: a record exactly when ``HISTORY``
+                                           is set in t, ``HIST_NEXT`` and the record against the model
+``capture_slip_enable``        1207        ``CAP_CTRL.SLIP`` set and cleared in t - 1 and t of a slip trigger:
+                                           a capture exactly when ``SLIP`` is set in t, its words and ``SOURCE``
 =============================  ==========  ===================================================================
 
 Convergence and interference

@@ -153,6 +153,12 @@ TESTS=(
   "drain_rollback_apply 1131"
   "drain_rollback_cal 1133"
   "qual_write 1139"
+  "reg_strobe 1171"
+  "capture_end_trigger 1181"
+  "irq_w1c_edge 1187"
+  "counter_read_edge 1193"
+  "history_enable_edge 1201"
+  "capture_slip_enable 1207"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

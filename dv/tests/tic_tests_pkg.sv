@@ -155,6 +155,11 @@ package tic_tests_pkg;
   `include "test_reset_first_access.svh"
   `include "test_drain_rollback.svh"
   `include "test_qual_write.svh"
+  `include "test_reg_strobe.svh"
+  `include "test_capture_end.svh"
+  `include "test_counter_read_edge.svh"
+  `include "test_history_enable_edge.svh"
+  `include "test_capture_slip_enable.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -268,6 +273,12 @@ package tic_tests_pkg;
       "core_release_capture": test_core_release_capture(env);
       "drain_rollback_apply", "drain_rollback_cal": test_drain_rollback(env, name);
       "qual_write": test_qual_write(env);
+      "reg_strobe": test_reg_strobe(env);
+      "capture_end_trigger": test_capture_end_trigger(env);
+      "irq_w1c_edge": test_irq_w1c_edge(env);
+      "counter_read_edge": test_counter_read_edge(env);
+      "history_enable_edge": test_history_enable_edge(env);
+      "capture_slip_enable": test_capture_slip_enable(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
