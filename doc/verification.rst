@@ -178,7 +178,10 @@ Test                           Seed        What it checks
                                            ``ROLLBACK`` and ``CAPTURE`` with byte 0 alone act, W1C by byte, PSTRB
                                            merges of ``IRQ_ENABLE``, ``CAP_CTRL`` and ``CAP_ADDR``, PSLVERR without
                                            wait states in every gap of the map and for read-only writes with and
-                                           without strobes, ``CAP_DATA`` reads back to back with zero-wait ones
+                                           without strobes, ``CAP_DATA`` reads back to back with zero-wait ones,
+                                           and ``STATUS``, ``LIVE_GAIN`` and ``CAP_STATUS`` set up from f + 1 to
+                                           f + 6 of a core reset whose pin falls in f: PSLVERR from the clock in
+                                           which ``CORE_RESET`` reads 1
 ``irq_w1c_edge``               1187        W1C of every bit in e, e + 1 and e + 2 of a capture that ends in e, and
                                            of ``MODE_DONE`` in C + 129 and C + 130, ``IRQ_ENABLE`` set and cleared
                                            in e + 1 and e + 2, ``irq_o`` in every clock, C = W + 1 checked from the
@@ -233,6 +236,10 @@ Test                           Seed        What it checks
 ``duty``                       449         ``BATCH.DUTY = 3``: one batch in four periods, a clip in an idle period
                                            clearing exactly six beats either side, aborted and rejected batches
                                            retried in the next period, ``test_mode_i`` toggled
+``cal_host_writes``            1207        ``CAP_CTRL.SLIP`` set and cleared in t - 1 and t of a slip trigger, a
+                                           capture exactly when ``SLIP`` is set in t, then ``BATCH.DUTY`` changed
+                                           to 3, 1, 0, 2, 3 and 0 mid-period, also during runs of idle periods,
+                                           with the periods, markers, updates and counters against the model
 =============================  ==========  ===================================================================
 
 Qualification, aborts and holds
@@ -386,12 +393,13 @@ Test                           Seed        What it checks
                                            ``MISSED`` and the capture kept, or a new capture from e + 1 with
                                            ``DONE`` and ``MISSED`` clear and corrected word 255 still the output
                                            of clock e, a trigger in e with ``HOST`` cleared, which sets no
-                                           ``MISSED``, and triggers in e and e + 1 in 8-way mode
+                                           ``MISSED``, triggers in e and e + 1 in 8-way mode, and reads set up in
+                                           every clock of an 8-way fill, each completing four clocks after the
+                                           first clock from p + 2 without a word of its buffer with the word of
+                                           the new or the previous capture
 ``history_enable_edge``        1201        ``CAP_CTRL.HISTORY`` set and cleared from t - 2 to t + 1 of a commit's
                                            swap, with t found from the output: a record exactly when ``HISTORY``
                                            is set in t, ``HIST_NEXT`` and the record against the model
-``capture_slip_enable``        1207        ``CAP_CTRL.SLIP`` set and cleared in t - 1 and t of a slip trigger:
-                                           a capture exactly when ``SLIP`` is set in t, its words and ``SOURCE``
 =============================  ==========  ===================================================================
 
 Convergence and interference

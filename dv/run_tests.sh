@@ -158,7 +158,7 @@ TESTS=(
   "irq_w1c_edge 1187"
   "counter_read_edge 1193"
   "history_enable_edge 1201"
-  "capture_slip_enable 1207"
+  "cal_host_writes 1207"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

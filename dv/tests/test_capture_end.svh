@@ -10,6 +10,16 @@ localparam logic [31:0] END_CAPTURE_DONE = 32'h1 << IRQ_CAPTURE_DONE;
 localparam logic [31:0] END_MODE_DONE = 32'h1 << IRQ_MODE_DONE;
 localparam logic [31:0] END_COMMIT_DONE = 32'h1 << IRQ_COMMIT_DONE;
 
+// a CAP_DATA read during a fill
+typedef struct {
+  bit corrected;
+  int word;
+  int slice;
+  int unsigned setup;
+  int unsigned complete;
+  logic [31:0] data;
+} end_read_t;
+
 class tic_end_steps;
 
   tic_env env;
@@ -271,6 +281,71 @@ task automatic test_capture_end_trigger(tic_env env);
     end
     env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
     env.vif.wait_cycles(20);
+  end
+
+  // 8-WAY READS DURING A FILL
+  // Each buffer takes a word every other clock, so a read set up in p takes its buffer in p + 2,
+  // or in p + 3 when p + 2 is the clock of a word of that buffer, and completes four clocks
+  // later. A word taken before that clock holds the new capture's beat, any other word the
+  // previous capture's.
+  begin
+    end_read_t   reads[$];
+    int unsigned w0;
+    steps.trigger(t);
+    w0 = env.mon.tvalid_at[t-2] ? t : t + 1;
+    while (env.vif.cycle < w0 + CAP_TAP_DELAY + 2 * CAP_WORDS + 4) begin
+      end_read_t r;
+      cap_sel_t sel;
+      int unsigned setup;
+      env.vif.wait_cycles($urandom_range(0, 1));
+      r.corrected = $urandom_range(0, 1);
+      r.word = $urandom_range(0, CAP_WORDS - 1);
+      r.slice = $urandom_range(0, CAP_SLICES - 1);
+      sel.ram = r.corrected ? CAP_RAM_CORR : CAP_RAM_RAW;
+      sel.word = CAP_ADDR_W'(r.word);
+      sel.slice = CAP_SLICE_IDX_W'(r.slice);
+      env.apb.write(ADDR_CAP_ADDR, 32'(sel));
+      r.setup = env.apb.last_end_cycle + 1;
+      env.apb.read(ADDR_CAP_DATA, r.data);
+      r.complete = env.apb.last_end_cycle;
+      reads.push_back(r);
+    end
+    steps.cap.finish_capture(t, MODE_8WAY, first, "8-way reads during a fill");
+    tb_check(first.first == w0, $sformatf(
+             "capture_end_trigger: 8-way reads during a fill, raw word 0 in clock %0d, the test placed it in %0d",
+             first.first,
+             w0
+             ));
+    foreach (reads[i]) begin
+      end_read_t r = reads[i];
+      int unsigned start = r.corrected ? w0 + CAP_TAP_DELAY : w0;
+      int unsigned taken = start + 2 * r.word;
+      int unsigned s = r.setup + 2;
+      bit fresh;
+      cap_word_t word;
+      if (s >= start && s <= start + 2 * (CAP_WORDS - 1) && (s - start) % 2 == 0) s++;
+      fresh = taken < s;
+      if (r.corrected) word = fresh ? first.corrected[r.word] : second.corrected[r.word];
+      else word = fresh ? first.raw[r.word] : second.raw[r.word];
+      tb_check(r.complete == s + 4 && r.data == word[r.slice*CAP_SLICE_W+:CAP_SLICE_W], $sformatf(
+               "capture_end_trigger: 8-way %s read of word %0d slice %0d set up in clock %0d (first word in %0d) completed in %0d with 0x%08h, expected %0d with 0x%08h of the %s capture",
+               pick_text(
+                   r.corrected, "corrected", "raw"
+               ),
+               r.word,
+               r.slice,
+               r.setup,
+               start,
+               r.complete,
+               r.data,
+               s + 4,
+               word[r.slice*CAP_SLICE_W+:CAP_SLICE_W],
+               pick_text(
+                   fresh, "new", "previous"
+               )
+               ));
+    end
+    $display("capture_end_trigger: %0d reads during an 8-way fill", reads.size());
   end
   env.vif.wait_cycles(200);
 endtask

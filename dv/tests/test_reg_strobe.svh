@@ -300,4 +300,53 @@ task automatic test_reg_strobe(tic_env env);
   env.apb.read_check(12'(ADDR_CNT_BASE + 4 * CNT_SWAP), counts[CNT_SWAP] + 1, '1,
                      "CNT_SWAP after a strobed ROLLBACK");
   env.vif.wait_cycles(200);
+
+  // ENTRY INTO A CORE RESET
+  // From the clock in which STATUS.CORE_RESET reads 1, a read of a core resource gets PSLVERR
+  // without wait states, and a read set up two or more clocks before it is served. Each probe
+  // has a core reset of its own, with rst_ni driven low in clock f.
+  begin
+    int first = -1;
+    logic [11:0] probes[] = '{ADDR_STATUS, ADDR_LIVE_GAIN + 12, ADDR_CAP_STATUS};
+    foreach (probes[i])
+    for (int k = 1; k <= 6; k++) begin
+      int unsigned fall;
+      bit err;
+      string what = $sformatf("read of 0x%03h set up in f + %0d", probes[i], k);
+      env.vif.drive_point();
+      env.vif.rst_n = 1'b0;
+      fall = env.vif.cycle;
+      env.sb.core_reset(fall);
+      while (env.vif.cycle + 1 < fall + k) env.vif.wait_cycles(1);
+      env.apb.try_read(probes[i], value, err);
+      tb_check(env.apb.last_end_cycle == fall + k + 1, $sformatf(
+               "reg_strobe: %s completed in f + %0d", what, env.apb.last_end_cycle - fall));
+      if (probes[i] == ADDR_STATUS) begin
+        tb_check(!err, {"reg_strobe: ", what, ", pslverr"});
+        if (value[16] && first < 0) first = k;
+        tb_check(value[16] == (first >= 0 && k >= first), $sformatf(
+                 "reg_strobe: %s, CORE_RESET %0d after it read 1 in f + %0d", what, value[16], first
+                 ));
+      end else if (first >= 0 && k >= first) begin
+        tb_check(err, $sformatf(
+                 "reg_strobe: %s, served while CORE_RESET reads 1 from f + %0d", what, first));
+      end else if (first >= 0 && k + 1 < first) begin
+        tb_check(!err, $sformatf(
+                 "reg_strobe: %s, pslverr before the core reset, CORE_RESET reads 1 from f + %0d",
+                 what,
+                 first
+                 ));
+      end else if (first >= 0) begin
+        $display("reg_strobe: %s, one clock before CORE_RESET, pslverr %0d", what, err);
+      end
+      env.vif.wait_cycles(8 - k);
+      env.release_core({"core release after the ", what});
+      env.wait_swaps_seen(1000);
+      env.vif.wait_cycles(20);
+    end
+    $display("reg_strobe: STATUS.CORE_RESET reads 1 from f + %0d", first);
+    tb_check(first > 0,
+             "reg_strobe: STATUS.CORE_RESET never read 1 in the six clocks after the fall");
+  end
+  env.vif.wait_cycles(200);
 endtask

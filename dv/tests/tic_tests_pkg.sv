@@ -159,7 +159,7 @@ package tic_tests_pkg;
   `include "test_capture_end.svh"
   `include "test_counter_read_edge.svh"
   `include "test_history_enable_edge.svh"
-  `include "test_capture_slip_enable.svh"
+  `include "test_cal_host_writes.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -278,7 +278,7 @@ package tic_tests_pkg;
       "irq_w1c_edge": test_irq_w1c_edge(env);
       "counter_read_edge": test_counter_read_edge(env);
       "history_enable_edge": test_history_enable_edge(env);
-      "capture_slip_enable": test_capture_slip_enable(env);
+      "cal_host_writes": test_cal_host_writes(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

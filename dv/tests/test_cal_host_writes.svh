@@ -1,5 +1,6 @@
-// CAP_CTRL.SLIP WRITTEN IN THE SLIP TRIGGER CLOCK
-// A slip trigger acts in its trigger clock t, INGEST_LATENCY + 4 clocks after the glitched input
+// HOST WRITES WHILE CALIBRATING
+// CAP_CTRL.SLIP is written in the clock before and in the clock of a slip trigger, and BATCH.DUTY
+// is changed during runs of idle periods. A slip trigger acts in its trigger clock t, INGEST_LATENCY + 4 clocks after the glitched input
 // clock, and starts a capture only when SLIP is enabled in that clock. A CAP_CTRL write takes
 // effect at the end of its access clock, so a write in t - 1 decides the trigger and a write in t
 // does not. Each round glitches one phase word in an accumulated clock, which the scoreboard's
@@ -8,9 +9,9 @@ localparam int SLIP_EDGE_DEPTH = 12;
 localparam int SLIP_EDGE_CHANNEL = 5;
 localparam int SLIP_EDGE_STEP = 1500;
 
-task automatic test_capture_slip_enable(tic_env env);
-  tic_capture_steps steps = new(env, "capture_slip_enable");
-  tic_end_steps edge_steps = new(env, "capture_slip_enable");
+task automatic test_cal_host_writes(tic_env env);
+  tic_capture_steps steps = new(env, "cal_host_writes");
+  tic_end_steps edge_steps = new(env, "cal_host_writes");
   tic_cal_steps cal = new(env);
   cap_expect_t cap;
   cap_status_t before_status;
@@ -23,7 +24,7 @@ task automatic test_capture_slip_enable(tic_env env);
   int unsigned first_done;
   int aborts;
 
-  tb_watchdog_cycles = 160000;
+  tb_watchdog_cycles = 300000;
   env.apb.wait_limit = CAP_READ_WAIT_MAX;
   cal.setup(SLIP_EDGE_DEPTH, 0.6, 0.01, 0.002, 0.03);
   env.release_core("core release with calibration");
@@ -57,7 +58,7 @@ task automatic test_capture_slip_enable(tic_env env);
       env.vif.wait_cycles(CAP_TAP_DELAY + CAP_WORDS + 40);
       steps.status(after_status);
       tb_check(after_status == before_status, $sformatf(
-               "capture_slip_enable: %s, CAP_STATUS 0x%04h after the slip, 0x%04h before, no capture expected",
+               "cal_host_writes: %s, CAP_STATUS 0x%04h after the slip, 0x%04h before, no capture expected",
                what,
                after_status,
                before_status
@@ -67,17 +68,42 @@ task automatic test_capture_slip_enable(tic_env env);
     // the model counts the slip, aborts and restarts after the hold
     while (env.sb.aborts_seen == aborts || !env.sb.sched_on) begin
       if (env.vif.cycle > glitch_at + 3 * env.sb.batch_period) begin
-        tb_fail($sformatf("capture_slip_enable: %s, no abort and restart after the glitch", what));
+        tb_fail($sformatf("cal_host_writes: %s, no abort and restart after the glitch", what));
         return;
       end
       env.vif.wait_cycles(1);
     end
     env.sb.event_total(tic_scoreboard::EV_SLIP, env.vif.cycle, slips_after, most);
     tb_check(slips_after == slips_before + 1, $sformatf(
-             "capture_slip_enable: %s, the model has %0d slips for the glitch, stimulus is wrong",
+             "cal_host_writes: %s, the model has %0d slips for the glitch, stimulus is wrong",
              what,
              slips_after - slips_before
              ));
+  end
+
+  // DUTY CHANGES DURING RUNS OF IDLE PERIODS
+  // A period is active when the idle periods counted since the last active batch reach the DUTY
+  // latched at its guard start, so a DUTY lowered during a run of idle periods ends the run at
+  // the next guard start, and one raised after an active batch lengthens the next run. Writes go
+  // mid-period, and the model decides every period and checks every batch marker and update.
+  begin
+    int duties[] = '{3, 1, 0, 2, 3, 0};
+    int idle_clocks = 0;
+    env.cal_checkpoint("before the duty changes");
+    foreach (duties[i]) begin
+      int unsigned stop_at;
+      env.wait_quiet(300);
+      env.write_reg(ADDR_BATCH, {20'h0, 4'(duties[i]), 3'h0, 5'(SLIP_EDGE_DEPTH)});
+      stop_at = env.vif.cycle + $urandom_range(1, 3) * env.sb.batch_period +
+          $urandom_range(300, 2000);
+      while (env.vif.cycle < stop_at) begin
+        if (env.sb.sched_on && !env.sb.duty.active) idle_clocks++;
+        env.vif.wait_cycles(1);
+      end
+      env.cal_checkpoint($sformatf("DUTY %0d", duties[i]));
+    end
+    tb_check(idle_clocks > 3 * env.sb.batch_period, $sformatf(
+             "cal_host_writes: only %0d clocks of idle periods, stimulus is wrong", idle_clocks));
   end
   env.vif.wait_cycles(200);
 endtask
