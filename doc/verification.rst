@@ -239,7 +239,9 @@ Test                           Seed        What it checks
 ``cal_host_writes``            1207        ``CAP_CTRL.SLIP`` set and cleared in t - 1 and t of a slip trigger, a
                                            capture exactly when ``SLIP`` is set in t, then ``BATCH.DUTY`` changed
                                            to 3, 1, 0, 2, 3 and 0 mid-period, also during runs of idle periods,
-                                           with the periods, markers, updates and counters against the model
+                                           and an enable and a switch to 8-way mode under ``DUTY = 3``, each with
+                                           an active first period, all periods, markers, updates and counters
+                                           against the model
 =============================  ==========  ===================================================================
 
 Qualification, aborts and holds
@@ -931,6 +933,11 @@ Not covered
   part of that commit's clamps. What an ``APPLY`` with ``ROLLBACK`` written
   while an abort's rollback waits for an update's swap does is not given,
   and the model gives it a swap of its own.
+- Reads, counter clears and W1C writes in the clock of an event whose clock
+  the specification does not give against a pin (the counts and interrupt
+  bits of a swap, ``CNT_CLIP``, ``CNT_SAT``, ``CNT_BATCH``). The host tests
+  place these meetings on ``CNT_IMPULSE``, ``SLIP``, ``CAPTURE_DONE`` and
+  ``MODE_DONE`` only.
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not

@@ -1,10 +1,11 @@
 // HOST WRITES WHILE CALIBRATING
-// CAP_CTRL.SLIP is written in the clock before and in the clock of a slip trigger, and BATCH.DUTY
-// is changed during runs of idle periods. A slip trigger acts in its trigger clock t, INGEST_LATENCY + 4 clocks after the glitched input
-// clock, and starts a capture only when SLIP is enabled in that clock. A CAP_CTRL write takes
-// effect at the end of its access clock, so a write in t - 1 decides the trigger and a write in t
-// does not. Each round glitches one phase word in an accumulated clock, which the scoreboard's
-// model must count as a slip, and places the write in t - 1 or t.
+// CAP_CTRL.SLIP is written in the clock before and in the clock of a slip trigger, BATCH.DUTY is
+// changed during runs of idle periods, and calibration is enabled and the mode changed under a
+// DUTY of 3. A slip trigger acts in its trigger clock t, INGEST_LATENCY + 4 clocks after the
+// glitched input clock, and starts a capture only when SLIP is enabled in that clock. A CAP_CTRL
+// write takes effect at the end of its access clock, so a write in t - 1 decides the trigger and
+// a write in t does not. Each round glitches one phase word in an accumulated clock, which the
+// scoreboard's model must count as a slip, and places the write in t - 1 or t.
 localparam int SLIP_EDGE_DEPTH = 12;
 localparam int SLIP_EDGE_CHANNEL = 5;
 localparam int SLIP_EDGE_STEP = 1500;
@@ -24,7 +25,7 @@ task automatic test_cal_host_writes(tic_env env);
   int unsigned first_done;
   int aborts;
 
-  tb_watchdog_cycles = 300000;
+  tb_watchdog_cycles = 400000;
   env.apb.wait_limit = CAP_READ_WAIT_MAX;
   cal.setup(SLIP_EDGE_DEPTH, 0.6, 0.01, 0.002, 0.03);
   env.release_core("core release with calibration");
@@ -101,6 +102,33 @@ task automatic test_cal_host_writes(tic_env env);
         env.vif.wait_cycles(1);
       end
       env.cal_checkpoint($sformatf("DUTY %0d", duties[i]));
+    end
+
+    // The first period after an enable and after a drain is active whatever the count, so an
+    // enabling commit and a mode commit under DUTY 3 each give a batch in their first period.
+    env.write_reg(ADDR_BATCH, {20'h0, 4'd3, 3'h0, 5'(SLIP_EDGE_DEPTH)});
+    env.vif.wait_cycles(env.sb.batch_period + $urandom_range(300, 2000));
+    env.set_ctrl(1'b0, MODE_16WAY);
+    env.commit("disable under DUTY 3");
+    env.wait_swaps_seen(2 * env.sb.batch_period);
+    env.vif.wait_cycles($urandom_range(500, 3000));
+    env.cal_checkpoint("disabled under DUTY 3");
+    for (int k = 0; k < 2; k++) begin
+      mode_e mode = (k == 0) ? MODE_16WAY : MODE_8WAY;
+      string what = pick_text(k == 0, "enable under DUTY 3", "8-way commit under DUTY 3");
+      int unsigned stop_at;
+      env.set_ctrl(1'b1, mode);
+      env.commit(what);
+      env.wait_swaps_seen(2 * env.sb.batch_period);
+      while (!env.sb.sched_on) env.vif.wait_cycles(1);
+      tb_check(env.sb.duty.active, $sformatf(
+               "cal_host_writes: %s, the model's first period is idle, stimulus is wrong", what));
+      stop_at = env.vif.cycle + 3 * env.sb.batch_period;
+      while (env.vif.cycle < stop_at) begin
+        if (env.sb.sched_on && !env.sb.duty.active) idle_clocks++;
+        env.vif.wait_cycles(1);
+      end
+      env.cal_checkpoint(what);
     end
     tb_check(idle_clocks > 3 * env.sb.batch_period, $sformatf(
              "cal_host_writes: only %0d clocks of idle periods, stimulus is wrong", idle_clocks));
