@@ -1,8 +1,9 @@
 // STROBES, GAPS AND BACK-TO-BACK TRANSFERS
 // Writes honour PSTRB byte by byte, so a COMMIT write whose byte 0 is not strobed requests
 // nothing. Every address of the gaps in the register map, and every write to a read-only
-// register, strobed or not, gets PSLVERR without wait states. Transfers run back to back, so the
-// wait states of each are counted from the end of the one before.
+// register, strobed or not, gets PSLVERR without wait states. Transfers run back to back, and
+// the wait states of each are checked. Reads of core resources set up in the clocks after rst_ni
+// falls are refused from the clock in which STATUS.CORE_RESET reads 1.
 localparam logic [31:0] STROBE_CAP_CTRL_MASK = 32'h0000_000F;
 localparam logic [31:0] STROBE_CAP_ADDR_MASK = 32'h0000_1FFF;
 
@@ -28,7 +29,7 @@ class tic_strobe_steps;
     return (old & ~bytes) | (data & bytes);
   endfunction
 
-  // A transfer right after the last one, with its wait states checked. Returns the read data.
+  // A transfer started now, with its wait states checked. Returns the read data.
   task automatic access (bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
                          bit expect_err, int expect_waits, string what, output logic [31:0] rdata);
     int unsigned start = env.vif.cycle;
