@@ -109,6 +109,15 @@ are modelled to the clock:
   because the specification bounds a build but does not fix it, and takes
   the request two clocks after its commit point, once every register write
   up to it has been logged.
+* The clamps of a commit point P count in ``CNT_CLAMP`` in clock P + 3, and
+  those of a mode change's load in C + 56. A core reset whose first clock
+  is P + 4 or earlier drops them all, and a later one keeps them all. A
+  request whose P comes before that cut but which the model has not yet
+  taken is taken when the reset is modelled, and a guard commit that the
+  reset hides from the output counts when the framer probe shows its guard
+  start. The commit of a core release with calibration off, whose clock the
+  specification does not give, and the rollbacks of rejected updates and of
+  aborts outside a drain keep a window.
 * A request that meets a guard start while a commit taken with calibration
   off or while held is in flight has its commit point in the clock after
   that swap. The model, ``LATENCY`` clocks behind the input, fails when it
@@ -122,7 +131,11 @@ returns to the state before the update. An abort in the clock of a commit
 point that disables calibration or changes the mode leaves the state to the
 commit, and no abort may follow a disabling commit point. The rollback of an
 abort under ``ROLLBACK_AUTO`` merges with a pending host rollback, while a
-pending commit without one swaps first.
+pending commit without one swaps first. An ``APPLY`` with ``ROLLBACK``
+written up to the swap of the update that such a rollback waits for takes
+that rollback into its own build and swap in the clock after the update's
+swap, so the model withdraws the rollback's swap that it set up at the
+abort.
 
 The duty cycle follows "Duty cycle" in ``doc/calibration.rst``. The model
 decides at every guard start whether the period is active and runs
@@ -155,6 +168,9 @@ Test                           Seed        What it checks
 ``counter_strobe``             991         counters cleared by a write with one or two PSTRB bits, kept without strobes
 ``clamp_count``                997         slew limit and bound acting together, and overrides above ``GAIN_MAX``,
                                            each value counted once in ``CNT_CLAMP``
+``clamp_clock``                1163        calibration off, an ``APPLY`` whose ``OVR_GAIN`` values clamp: a
+                                           ``CNT_CLAMP`` or ``IRQ_STATUS`` read set up in P + 2 or P + 3 shows none
+                                           of its clamps, one set up in P + 4 or P + 5 all of them
 ``irq``                        421         every interrupt source with its enable and ``irq_o``, W1C and counter writes
                                            in and after a slip, the interrupt state over both resets
 ``status_swap_read``           1117        ``STATUS`` reads set up in every clock around automatic swaps, merged host
@@ -312,6 +328,17 @@ Test                           Seed        What it checks
                                            store rule of "Commits" (clamped override, kept value, last-good),
                                            counters, interrupts and ``STATUS`` against the model
 ``drain_rollback_cal``         1133        the same collision with calibration on and the hold high
+``abort_rollback_apply``       1181        under ``ROLLBACK_AUTO`` an abort 40 clocks after P, while the update
+                                           runs, and ``APPLY`` with ``ROLLBACK`` 12 clocks later, which freezes gain
+                                           and puts skew in override with one value above ``SKEW_MAX``: the
+                                           update's swap t and the commit's t', ``COMMIT_PENDING`` through t, no
+                                           ``COMMIT_DONE`` or ``ROLLBACK`` between them, ``CNT_SWAP`` + 2,
+                                           ``CNT_ROLLBACK`` + 1, last-good the batch copy, the store rule of
+                                           "Commits" (frozen gain after t, offset last-good, skew clamped) and the
+                                           bank of t kept in the other bank
+``abort_rollback_reject``      1187        the same behind an update whose gain divisions overflow: its rollback
+                                           serves the abort, ``ROLLBACK`` set between the swaps, ``CNT_ROLLBACK``
+                                           up by 2 and ``CNT_REJECT`` by 1, last-good unchanged
 =============================  ==========  ===================================================================
 
 Resets
@@ -341,6 +368,10 @@ Test                           Seed        What it checks
 ``core_release_capture``       1151        a ``COMMIT.CAPTURE`` set up in the first clock after a core reset: raw
                                            word 0 is the beat of input clock r + 3, every word of both buffers and
                                            the end of ``BUSY`` to the clock
+``clamp_reset``                1171        the commit of ``clamp_clock`` with a core reset whose first clock is
+                                           P + 1 to P + 7 (``rst_ni`` falling in P - 2 to P + 4): ``CNT_CLAMP`` and
+                                           ``IRQ_STATUS.CLAMP`` show none of its clamps up to P + 4 and all of them
+                                           from P + 5, with a release commit that clamps nothing
 =============================  ==========  ===================================================================
 
 Capture
@@ -890,12 +921,10 @@ Not covered
 - The +-0.15 Ts corner, which ``make converge`` does not run and whose
   spurs do not reach -60 dBc.
 - The cases that the soak leaves out (see "Calibration soak").
-- Two points that the specification leaves open. The clock in which
-  ``CNT_CLAMP`` counts the clamps of a commit's store load is not given, so
-  after a core reset right after a commit point the scoreboard accepts any
-  part of that commit's clamps. What an ``APPLY`` with ``ROLLBACK`` written
-  while an abort's rollback waits for an update's swap does is not given,
-  and the model gives it a swap of its own.
+- The clock of the clamps of a core release's commit with calibration off,
+  which the specification does not give, and of the automatic rollbacks of
+  rejected updates and of aborts outside a drain. The scoreboard gives these
+  a window, and ``CNT_CLAMP`` is exact for every other commit point.
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not

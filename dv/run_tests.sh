@@ -153,6 +153,10 @@ TESTS=(
   "drain_rollback_apply 1131"
   "drain_rollback_cal 1133"
   "qual_write 1139"
+  "clamp_clock 1163"
+  "clamp_reset 1171"
+  "abort_rollback_apply 1181"
+  "abort_rollback_reject 1187"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

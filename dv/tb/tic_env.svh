@@ -523,7 +523,8 @@ class tic_env;
   protected function void check_irq_bit(string what, logic [31:0] irq, irq_bit_e bit_index,
                                         tic_scoreboard::event_e kind, int unsigned read_cycle);
     longint least, most;
-    sb.event_bounds(kind, irq_clear_cycle, read_cycle, least, most);
+    // the clear takes the events of clocks before its access clock, whose reads come one clock on
+    sb.event_bounds(kind, irq_clear_cycle + 1, read_cycle, least, most);
     if (irq[bit_index] && most == 0)
       tb_fail($sformatf(
               "%s: IRQ_STATUS.%s set with no event since cycle %0d",

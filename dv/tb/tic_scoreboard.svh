@@ -8,6 +8,7 @@ class tic_scoreboard;
   localparam int unsigned NOT_SWAPPED = 32'hf000_0000;  // a swap the design has not made yet
   localparam int unsigned IMPULSE_EVENT_CLOCKS = 12;  // CNT_IMPULSE event after the input clock
   localparam int unsigned READ_LAG_CLOCKS = 2;  // event clock to the access clock of a read
+  localparam int unsigned COMMIT_CLAMP_CLOCKS = 3;  // commit point to the clock its clamps count in
 
   // one expected swap
   typedef struct {
@@ -82,6 +83,7 @@ class tic_scoreboard;
     int unsigned hi;
     longint count;
     bit optional;  // the specification allows it but does not require it
+    int unsigned clock;  // core clock of a commit point's clamps, 0 for the others
   } event_t;
 
   typedef enum int {
@@ -228,6 +230,8 @@ class tic_scoreboard;
   bit abort_rollback_waits;  // an abort's rollback alone waits for the swap of that update
   int unsigned abort_rollback_seq;  // and the swap that carries it
   int unsigned abort_rollback_guard;  // guard of that update
+  store_t abort_rollback_undo;  // store before that rollback
+  int abort_rollback_event;  // index of its clamps in the events, -1 for none
   bit origin_after_hold;  // the next origin ends a hold
   int unsigned last_dirty;  // input cycle of the last disturbed beat
   bit batch_hit;  // an abort cause hit an accumulated beat of the batch in progress
@@ -579,7 +583,20 @@ class tic_scoreboard;
     e.hi = hi;
     e.count = count;
     e.optional = optional;
+    e.clock = 0;
     events[kind].push_back(e);
+  endfunction
+
+  // The clamps of a commit point count together in clock at, which a core reset can cut off. The
+  // commit of a core release without a guard has no clock in the specification, so it and the
+  // automatic rollbacks, with at 0, are given a window from clock lo.
+  protected function void log_commit_clamps(int unsigned at, longint count, int unsigned lo = 0);
+    if (at == 0) begin
+      log_event(EV_CLAMP, lo, lo + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, count);
+      return;
+    end
+    log_event(EV_CLAMP, at + READ_LAG_CLOCKS, at + READ_LAG_CLOCKS, count);
+    if (count != 0) events[EV_CLAMP][$].clock = at;
   endfunction
 
   // events certainly and possibly in force after cycle first and up to cycle last
@@ -1003,6 +1020,7 @@ class tic_scoreboard;
   protected function void finish_reset();
     int unsigned old_run = reset_cycle + 3;
     reset_pending = 1'b0;
+    take_requests_before_reset();
     // A swap that the reset keeps from the output may still have been counted before it.
     foreach (pending[i]) begin
       int unsigned lo = (reset_cycle > 400) ? reset_cycle - 400 : 0;
@@ -1017,24 +1035,33 @@ class tic_scoreboard;
       end
     end
     // The reset can keep a guard start from the model while the design has already taken the
-    // pending requests there, counted the clamps of their re-clamp or load, and swapped in the
-    // clocks between the fall of rst_ni and the core's reset, where the testbench sees no swap.
-    // The clamp count is the one the model gives that commit, and a reset between the re-clamp
-    // and the load can show part of it.
+    // pending requests there and swapped in the clocks between the fall of rst_ni and the core's
+    // reset, where the testbench sees no swap.
     if (sched_on && requests.size() != 0) begin
       int unsigned point = last_at + 1 + ((seg_mode == MODE_8WAY) ? 1 : 0) + INGEST_LATENCY;
       if (point > model_cycle + INGEST_LATENCY && point < old_run) begin
         bit apply;
         bit rollback;
-        int clamps = hidden_commit_clamps(point, old_run, apply, rollback);
-        $display(
-            "[%0d] sb: the core reset in cycle %0d may cut off the guard commit at %0d, up to %0d clamps",
-            last_cycle, reset_cycle, point, clamps);
-        log_event(EV_CLAMP, point, old_run + 4, clamps, 1'b1);
-        log_event(EV_SWAP, point, old_run + 4, 1, 1'b1);
-        log_event(EV_COMMIT_DONE, point, old_run + 4, longint'(apply), 1'b1);
-        log_event(EV_ROLLBACK, point, old_run + 4, longint'(rollback), 1'b1);
+        // The framer probe tells whether the guard started. Without it the clamps may or may
+        // not count.
+        bit started = !design_probes || guard_probe.exists(point);
+        if (started) hidden_commit_clamps(point, apply, rollback, !design_probes);
+        $display("[%0d] sb: the core reset in cycle %0d cuts off the guard commit at %0d%s",
+                 last_cycle, reset_cycle, point, started ? "" : ", which the framer did not start");
+        if (started) begin
+          log_event(EV_SWAP, point, old_run + 4, 1, 1'b1);
+          log_event(EV_COMMIT_DONE, point, old_run + 4, longint'(apply), 1'b1);
+          log_event(EV_ROLLBACK, point, old_run + 4, longint'(rollback), 1'b1);
+        end
       end
+    end
+    // The clamps of a commit point P count in clock P + 3, and a core reset whose first clock is
+    // P + 4 or earlier drops all of them.
+    for (int i = events[EV_CLAMP].size() - 1; i >= 0; i--)
+    if (events[EV_CLAMP][i].clock != 0 && events[EV_CLAMP][i].clock + 1 >= old_run) begin
+      $display("[%0d] sb: the core reset in cycle %0d drops %0d clamps of clock %0d", last_cycle,
+               reset_cycle, events[EV_CLAMP][i].count, events[EV_CLAMP][i].clock);
+      events[EV_CLAMP].delete(i);
     end
     // A batch whose last beat left the framer before the reset may have been counted, though
     // the reset kept its beats from the output and so from the model.
@@ -1202,8 +1229,9 @@ class tic_scoreboard;
     return point;
   endfunction
 
-  // Requests written before a clock as one, with the image of the last of them and the writes
-  // logged after it up to that clock.
+  // Requests written before a clock as one, with the image of the latest of them and the writes
+  // logged after it up to that clock. A core release goes ahead of the requests written before
+  // it, so the queue is not in write order there.
   protected function request_t merge_requests(int unsigned upto);
     request_t r = requests.pop_front();
     int unsigned image_from = r.write_cycle;
@@ -1213,9 +1241,11 @@ class tic_scoreboard;
       r.rollback |= next.rollback;
       r.apply |= next.apply;
       r.at_release |= next.at_release;
-      r.applied = next.applied;
-      r.ovr = next.ovr;
-      image_from = next.write_cycle;
+      if (next.write_cycle >= image_from) begin
+        r.applied = next.applied;
+        r.ovr = next.ovr;
+        image_from = next.write_cycle;
+      end
     end
     image_at(upto, r, image_from);
     return r;
@@ -1263,7 +1293,7 @@ class tic_scoreboard;
         drain_load_clock = point + LATENCY;
         drain_load_from = point - 1;
         drain_end = point + MODE_DRAIN_CLOCKS;
-      end else take_request(r);
+      end else take_request(r, r.at_release ? 0 : point + COMMIT_CLAMP_CLOCKS);
       if (was_enabled && !applied.cal_en) begin
         // disabling ends the hold at once
         fsm.disable_cal();
@@ -1298,7 +1328,7 @@ class tic_scoreboard;
   endfunction
 
   // New bounds applied at a commit point re-clamp the store in the clock after it, also when the
-  // load waits for a mode switch.
+  // load waits for a mode switch. The clamps count in clock point + 3.
   protected function void reclamp_store(bounds_t bounds, int unsigned point);
     int clamps = 0;
     if (bounds == applied.bounds) return;
@@ -1309,37 +1339,36 @@ class tic_scoreboard;
           int'(value.skew != store[m].skew);
       store[m] = value;
     end
-    log_event(EV_CLAMP, point, point + 4, clamps);
+    log_commit_clamps(point + COMMIT_CLAMP_CLOCKS, clamps);
   endfunction
 
-  protected function void load_store(request_t r);
-    int unsigned lo = r.write_cycle;
+  protected function void load_store(request_t r, int unsigned count_at);
     last_commit_clamps = ref_commit_clamp_count(store, r.applied, r.ovr);
     store = ref_apply_commit(store, r.applied, r.ovr);
     applied = r.applied;
-    log_event(EV_CLAMP, lo, lo + 2 * GUARD_CLOCKS, last_commit_clamps);
+    log_commit_clamps(count_at, last_commit_clamps, r.write_cycle);
   endfunction
 
-  // rollback first and load second, both with the settings applied at that point
-  protected function void take_request(request_t r);
+  // Rollback first and load second, both with the settings applied at that point. Their clamps
+  // count in clock count_at.
+  protected function void take_request(request_t r, int unsigned count_at);
     applied_t settings_in_force = r.apply ? r.applied : applied;
     if (r.rollback && r.apply) begin
-      rollback_and_load(r);
+      rollback_and_load(r, count_at);
       return;
     end
-    if (r.rollback) rollback_store(settings_in_force, r.write_cycle);
-    if (r.apply) load_store(r);
+    if (r.rollback) rollback_store(settings_in_force, r.write_cycle, count_at);
+    if (r.apply) load_store(r, count_at);
   endfunction
 
   // A rollback with a load gives every value once, from last-good, the override or the store,
   // and clamps it once, so an override value replaces the present one before the clamp counts.
-  protected function void rollback_and_load(request_t r);
+  protected function void rollback_and_load(request_t r, int unsigned count_at);
     int clamps;
     store = rollback_load_result(r, clamps);
     applied = r.applied;
     last_commit_clamps = clamps;
-    log_event(EV_CLAMP, r.write_cycle, r.write_cycle + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS,
-              clamps);
+    log_commit_clamps(count_at, clamps, r.write_cycle);
     rollbacks_modelled++;
   endfunction
 
@@ -1361,17 +1390,19 @@ class tic_scoreboard;
     return result;
   endfunction
 
-  // Clamps of the requests that a guard start at point would take, as guard_start counts them,
-  // with the drain load of a mode change when it comes before the reset at old_run.
-  protected function int hidden_commit_clamps(int unsigned point, int unsigned old_run,
-                                              output bit apply, output bit rollback);
+  // Clamps of the requests that a guard start at point takes, as guard_start counts them, with the
+  // drain load of a mode change. They are logged in their own clocks, or as optional when the
+  // guard start is not known.
+  protected function void hidden_commit_clamps(int unsigned point, output bit apply,
+                                               output bit rollback, input bit optional);
     request_t merged;
-    int clamps = 0;
+    int unsigned load_at = point + COMMIT_CLAMP_CLOCKS;
     int count;
+    int reclamps = 0;
     store_t reclamped = store;
     apply = 1'b0;
     rollback = 1'b0;
-    if (fold_guard_requests(point, merged) == 0) return 0;
+    if (fold_guard_requests(point, merged) == 0) return;
     apply = merged.apply;
     rollback = merged.rollback;
     if (merged.apply) image_at(point, merged);
@@ -1381,32 +1412,51 @@ class tic_scoreboard;
       if (merged.applied.bounds != applied.bounds)
         for (int m = 0; m < NUM_CHANNELS; m++) begin
           reclamped[m] = ref_clamp_param(store[m], merged.applied.bounds);
-          clamps += int'(reclamped[m].gain != store[m].gain) +
+          reclamps += int'(reclamped[m].gain != store[m].gain) +
               int'(reclamped[m].offset != store[m].offset) +
               int'(reclamped[m].skew != store[m].skew);
         end
-      if (point + LATENCY >= old_run) return clamps;
+      load_at = point + LATENCY + COMMIT_CLAMP_CLOCKS;
     end
 
     if (merged.rollback && merged.apply) begin
-      request_t r = merged;
-      store_t   saved = store;
+      store_t saved = store;
       store = reclamped;
-      void'(rollback_load_result(r, count));
+      void'(rollback_load_result(merged, count));
       store = saved;
-      return clamps + count;
+    end else if (merged.rollback)
+      count = tic_ref_cal_pkg::ref_rollback_clamp_count(reclamped, last_good, applied);
+    else count = ref_commit_clamp_count(reclamped, merged.applied, merged.ovr);
+    if (optional) begin
+      log_event(EV_CLAMP, point, load_at + READ_LAG_CLOCKS, reclamps + count, 1'b1);
+      return;
     end
-    if (merged.rollback)
-      return clamps + tic_ref_cal_pkg::ref_rollback_clamp_count(reclamped, last_good, applied);
-    return clamps + ref_commit_clamp_count(reclamped, merged.applied, merged.ovr);
+    log_commit_clamps(point + COMMIT_CLAMP_CLOCKS, reclamps);
+    log_commit_clamps(load_at, count);
   endfunction
 
-  protected function void rollback_store(applied_t settings_in_force, int unsigned lo);
+  // A request without a guard whose commit point P comes two clocks or more before the fall of
+  // rst_ni keeps its clamps, though the model, which takes requests two clocks late, may not
+  // have taken it when the fall stopped it.
+  protected function void take_requests_before_reset();
+    mode_e mode = next_mode;
+    while (requests.size() != 0 && !applied.cal_en) begin
+      int unsigned point = idle_point(requests[0].write_cycle + 1);
+      if (point == NOT_SWAPPED || point + 2 > reset_cycle) break;
+      take_one_request(merge_requests(point), point, point - 1);
+    end
+    if (released) next_mode = mode;
+  endfunction
+
+  // A rollback at a known commit point counts its clamps in clock count_at, and the others in a
+  // window from lo.
+  protected function void rollback_store(applied_t settings_in_force, int unsigned lo,
+                                         int unsigned count_at = 0);
     int clamps;
     if (drain_load_due) take_drain_load();
     clamps = tic_ref_cal_pkg::ref_rollback_clamp_count(store, last_good, settings_in_force);
     store = tic_ref_cal_pkg::ref_rollback(store, last_good, settings_in_force);
-    log_event(EV_CLAMP, lo, lo + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, clamps);
+    log_commit_clamps(count_at, clamps, lo);
     rollbacks_modelled++;
   endfunction
 
@@ -1949,7 +1999,10 @@ class tic_scoreboard;
       end
       entry.rollback = 1'b1;
       entry.what = $sformatf("automatic rollback after the abort in cycle %0d", q);
+      abort_rollback_undo = store;
+      abort_rollback_event = events[EV_CLAMP].size();
       rollback_store(applied, q);
+      if (events[EV_CLAMP].size() == abort_rollback_event) abort_rollback_event = -1;
       entry.state_after = fsm.state;
       entry.store = store;
       entry.bank = ref_build_bank(store, applied);
@@ -1961,14 +2014,21 @@ class tic_scoreboard;
     end
   endfunction
 
-  // A host ROLLBACK alone that is written up to the swap of the update that an abort's rollback
-  // waits for merges into that rollback, whose commit point is the clock after that swap.
+  // A host ROLLBACK that is written up to the swap of the update that an abort's rollback waits
+  // for merges with that rollback, whose commit point is the clock after that swap. A ROLLBACK
+  // alone joins the rollback's swap. With APPLY the request keeps that commit point, and the
+  // abort's rollback goes into its one build and swap instead of a swap of its own.
   protected function void merge_waiting_rollback();
     while (abort_rollback_waits && requests.size() != 0) begin
       int unsigned swap_clock = update_swap_clock();
       if (swap_clock == NOT_SWAPPED && last_update_guard == abort_rollback_guard) return;
-      if (last_update_guard != abort_rollback_guard || !requests[0].rollback || requests[0].apply || requests[0].at_release ||
-          requests[0].write_cycle > swap_clock) begin
+      if (last_update_guard != abort_rollback_guard || !requests[0].rollback ||
+          requests[0].at_release || requests[0].write_cycle > swap_clock) begin
+        abort_rollback_waits = 1'b0;
+        return;
+      end
+      if (requests[0].apply) begin
+        withdraw_abort_rollback(requests[0].what);
         abort_rollback_waits = 1'b0;
         return;
       end
@@ -1979,6 +2039,24 @@ class tic_scoreboard;
         pending[i].what = {pending[i].what, " + ", requests[0].what};
       void'(requests.pop_front());
     end
+  endfunction
+
+  // The abort's rollback, modelled at the abort as the last swap, is taken back so that the
+  // request restores last-good from the store after the update's swap.
+  protected function void withdraw_abort_rollback(string what);
+    if (pending.size() == 0 || pending[$].seq != abort_rollback_seq) begin
+      tb_fail($sformatf("sb: %s meets an abort's rollback that is not the last swap, not modelled",
+                        what));
+      return;
+    end
+    $display("[%0d] sb: the automatic rollback of %s merges into %s", last_cycle,
+             pending[$].what, what);
+    void'(pending.pop_back());
+    swaps_expected--;
+    rollbacks_modelled--;
+    store = abort_rollback_undo;
+    if (abort_rollback_event >= 0 && abort_rollback_event < events[EV_CLAMP].size())
+      events[EV_CLAMP].delete(abort_rollback_event);
   endfunction
 
   // Held requests written before the commit point, with the abort's rollback when it is due. The
@@ -2028,7 +2106,7 @@ class tic_scoreboard;
       entry.bound_from = drain_end;
       entry.rollback = 1'b1;
       entry.what = drain_rollback_what;
-      rollback_store(applied, drain_rollback_write);
+      rollback_store(applied, drain_rollback_write, point + COMMIT_CLAMP_CLOCKS);
       entry.state_after = fsm.state;
       entry.store = store;
       entry.bank = ref_build_bank(store, applied);
@@ -2228,15 +2306,19 @@ class tic_scoreboard;
   // pending from a core release, merged into one. Their number is returned and they stay queued.
   protected function int fold_guard_requests(int unsigned point, output request_t merged);
     int count = 0;
+    int unsigned image_from = 0;
     while (count < requests.size() &&
            (requests[count].write_cycle < point || requests[count].at_release)) begin
       request_t r = requests[count];
-      if (count == 0) merged = r;
-      else begin
+      if (count == 0) begin
+        merged = r;
+        image_from = r.write_cycle;
+      end else begin
         merged.rollback |= r.rollback;
         merged.at_release |= r.at_release;
         merged.write_cycle = r.write_cycle;
-        if (r.apply) begin
+        if (r.apply && r.write_cycle >= image_from) begin
+          image_from = r.write_cycle;
           merged.applied = r.applied;
           merged.ovr = r.ovr;
         end
@@ -2303,7 +2385,7 @@ class tic_scoreboard;
         drain_load_clock = point + LATENCY;
         drain_load_from = 0;
         drain_end = point + MODE_DRAIN_CLOCKS;
-      end else take_request(merged);
+      end else take_request(merged, point + COMMIT_CLAMP_CLOCKS);
       rolled_back = merged.rollback;
       applied_commit = merged.apply;
       last_point = point;
@@ -2419,7 +2501,7 @@ class tic_scoreboard;
     drain_load_due = 1'b0;
     image_at(drain_load_clock, image, drain_load_from);
     drain_load.ovr = image.ovr;
-    take_request(drain_load);
+    take_request(drain_load, drain_load_clock + COMMIT_CLAMP_CLOCKS);
     foreach (pending[i])
     if (pending[i].seq == drain_load_seq) begin
       pending[i].store = store;

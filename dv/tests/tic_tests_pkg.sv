@@ -155,6 +155,8 @@ package tic_tests_pkg;
   `include "test_reset_first_access.svh"
   `include "test_drain_rollback.svh"
   `include "test_qual_write.svh"
+  `include "test_clamp_clock.svh"
+  `include "test_abort_rollback_apply.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -268,6 +270,10 @@ package tic_tests_pkg;
       "core_release_capture": test_core_release_capture(env);
       "drain_rollback_apply", "drain_rollback_cal": test_drain_rollback(env, name);
       "qual_write": test_qual_write(env);
+      "clamp_clock": test_clamp_clock(env);
+      "clamp_reset": test_clamp_reset(env);
+      "abort_rollback_apply": test_abort_rollback_apply(env, 1'b0);
+      "abort_rollback_reject": test_abort_rollback_apply(env, 1'b1);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
