@@ -159,6 +159,10 @@ TESTS=(
   "counter_read_edge 1193"
   "history_enable_edge 1201"
   "cal_host_writes 1207"
+  "clamp_clock 1163"
+  "clamp_reset 1171"
+  "abort_rollback_apply 1181"
+  "abort_rollback_reject 1187"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -160,6 +160,8 @@ package tic_tests_pkg;
   `include "test_counter_read_edge.svh"
   `include "test_history_enable_edge.svh"
   `include "test_cal_host_writes.svh"
+  `include "test_clamp_clock.svh"
+  `include "test_abort_rollback_apply.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -279,6 +281,10 @@ package tic_tests_pkg;
       "counter_read_edge": test_counter_read_edge(env);
       "history_enable_edge": test_history_enable_edge(env);
       "cal_host_writes": test_cal_host_writes(env);
+      "clamp_clock": test_clamp_clock(env);
+      "clamp_reset": test_clamp_reset(env);
+      "abort_rollback_apply": test_abort_rollback_apply(env, 1'b0);
+      "abort_rollback_reject": test_abort_rollback_apply(env, 1'b1);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
