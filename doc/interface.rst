@@ -594,6 +594,20 @@ starts to ignore it, and keeps ignoring it until the reset ends. At power-up
 the outputs are undefined until both domains have entered reset, so both pins
 must be held low for at least four clocks before the first use.
 
+For the core, with f the clock in which ``rst_ni`` falls (the first clock at
+whose end it is low) and r the clock in which it rises, the register file sees
+the following:
+
+* A transfer whose setup clock is f + 1 or earlier is served normally, with
+  the core's values of its setup clock, and core events of clock f + 1 are
+  counted.
+* From clock f + 2 ``STATUS.CORE_RESET`` reads 1 and the other ``STATUS``
+  bits read 0. A transfer to ``LIVE_*``, ``CAP_STATUS`` or ``CAP_DATA`` whose
+  setup clock is f + 2 or later gets PSLVERR, and core events of clock f + 2
+  and later are not counted.
+* The core itself is in reset from clock f + 3 to clock r + 2. In clock
+  r + 3 ``CORE_RESET`` reads 0 again and core events count.
+
 .. list-table::
    :header-rows: 1
 
@@ -802,6 +816,38 @@ changes nothing. Writes honour PSTRB byte by byte. A coefficient field of W
 bits sits in bits W-1:0, reads back sign-extended, and ignores written bits
 above W-1.
 
+The bits below belong to no field. They read as 0, and a write of 1 to them
+is ignored and gets no PSLVERR. ``ID``, ``NOMINAL``, ``QUAL_IMPULSE``,
+``QUAL_SPREAD``, the counters and ``CAP_DATA`` use all 32 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits without a field
+   * - ``CTRL``, ``COMMIT``
+     - 31:3
+   * - ``STAGE``
+     - 31:6
+   * - ``BATCH``
+     - 31:12 and 7:5
+   * - ``MU``
+     - 31:28 and 15:12
+   * - ``CONV``
+     - 31:16
+   * - ``STATUS``
+     - 31:17 and 7:5
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 31:10
+   * - ``CAP_CTRL``
+     - 31:4
+   * - ``CAP_STATUS``, ``CAP_ADDR``
+     - 31:13
+
+The ``QUAL_*`` registers are the exception. They keep all 32 written bits and
+read them back, and the bits outside their fields (``QUAL_CLIP`` 31:16,
+``QUAL_TONE`` 31:12 and 7:4, ``QUAL_FLOOR`` 31:24) have no effect.
+
 .. list-table::
    :header-rows: 1
 
@@ -957,7 +1003,7 @@ above W-1.
 
 A ``BATCH.DEPTH`` outside 12 to 18, a bound that would exclude the neutral
 value (gain 65536, offset 0, skew 0) or a negative slew gets PSLVERR. The
-check applies to the value after the PSTRB merge.
+check applies to the field bits of the value after the PSTRB merge.
 
 ``irq_o`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE`` and follows
 a change one clock later. The interrupt bits are set as follows.
@@ -1054,6 +1100,85 @@ that pair into a bubble.
 
 ``NOMINAL`` is read by the skew estimator as it is, without a commit. Its
 maximum of 0 (the reset value) turns the nominal window off.
+
+Event clocks
+~~~~~~~~~~~~
+
+Each event that a counter counts or that sets an interrupt bit belongs to one
+clock x. A counter read whose setup clock is x + 1 or later shows it, and the
+interrupt bit reads 1 from clock x + 1. The table gives x. In it, t is the
+swap clock (see "Building a bank"), c is the input clock of the beat concerned
+(in 8-way mode the second clock of its pair), and b is the clock of the
+``CNT_BATCH`` event of the batch whose update it is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counter or bit
+     - Clock x
+   * - a swap
+     - ``CNT_SWAP``
+     - t
+   * - a swap that carries a host commit
+     - ``COMMIT_DONE``
+     - t + 1
+   * - a swap that carries a rollback
+     - ``CNT_ROLLBACK``, ``ROLLBACK``
+     - t + 1
+   * - the swap of an update with a rejected part
+     - ``CNT_REJECT``, ``ABORT``
+     - t + 1
+   * - the state enters track or hold by an update's outcome
+     - ``CONVERGED``, ``HOLD``
+     - t + 1
+   * - an abort by a clip, impulse, interference, invalid input or slip in a
+       beat
+     - ``CNT_ABORT_*``, ``ABORT``
+     - c + 13
+   * - an abort by the tone or power test of a sub-block
+     - ``CNT_ABORT_TONE``, ``CNT_ABORT_POWER``, ``ABORT``
+     - c + 19 of the sub-block's last beat
+   * - the state enters hold by an abort of clock a
+     - ``HOLD``
+     - a + 1
+   * - a slip of accumulation input clock k
+     - ``CNT_SLIP``, ``SLIP``
+     - k + 7
+   * - a batch's last accumulated beat, which leaves the framer in this clock
+     - ``CNT_BATCH``
+     - c + 3
+   * - the clipped samples of a beat
+     - ``CNT_CLIP``
+     - c + 3
+   * - the saturated samples of a beat, which is on the output in this clock
+     - ``CNT_SAT``
+     - c + 53
+   * - the values that an update's candidate for channel m clamps, in 16-way
+       mode
+     - ``CNT_CLAMP``, ``CLAMP``
+     - t - 60 + m
+   * - the values that an update's candidate for channel 2 j clamps, in 8-way
+       mode
+     - ``CNT_CLAMP``, ``CLAMP``
+     - t - 52 + j
+   * - the values that the automatic rollback of a rejected update clamps
+     - ``CNT_CLAMP``, ``CLAMP``
+     - t - 43
+   * - an overflow in the skew or gain division of channel m, in 16-way mode
+     - ``DIV_OVF``
+     - b + 54 + m (skew), b + 70 + m (gain)
+   * - an overflow in the skew or gain division of channel 2 j, in 8-way mode
+     - ``DIV_OVF``
+     - b + 46 + j (skew), b + 54 + j (gain)
+
+The swap of an update is the one that its candidates and its outcome refer to,
+also when it is merged with a commit. A part that is rejected, or whose
+division overflows, writes no candidate and counts no clamp, and the other
+parts keep the clocks above. The clocks of ``CNT_IMPULSE``, of the clamps of
+a commit point and of a mode switch, of ``MODE_DONE`` and of ``CAPTURE_DONE``
+are given in "Qualification settings", "Commits", "Mode drain" and
+"Triggers".
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
