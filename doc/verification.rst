@@ -174,6 +174,10 @@ Test                           Seed        What it checks
                                            reading 0 up to C + 129 and 1 from C + 130, all three rows hit
 ``drain_clip_8way``            983         clips from C - 4 to C + 140 around a switch to 16-way mode: ``CNT_CLIP``
                                            counts 6, nothing of the pair that the drain turns into a bubble
+``mode_batch_end``             1187        an 8-to-16 ``APPLY`` of an 8-way guard in P - 2, where the last accumulated
+                                           beat leaves the framer, P - 1 and P: a drain from P that drops the update,
+                                           or in P a commit left pending behind the update's own swap and a drain
+                                           one period later, each against the table of "Mode drain" with ``MODE_DONE``
 ``sb_selfcheck``               131         the scoreboard reports a deliberately wrong bank
 =============================  ==========  ===================================================================
 
@@ -244,6 +248,11 @@ Test                           Seed        What it checks
                                            disturbed beat leaving gocorr
 ``clip_after_hold``            917         a clip between the fall of a hold and the next guard aborts nothing
 ``held_mode_change_gated``     919         no estimator accumulates a beat before the batch after a gated hold
+``mode_first_abort``           1181        under ``ROLLBACK_AUTO``, an interference abort in the first guard after a
+                                           switch to 8-way mode and a clip abort in the first batch after the switch
+                                           back: one rollback to the last-good store of the old mode, hold, acquire
+                                           and track again. Interference and invalid input on the clocks of a
+                                           drain, the last in C + 128, abort nothing
 ``interf_duty``                829         impulses over ``BATCH.DUTY = 3`` with ``QUAL_IMPULSE.THRESH = 6000``: the
                                            13 beats around each and the beat after it unqualified, no abort
 =============================  ==========  ===================================================================
@@ -306,6 +315,11 @@ Test                           Seed        What it checks
 ``held_last_beat_mode``        903         the same with a mode change, state acquire
 ``held_mode_write``            1093        mode commits while held with no update: commit point at once, drain,
                                            ``COMMIT_PENDING`` clear within the idle bound and the drain
+``mode_enable_switch``         1249        an ``APPLY`` with calibration off that enables it and changes the mode,
+                                           both ways, and the same commit of the reset values after a register file
+                                           reset over C + 129: the first batch from the first beat after the drain,
+                                           a second ``APPLY`` in C + 1 taken at its guard, and the output rows of both
+                                           drains with three 8-way beats between them
 ``drain_rollback_apply``       1131        an abort under ``ROLLBACK_AUTO`` gives a pending commit to 8-way mode its
                                            P, which disables calibration, and an ``APPLY`` written in the drain
                                            changes stages, bounds and ``OVR_GAIN``: one swap after the drain, the
@@ -341,6 +355,18 @@ Test                           Seed        What it checks
 ``core_release_capture``       1151        a ``COMMIT.CAPTURE`` set up in the first clock after a core reset: raw
                                            word 0 is the beat of input clock r + 3, every word of both buffers and
                                            the end of ``BUSY`` to the clock
+``drain_core_reset``           1163        a core reset falling in C + 20, C + 90 and C + 126 of a drain while tracking,
+                                           and with the old mode written back in the reset: ``STATUS`` set up in r + 3
+                                           shows the requested mode, epoch 0 and ``COMMIT_PENDING``, the first beat
+                                           is that of input clock r + 3, store, state and counters against the model,
+                                           and track again. Then in 8-way mode with an ``APPLY`` of a gain override
+                                           and narrower bounds pending, falling 300 clocks before its commit point P,
+                                           in P - 1 and in P + 200: one release commit with the clamped
+                                           ``OVR_GAIN`` and epoch 1
+``drain_apb_reset``            1171        a register file reset in a 16-to-8 drain with calibration off: the commit
+                                           of the reset values takes C + 129 and drains back with no 8-way beat,
+                                           ``m_axis_tvalid_o`` low from C + 54 to C + 310, ``MODE_DONE`` of both
+                                           drains, then calibration on the reset values
 =============================  ==========  ===================================================================
 
 Capture
@@ -365,6 +391,10 @@ Test                           Seed        What it checks
 ``capture_trigger_apb_reset``  1123        host, abort, slip and history triggers while the register file is in
                                            reset: no capture and no record, ``CAP_STATUS``, ``HIST_NEXT`` and both
                                            buffers unchanged, the waiting ``COMMIT.CAPTURE`` completing in r + 4
+``capture_mode_switch``        1193        host captures from 100 clocks before a mode commit with calibration off,
+                                           both ways and on both clocks of a pair: old words on the rule of their
+                                           mode, bubbles zero, then the beats of the new mode in order from the
+                                           first after the drain, and the corrected word of every beat
 =============================  ==========  ===================================================================
 
 Convergence and interference
@@ -422,7 +452,7 @@ is also proved or checked in a unit testbench, the last column names it.
 
    "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``cal_offset_track``", ``dv/unit/qual``
    "a phase wrap between two channels in one clock", "``cal_phase_wrap``, ``cal_phase_wrap_8way``", ``dv/unit/skew_est``
-   "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``",
+   "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``, ``mode_first_abort``, ``drain_core_reset``",
    "skew at its limit near 0.9 of Nyquist", "``skew_limit`` (-60 dBc not met), ``skew_limit_8way``", ``make spur``
    "a change to ``MU`` in the middle of a batch", "``cal_mu_midbatch``, ``cal_mu_midbatch_8way``", ``dv/unit/ingest``
    "active coefficients always from one complete bank", "every test, through the scoreboard", "proofs ``coef_bank``, ``coef_whole``, ``coef_build``"
@@ -431,7 +461,7 @@ is also proved or checked in a unit testbench, the last column names it.
    "latency of 53 clocks in both modes and across resets", "``latency``, ``mode_switch``, ``reset_track``, ``reset_track_8way``, and the scoreboard in every test",
    "the interference scenarios, 3 dB and one batch", "``interf_*``", ``dv/unit/qual``
    "the spur target in both modes within 128K samples per channel", "``converge``, ``converge_8way``, ``converge_8way_reset``", ``make converge``
-   "each reset alone in mid-traffic, an access in the first clock after it", "``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``, ``irq``, ``capture_reset``, ``capture_apb_reset``, ``reset_apb_commit``, ``apb_reset_edge``, ``core_release_clip``, ``soak_cal``", "``dv/unit/lib`` (synchronizers)"
+   "each reset alone in mid-traffic, an access in the first clock after it", "``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``, ``irq``, ``capture_reset``, ``capture_apb_reset``, ``reset_apb_commit``, ``apb_reset_edge``, ``core_release_clip``, ``drain_core_reset``, ``drain_apb_reset``, ``soak_cal``", "``dv/unit/lib`` (synchronizers)"
 
 Convergence sweep
 -----------------
@@ -890,12 +920,24 @@ Not covered
 - The +-0.15 Ts corner, which ``make converge`` does not run and whose
   spurs do not reach -60 dBc.
 - The cases that the soak leaves out (see "Calibration soak").
-- Two points that the specification leaves open. The clock in which
+- Five points that the specification leaves open. The clock in which
   ``CNT_CLAMP`` counts the clamps of a commit's store load is not given, so
   after a core reset right after a commit point the scoreboard accepts any
   part of that commit's clamps. What an ``APPLY`` with ``ROLLBACK`` written
   while an abort's rollback waits for an update's swap does is not given,
-  and the model gives it a swap of its own.
+  and the model gives it a swap of its own. The clock in which the state
+  enters acquire after a core release is not given. ``STATUS`` set up in
+  r + 3 reads off and from r + 5 acquire, and ``drain_core_reset`` accepts
+  off up to r + 8. How many beat slots a capture that spans a drain stores
+  is not given. The design stores 90 bubble words from 16-way to 8-way mode
+  and 101 or 102 from 8-way to 16-way mode, which fits slots that follow the
+  mode applied in C + 53, and ``capture_mode_switch`` only holds the count
+  between 64 and 129. Which rule of "Batches" starts the first batch of a
+  commit that enables calibration and changes the mode is not given. The
+  framer starts a guard on the last beat of the old mode that it shows after
+  the commit point, and the drain abandons it. The scoreboard notes that
+  guard, fails any other before the end of the drain, and holds the first
+  batch to the first beat after the drain.
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not

@@ -153,6 +153,12 @@ TESTS=(
   "drain_rollback_apply 1131"
   "drain_rollback_cal 1133"
   "qual_write 1139"
+  "drain_core_reset 1163"
+  "drain_apb_reset 1171"
+  "mode_first_abort 1181"
+  "mode_batch_end 1187"
+  "capture_mode_switch 1193"
+  "mode_enable_switch 1249"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

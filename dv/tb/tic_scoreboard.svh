@@ -333,6 +333,17 @@ class tic_scoreboard;
   int unsigned segments;
   bit mode_done_due;
 
+  // MODE CHANGES
+  // A segment runs in the mode of the last mode change whose drain ended before its first input
+  // clock. An idle commit is taken at the pins, a LATENCY ahead of the output, so a second
+  // change can be taken before the segment of the first one opens.
+  typedef struct {
+    mode_e mode;
+    int unsigned first;  // first input clock of the new mode, C + 129
+  } mode_change_t;
+  mode_change_t mode_changes[$];
+  int unsigned early_guards;  // guards on old beats after a commit that enables and switches
+
   // GAPS
   int unsigned gap_until;  // bubbles allowed up to this output cycle
   bit reset_pending;
@@ -408,6 +419,14 @@ class tic_scoreboard;
     pending.delete();
   endfunction
 
+  protected function void queue_mode(mode_e mode, int unsigned point);
+    mode_change_t change;
+    change.mode = mode;
+    change.first = point + MODE_DRAIN_CLOCKS + 1;
+    mode_changes.push_back(change);
+    mode_done_due = 1'b1;
+  endfunction
+
   // TEST CONTROLS
   function void allow_gap(int unsigned until_cycle);
     if (until_cycle > gap_until) gap_until = until_cycle;
@@ -427,6 +446,7 @@ class tic_scoreboard;
     release_applied = requested;
     release_cycle = cycle;
     next_mode = requested.mode;
+    mode_changes.delete();
     r.applied = requested;
     r.ovr = ovr;
     r.write_cycle = cycle;
@@ -783,7 +803,20 @@ class tic_scoreboard;
     seg_slots++;
   endfunction
 
+  // A bank that is active only while the bubbles of a drain pass corrects no beat, such as the
+  // bank of a mode commit whose drain is followed at once by the drain of a switch back. The
+  // first beat after the gap then skips its epoch, and its swap is taken without a beat.
   protected function void take_epoch(int unsigned cycle, int epoch);
+    int skipped = (epoch - last_epoch + 255) % 256;
+    while (seg_slots == 0 && skipped > 0 && skipped < pending.size() && pending[0].mode_change)
+    begin
+      take_swap(cycle, (last_epoch + 1) % 256, 1'b1);
+      skipped--;
+    end
+    take_swap(cycle, epoch, 1'b0);
+  endfunction
+
+  protected function void take_swap(int unsigned cycle, int epoch, bit beatless);
     commit_t c;
     int unsigned stamp_cycle = cycle - LATENCY;  // input cycle of the first beat
     if (epoch != ((last_epoch + 1) % 256)) begin
@@ -808,9 +841,9 @@ class tic_scoreboard;
     coef_ok_of_epoch[epoch] = c.coef_ok;
     cal_fit_of_epoch[epoch] = c.cal_fit;
     seq_of_epoch[epoch] = c.seq;
-    epoch_first_cycle[epoch] = cycle;
-    $display("[%0d] sb: epoch %0d from output cycle %0d (%s, written in cycle %0d)", cycle, epoch,
-             cycle, c.what, c.write_cycle);
+    if (!beatless) epoch_first_cycle[epoch] = cycle;
+    $display("[%0d] sb: epoch %0d %s output cycle %0d (%s, written in cycle %0d)", cycle, epoch,
+             beatless ? "without a beat before" : "from", cycle, c.what, c.write_cycle);
     last_epoch = epoch;
     check_design_swap(c, epoch);
     if (c.update) begin
@@ -826,6 +859,7 @@ class tic_scoreboard;
       end
     end
     swap_events(c, stamp_cycle);
+    if (beatless) return;
 
     // swap bound, measured on the input clock of the first beat of the new bank
     if (c.host && stamp_cycle + 2 < c.write_cycle)
@@ -949,6 +983,13 @@ class tic_scoreboard;
   protected function void open_segment(int unsigned cycle);
     if (segments > 0) last_gap_length = cycle - last_valid_cycle - 1;
     if (reset_pending) finish_reset();
+    while (mode_changes.size() != 0 &&
+           mode_changes[0].first + ((mode_changes[0].mode == MODE_8WAY) ? 1 : 0) <= cycle - LATENCY)
+    begin
+      mode_change_t change = mode_changes.pop_front();
+      next_mode = change.mode;
+      log_event(EV_MODE_DONE, change.first - 8, change.first + LATENCY + 8);
+    end
     seg_open   = 1'b1;
     seg_mode   = next_mode;
     seg_slots  = 0;
@@ -963,9 +1004,7 @@ class tic_scoreboard;
     segment_first_clock = cycle - LATENCY - ((seg_mode == MODE_8WAY) ? 1 : 0);
     compare_from = segment_first_clock + INGEST_LATENCY + GOCORR_LATENCY;
     hold_model.restart_block();
-    if (mode_done_due)
-      log_event(EV_MODE_DONE, segment_first_clock - 8, segment_first_clock + LATENCY + 8);
-    mode_done_due = 1'b0;
+    mode_done_due = mode_changes.size() != 0;
   endfunction
 
   protected function void close_segment(int unsigned cycle);
@@ -1045,6 +1084,7 @@ class tic_scoreboard;
     if (mode_done_due) log_event(EV_MODE_DONE, (reset_cycle > 400) ? reset_cycle - 400 : 0, old_run,
                                  1, 1'b1);
     mode_done_due = 1'b0;
+    mode_changes.delete();
     core_reset_state();
     drain_load_due = 1'b0;
     drain_rollback_due = 1'b0;
@@ -1284,8 +1324,7 @@ class tic_scoreboard;
       end
       note_cal_on(was_on, point + 1);
       if (mode_change) begin
-        next_mode = applied.mode;
-        mode_done_due = 1'b1;
+        queue_mode(applied.mode, point);
         allow_gap(point + 1000);
       end
       c.state_after = fsm.state;
@@ -1490,6 +1529,23 @@ class tic_scoreboard;
                 hold_released ? $sformatf("up to cycle %0d", hold_end_at) : "still"
                 ));
       end
+    end else if (sched_wait_origin && origin_after_gap && mode_changes.size() != 0 &&
+                 guard_seen(c)) begin
+      // The first batch waits for the first beat after the drain. A commit with calibration off
+      // that enables it and changes the mode lets the framer start a guard on an old beat that
+      // it shows after the commit point, which the drain then abandons. The specification does
+      // not say which of the two rules of "Batches" holds for such a commit, so that guard is
+      // noted and the batch waits on. Any other guard before the drain's end fails.
+      if (c + MODE_DRAIN_CLOCKS < mode_changes[0].first) begin
+        early_guards++;
+        $display("[%0d] sb: guard at input cycle %0d on an old beat of the mode commit at %0d",
+                 last_cycle, c, mode_changes[0].first - MODE_DRAIN_CLOCKS - 1);
+      end else
+        tb_fail($sformatf(
+                "sb: the framer starts a guard at input cycle %0d, in the drain that ends with clock %0d",
+                c,
+                mode_changes[0].first - 1
+                ));
     end else if (sched_wait_origin && guard_seen(c)) begin
       if (origin_after_gap && c != segment_first_clock)
         tb_fail($sformatf(
@@ -2407,8 +2463,7 @@ class tic_scoreboard;
       origin_after_gap = 1'b1;
       duty.restart();
       if (mode_change) begin
-        next_mode = applied.mode;
-        mode_done_due = 1'b1;
+        queue_mode(applied.mode, point);
         allow_gap(model_cycle + LATENCY + 1000);
       end
       take_idle_requests();

@@ -155,6 +155,11 @@ package tic_tests_pkg;
   `include "test_reset_first_access.svh"
   `include "test_drain_rollback.svh"
   `include "test_qual_write.svh"
+  `include "test_drain_reset.svh"
+  `include "test_mode_first_abort.svh"
+  `include "test_mode_batch_end.svh"
+  `include "test_capture_mode.svh"
+  `include "test_mode_enable_switch.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -268,6 +273,12 @@ package tic_tests_pkg;
       "core_release_capture": test_core_release_capture(env);
       "drain_rollback_apply", "drain_rollback_cal": test_drain_rollback(env, name);
       "qual_write": test_qual_write(env);
+      "drain_core_reset": test_drain_core_reset(env);
+      "drain_apb_reset": test_drain_apb_reset(env);
+      "mode_first_abort": test_mode_first_abort(env);
+      "mode_batch_end": test_mode_batch_end(env);
+      "capture_mode_switch": test_capture_mode_switch(env);
+      "mode_enable_switch": test_mode_enable_switch(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
