@@ -177,7 +177,8 @@ Test                           Seed        What it checks
 ``mode_batch_end``             1187        an 8-to-16 ``APPLY`` of an 8-way guard in P - 2, where the last accumulated
                                            beat leaves the framer, P - 1 and P: a drain from P that drops the update,
                                            or in P a commit left pending behind the update's own swap and a drain
-                                           one period later, each against the table of "Mode drain" with ``MODE_DONE``
+                                           one period later, each against the table of "Mode drain" with ``MODE_DONE``.
+                                           ``MU`` written in C + 60 of a drain acts in the first batch after it
 ``sb_selfcheck``               131         the scoreboard reports a deliberately wrong bank
 =============================  ==========  ===================================================================
 
@@ -366,7 +367,9 @@ Test                           Seed        What it checks
 ``drain_apb_reset``            1171        a register file reset in a 16-to-8 drain with calibration off: the commit
                                            of the reset values takes C + 129 and drains back with no 8-way beat,
                                            ``m_axis_tvalid_o`` low from C + 54 to C + 310, ``MODE_DONE`` of both
-                                           drains, then calibration on the reset values
+                                           drains, then calibration on the reset values. The same reset in a drain
+                                           while tracking: the reset values take the first guard after the drain
+                                           and drain back, the rows of both drains, track again
 =============================  ==========  ===================================================================
 
 Capture
@@ -394,7 +397,8 @@ Test                           Seed        What it checks
 ``capture_mode_switch``        1193        host captures from 100 clocks before a mode commit with calibration off,
                                            both ways and on both clocks of a pair: old words on the rule of their
                                            mode, bubbles zero, then the beats of the new mode in order from the
-                                           first after the drain, and the corrected word of every beat
+                                           first after the drain, the corrected word of every beat, and the history
+                                           record of each mode commit
 =============================  ==========  ===================================================================
 
 Convergence and interference

@@ -6,7 +6,8 @@
 // the pair C + 129 and C + 130) and follow in order on the slots of the new mode. Bubbles are
 // stored as zero. "Capture" in doc/interface.rst does not say how many beat slots the drain
 // gives, so their number is only printed and held within the 64 and 129 slots of the two modes.
-// Every corrected word of a beat is the output of the clock that beat leaves in.
+// Every corrected word of a beat is the output of the clock that beat leaves in, and the history
+// record of each mode commit holds the model's bank for the new mode.
 localparam int CAPTURE_MODE_LEAD = 100;  // trigger clock before C
 localparam int CAPTURE_MODE_FEWEST = MODE_DRAIN_CLOCKS / 2;
 localparam int CAPTURE_MODE_MOST = MODE_DRAIN_CLOCKS + 1;
@@ -48,6 +49,35 @@ class tic_capture_mode_steps extends tic_capture_steps;
              out,
              tdata_at.exists(out) ? tdata_at[out] : 'x
              ));
+  endtask
+
+  // The newest history record holds the bank of the mode commit's swap, built for the new mode.
+  task automatic check_newest_record(string what);
+    cap_status_t value;
+    int record;
+    int epoch = env.sb.last_epoch;
+    bank_t bank;
+    status(value);
+    record = (int'(value.hist_next) + HIST_RECORDS - 1) % HIST_RECORDS;
+    if (!env.sb.bank_of_epoch.exists(epoch)) begin
+      tb_fail($sformatf("%s: %s, the model has no bank of epoch %0d", name, what, epoch));
+      return;
+    end
+    bank = env.sb.bank_of_epoch[epoch];
+    for (int k = 0; k < HIST_RECORD_WORDS; k++) begin
+      cap_word_t word;
+      read_word(CAP_RAM_HISTORY, HIST_RECORD_WORDS * record + k, word);
+      for (int i = 0; i < HIST_LANES_PER_WORD; i++) begin
+        int lane = HIST_LANES_PER_WORD * k + i;
+        hist_lane_t field = word[HIST_LANE_W*i+:HIST_LANE_W];
+        tb_check(field.gain == bank[lane].gain && field.offset == bank[lane].offset &&
+                     field.r == bank[lane].r && int'(field.epoch) == epoch, $sformatf(
+                 "%s: %s, record %0d lane %0d holds gain %0d offset %0d r %0d epoch %0d, expected %0d %0d %0d %0d",
+                 name, what, record, lane, int'(field.gain), int'(field.offset), int'(field.r),
+                 int'(field.epoch), int'(bank[lane].gain), int'(bank[lane].offset),
+                 int'(bank[lane].r), epoch));
+      end
+    end
   endtask
 
   // In 8-way mode pair_cut puts C on the first clock of a pair.
@@ -124,6 +154,8 @@ class tic_capture_mode_steps extends tic_capture_steps;
       check_beat(a, c, mode, raw[a], {what, ", new mode"});
       a++;
     end
+    env.wait_swaps_seen(4000);
+    check_newest_record({what, ", history record of the mode commit"});
   endtask
 
 endclass
@@ -134,7 +166,7 @@ task automatic test_capture_mode_switch(tic_env env);
   env.log_images = 1'b1;
   capture_setup(env, MODE_16WAY);
   env.drv.scramble_odd = 1'b1;
-  steps.set_ctrl(CAP_HOST);
+  steps.set_ctrl(CAP_HOST | CAP_HISTORY);
   env.vif.wait_cycles(100);
   steps.across(MODE_8WAY, 1'b0, "16 to 8");
   env.wait_swaps_seen(4000);

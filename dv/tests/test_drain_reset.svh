@@ -6,7 +6,8 @@
 // back in the reset. drain_apb_reset resets the register file in a 16-to-8 drain with
 // calibration off. The commit of its reset values waits for the end of the drain, so its commit
 // point is C + 129, the first clock of the first 8-way pair, and it drains back to 16-way mode
-// without a single 8-way beat.
+// without a single 8-way beat. The same reset in a drain while tracking leaves calibration on,
+// so the commit of the reset values takes the first guard after the drain.
 localparam int DRAIN_RESET_DEPTH = 12;
 localparam int DRAIN_RESET_LOW = 6;  // clocks with the pin low
 localparam int DRAIN_RESET_SYNC = 3;  // pin to domain, both edges
@@ -112,6 +113,62 @@ class tic_drain_reset_steps extends tic_drain_steps;
     cal.check_state({what, ", after the release commit"});
     reach_track({what, ", track after the reset"});
     check_after_reset({what, ", end"});
+  endtask
+
+  // A register file reset in a 16-to-8 drain at a guard start while tracking. The reset values
+  // keep calibration on, so their commit waits for the first guard after the drain, whose first
+  // beat leaves the framer in C2, and drains back to 16-way mode from there. Every output clock
+  // from C + 54 on is checked against the rows of both drains.
+  task automatic apb_reset_tracking(string what);
+    int unsigned point;
+    int unsigned resume;
+    int unsigned second;
+    int errors = 0;
+    bit pair_cut;
+    drain_row_t row;
+    env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
+    commit_mode(MODE_8WAY, what, point);
+    resume = point + MODE_DRAIN_CLOCKS + 1;
+    while (env.vif.cycle + 1 < point + 60) env.vif.wait_cycles(1);
+    env.apb_reset_pulse(DRAIN_RESET_LOW);
+    env.write_reg(ADDR_BATCH, DRAIN_RESET_DEPTH);
+    env.write_reg(ADDR_CONV, 32'hFFFF);
+    env.write_reg(ADDR_IRQ_ENABLE, 32'h1 << IRQ_MODE_DONE);
+    read_mode_done(point, DRAIN_MODE_DONE_READ - 1, {what, ", first drain"});
+    read_mode_done(point, DRAIN_MODE_DONE_READ + 1, {what, ", first drain"});
+    check_irq(point, {what, ", first drain"});
+    env.apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_MODE_DONE);
+
+    // SECOND DRAIN FROM THE FIRST GUARD AFTER THE FIRST
+    second = resume + 1 + INGEST_LATENCY;
+    pair_cut = (second - resume) % 2 == 0;
+    row = drain_row(MODE_8WAY, pair_cut);
+    check_point(second, {what, ", commit of the reset values"});
+    read_mode_done(second, DRAIN_MODE_DONE_READ - 1, {what, ", second drain"});
+    read_mode_done(second, DRAIN_MODE_DONE_READ + 1, {what, ", second drain"});
+    while (env.vif.cycle < second + row.first_new + 22) env.vif.wait_cycles(1);
+    for (int unsigned t = point + drain_row(MODE_16WAY, 1'b0).low_first;
+         t <= second + row.first_new + 20; t++) begin
+      bit expected;
+      if (t <= point + drain_row(MODE_16WAY, 1'b0).low_last) expected = 1'b0;
+      else if (t <= second + row.last_old)
+        expected = (t - point - drain_row(MODE_16WAY, 1'b0).first_new) % 2 == 0;
+      else expected = t >= second + row.first_new;
+      if (env.mon.tvalid_at[t] != expected && errors < 4) begin
+        tb_fail($sformatf(
+                "%s: %s, m_axis_tvalid_o %0d in clock C + %0d, C2 + %0d, expected %0d",
+                name, what, env.mon.tvalid_at[t], int'(t) - int'(point), int'(t) - int'(second),
+                expected));
+        errors++;
+      end
+    end
+    $display("%s: %s, C = %0d, C2 = C + %0d, %s", name, what, point, second - point,
+             pair_cut ? "the first clock of a pair" : "the second clock of a pair");
+    env.wait_swaps_seen(4000);
+    check_mode(MODE_16WAY, what);
+    collide.check_all({what, ", after both drains"});
+    reach_track({what, ", 16-way"});
+    collide.check_all({what, ", end"});
   endtask
 
   // The epoch restarts at the core reset, so STATUS is held to the epoch of the last swap that
@@ -248,7 +305,7 @@ task automatic test_drain_apb_reset(tic_env env);
   drain_row_t row;
   logic [31:0] status;
 
-  tb_watchdog_cycles = 200000;
+  tb_watchdog_cycles = 300000;
   env.log_images = 1'b1;
   steps.cal.setup(DRAIN_RESET_DEPTH, 0.6, 0.01, 0.002, 0.03);
   env.drv.conv.noise_rms = 0.5;
@@ -280,6 +337,7 @@ task automatic test_drain_apb_reset(tic_env env);
   env.apb_reset_pulse(DRAIN_RESET_LOW);
   release_clock = env.vif.cycle;
   env.write_reg(ADDR_BATCH, DRAIN_RESET_DEPTH);
+  env.write_reg(ADDR_CONV, 32'hFFFF);
   env.write_reg(ADDR_IRQ_ENABLE, 32'h1 << IRQ_MODE_DONE);
   $display("%s: commit point C = %0d, presetn_i released in C + %0d", name, point,
            release_clock - point);
@@ -316,4 +374,8 @@ task automatic test_drain_apb_reset(tic_env env);
   steps.collide.check_all("after both drains");
   steps.cal.wait_updates(2);
   steps.collide.check_all("two updates after the drains");
+
+  // WHILE TRACKING
+  steps.reach_track("16-way on the reset values");
+  steps.apb_reset_tracking("register file reset in a drain while tracking");
 endtask

@@ -5,9 +5,12 @@
 // batch that has just ended. The write in P is left pending, so that update swaps on its own and
 // the drain starts at the commit point of the next guard, one batch period later. Each switch is
 // checked against the output table of "Mode drain", MODE_DONE and the model's store and state,
-// and the loop is switched back to 8-way mode at a guard start before the next offset.
+// and the loop is switched back to 8-way mode at a guard start before the next offset. Last, MU
+// written in a drain is latched by the first batch after it.
 localparam int BATCH_END_FIRST = -2;
 localparam int BATCH_END_LAST = 0;
+localparam logic [31:0] BATCH_END_DRAIN_MU = 32'h0000_0322;
+localparam logic [31:0] BATCH_END_BATCH_MU = 32'h0000_0233;
 
 class tic_batch_end_steps extends tic_drain_steps;
 
@@ -66,6 +69,36 @@ class tic_batch_end_steps extends tic_drain_steps;
     collide.check_all({what, ", after the drain"});
   endtask
 
+  // MU written in C + 60 of a 16-to-8 drain is latched by the first batch after the drain, and
+  // MU written in the middle of that batch by the next one.
+  task automatic mu_in_drain(string what);
+    int unsigned point;
+    int first_record;
+    cal_record_t record;
+    settle();
+    point = next_point();
+    collide.set_ctrl(1'b1, MODE_8WAY, 1'b0);
+    collide.apply(what);
+    while (env.vif.cycle + 1 < point + 60) env.vif.wait_cycles(1);
+    env.write_reg(ADDR_MU, BATCH_END_DRAIN_MU);
+    check_point(point, what);
+    first_record = env.sb.update_log.size();
+    while (!env.sb.sched_on || env.sb.guard_at < point || cal.offset() < GUARD_CLOCKS + 1000)
+      env.vif.wait_cycles(1);
+    env.write_reg(ADDR_MU, BATCH_END_BATCH_MU);
+    cal.wait_updates(first_record + 2 - env.sb.update_log.size());
+    for (int k = 0; k < 2; k++) begin
+      logic [31:0] mu = (k == 0) ? BATCH_END_DRAIN_MU : BATCH_END_BATCH_MU;
+      record = env.sb.update_log[first_record+k];
+      tb_check(record.cfg.mu_gain == mu[3:0] && record.cfg.mu_offset == mu[7:4] &&
+                   record.cfg.mu_skew == mu[11:8], $sformatf(
+               "%s: %s, batch %0d after the drain latched MU gain %0d offset %0d skew %0d, expected 0x%03h",
+               name, what, k, record.cfg.mu_gain, record.cfg.mu_offset, record.cfg.mu_skew,
+               mu[11:0]));
+    end
+    collide.check_all({what, ", end"});
+  endtask
+
 endclass
 
 task automatic test_mode_batch_end(tic_env env);
@@ -86,4 +119,5 @@ task automatic test_mode_batch_end(tic_env env);
       steps.reach_track({what, ", 8-way again"});
     end
   end
+  steps.mu_in_drain("16 to 8, MU written in the drain");
 endtask
