@@ -6,12 +6,14 @@
 // before the switch was dropped, so no update runs, and the abort's rollback restores the
 // last-good store of the old mode, built for the new one, within the idle bound. The hold
 // entered from acquire returns to acquire, and the loop must reach track again. A third switch
-// has interference and invalid input on drain clocks only, up to C + 128, which abort nothing.
+// has interference and invalid input on drain clocks only, up to C + 128, which abort nothing,
+// and two more have interference on C + 129 and C + 130, the first clocks after the drain.
 localparam int MODE_ABORT_DEPTH = 12;
 localparam int MODE_ABORT_CLIP_LIMIT = 8;
 localparam int MODE_ABORT_GUARD_PIN = 100;  // pulse after the first clock of the guard
 localparam int MODE_ABORT_ACCUM_PIN = GUARD_CLOCKS + 600;  // clip burst after it
 localparam int MODE_ABORT_SETTLE = 800;  // model clocks after the disturbed clock
+localparam int MODE_ABORT_MARK_DELAY = 2;  // a level at clock t marks the samples of t + 2
 
 class tic_mode_abort_steps extends tic_drain_steps;
 
@@ -29,7 +31,9 @@ class tic_mode_abort_steps extends tic_drain_steps;
     env.release_core("core release with automatic rollback");
   endtask
 
-  task automatic abort_after_switch(mode_e mode, bit in_guard, string what);
+  // The disturbance starts pin_offset clocks after C + 129, interference in the guard or a
+  // clip burst in the accumulation.
+  task automatic abort_after_switch(mode_e mode, bit in_guard, int pin_offset, string what);
     int unsigned point;
     int unsigned first_clock;
     int unsigned pin;
@@ -51,13 +55,9 @@ class tic_mode_abort_steps extends tic_drain_steps;
     aborts = env.sb.aborts_seen;
     rollbacks = env.sb.rollbacks_modelled;
     swaps = env.sb.swaps_expected;
-    if (in_guard) begin
-      pin = first_clock + MODE_ABORT_GUARD_PIN;
-      env.drv.pulse_interf(pin, 2);
-    end else begin
-      pin = first_clock + MODE_ABORT_ACCUM_PIN;
-      for (int k = 0; k < 2; k++) env.drv.force_clip_code(pin + k, 16'hFFFF);
-    end
+    pin = first_clock + pin_offset;
+    if (in_guard) env.drv.pulse_interf(pin, 2);
+    else for (int k = 0; k < 2; k++) env.drv.force_clip_code(pin + k, 16'hFFFF);
     $display("%s: %s, commit point C = %0d, disturbance in C + %0d", name, what, point,
              pin - point);
     while (env.sb.model_cycle < pin + MODE_ABORT_SETTLE) env.vif.wait_cycles(1);
@@ -120,7 +120,15 @@ task automatic test_mode_first_abort(tic_env env);
   steps.start_auto();
   steps.reach_track("16-way from reset");
   env.cal_checkpoint("track from reset");
-  steps.abort_after_switch(MODE_8WAY, 1'b1, "16 to 8, interference in the first guard");
-  steps.abort_after_switch(MODE_16WAY, 1'b0, "8 to 16, clip burst in the first batch");
+  steps.abort_after_switch(MODE_8WAY, 1'b1, MODE_ABORT_GUARD_PIN,
+                           "16 to 8, interference in the first guard");
+  steps.abort_after_switch(MODE_16WAY, 1'b0, MODE_ABORT_ACCUM_PIN,
+                           "8 to 16, clip burst in the first batch");
   steps.flags_in_drain(MODE_8WAY, "16 to 8, interference and invalid input in the drain");
+
+  // interference marking C + 129, the first beat after the drain, in both directions
+  steps.abort_after_switch(MODE_16WAY, 1'b1, -MODE_ABORT_MARK_DELAY,
+                           "8 to 16, interference on the first beat after the drain");
+  steps.abort_after_switch(MODE_8WAY, 1'b1, -MODE_ABORT_MARK_DELAY,
+                           "16 to 8, interference on the first beat after the drain");
 endtask
