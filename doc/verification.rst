@@ -253,7 +253,8 @@ Test                           Seed        What it checks
                                            switch to 8-way mode and a clip abort in the first batch after the switch
                                            back: one rollback to the last-good store of the old mode, hold, acquire
                                            and track again. Interference and invalid input on the clocks of a
-                                           drain, the last in C + 128, abort nothing
+                                           drain, the last in C + 128, abort nothing, and interference on C + 129
+                                           aborts in both directions
 ``interf_duty``                829         impulses over ``BATCH.DUTY = 3`` with ``QUAL_IMPULSE.THRESH = 6000``: the
                                            13 beats around each and the beat after it unqualified, no abort
 =============================  ==========  ===================================================================
