@@ -365,7 +365,8 @@ Test                           Seed        What it checks
                                            and narrower bounds pending, falling 300 clocks before its commit point P,
                                            in P - 1 and in P + 200: one release commit with the clamped
                                            ``OVR_GAIN`` and epoch 1
-``drain_apb_reset``            1171        a register file reset in a 16-to-8 drain with calibration off: the commit
+``drain_apb_reset``            1171        a register file reset in a 16-to-8 drain with calibration off: ``LIVE_GAIN``
+                                           set up from r + 3 reads the store that the drain loaded, the commit
                                            of the reset values takes C + 129 and drains back with no 8-way beat,
                                            ``m_axis_tvalid_o`` low from C + 54 to C + 310, ``MODE_DONE`` of both
                                            drains, then calibration on the reset values. The same reset in a drain

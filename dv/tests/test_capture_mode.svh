@@ -78,6 +78,7 @@ class tic_capture_mode_steps extends tic_capture_steps;
                  int'(bank[lane].r), epoch));
       end
     end
+    $display("%s: %s, record %0d of epoch %0d read", name, what, record, epoch);
   endtask
 
   // In 8-way mode pair_cut puts C on the first clock of a pair.

@@ -12,6 +12,7 @@ localparam int DRAIN_RESET_DEPTH = 12;
 localparam int DRAIN_RESET_LOW = 6;  // clocks with the pin low
 localparam int DRAIN_RESET_SYNC = 3;  // pin to domain, both edges
 localparam int DRAIN_RESET_WATCH = 24;  // output clocks checked after the first beat
+localparam int DRAIN_RESET_LIVE_READS = 4;
 
 class tic_drain_reset_steps extends tic_drain_steps;
 
@@ -333,9 +334,17 @@ task automatic test_drain_apb_reset(tic_env env);
   second = point + MODE_DRAIN_CLOCKS + 1;
 
   // REGISTER FILE RESET AFTER THE LOAD OF C + 53
+  // The core keeps the store that the drain loaded, read from the first clock after the reset.
   while (env.vif.cycle + 1 < point + 60) env.vif.wait_cycles(1);
   env.apb_reset_pulse(DRAIN_RESET_LOW);
   release_clock = env.vif.cycle;
+  steps.collide.idle_to(release_clock + DRAIN_RESET_SYNC + 1, "LIVE_GAIN after the reset");
+  for (int m = 0; m < DRAIN_RESET_LIVE_READS; m++)
+    env.apb.read_check(12'(ADDR_LIVE_GAIN + 4 * m), 32'($signed(env.sb.model_store()[m].gain)),
+                       '1, $sformatf("LIVE_GAIN[%0d] from r + 3 of a register file reset in a drain",
+                                     m));
+  steps.collide.check_clock(release_clock + DRAIN_RESET_SYNC + 2 * DRAIN_RESET_LIVE_READS - 1,
+                            "LIVE_GAIN after the reset");
   env.write_reg(ADDR_BATCH, DRAIN_RESET_DEPTH);
   env.write_reg(ADDR_CONV, 32'hFFFF);
   env.write_reg(ADDR_IRQ_ENABLE, 32'h1 << IRQ_MODE_DONE);
