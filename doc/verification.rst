@@ -49,7 +49,11 @@ or a mode drain), each long enough to empty the cascade, so each segment
 starts from a fresh model. It matches every output beat to its input clock
 at a distance of exactly ``LATENCY`` and checks it bit-exact against the
 model's bank of the epoch in its TUSER, so every test checks the single
-bank and the latency of every beat. The calibration loop is modelled on the
+bank and the latency of every beat. A segment runs in the mode of the last
+mode change whose drain ended before its first input clock. A bank that
+corrects no beat, as in a drain followed at once by a drain back, is taken
+with the first beat after the gap, and a core reset that meets the last
+beats of the old mode loses no beat after the drain's commit point. The calibration loop is modelled on the
 same beats. In the RTL run the scoreboard also reads the swap, bank select,
 epoch, store and banks of u_coef and the guard, hold, abort and last-beat
 events of u_ingest by hierarchical name, and compares every swap with
@@ -358,7 +362,8 @@ Test                           Seed        What it checks
                                            word 0 is the beat of input clock r + 3, every word of both buffers and
                                            the end of ``BUSY`` to the clock
 ``drain_core_reset``           1163        a core reset falling in C + 20, C + 90 and C + 126 of a drain while tracking,
-                                           and with the old mode written back in the reset: ``STATUS`` set up in r + 3
+                                           with the old mode written back in the reset, and four clocks low from
+                                           C + 50 in both directions: ``STATUS`` set up in r + 3
                                            shows the requested mode, epoch 0 and ``COMMIT_PENDING``, the first beat
                                            is that of input clock r + 3, store, state and counters against the model,
                                            and track again. Then in 8-way mode with an ``APPLY`` of a gain override

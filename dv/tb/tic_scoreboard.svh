@@ -446,7 +446,8 @@ class tic_scoreboard;
     release_applied = requested;
     release_cycle = cycle;
     next_mode = requested.mode;
-    mode_changes.delete();
+    // an 8-way segment can close in the clock of the release, and its drain still counts then
+    if (!reset_pending) mode_changes.delete();
     r.applied = requested;
     r.ovr = ovr;
     r.write_cycle = cycle;
@@ -1015,19 +1016,26 @@ class tic_scoreboard;
     if (reset_pending && cycle + 8 >= reset_cycle) begin
       int step = (seg_mode == MODE_8WAY) ? 2 : 1;
       int lost = 0;
+      int unsigned last_input = reset_cycle + 2;
+      // The input clocks after the commit point of a drain in progress give bubbles, so a reset
+      // that meets the last beats of the old mode loses none after them.
+      if (mode_changes.size() != 0 && mode_changes[0].first - MODE_DRAIN_CLOCKS - 1 < last_input)
+        last_input = mode_changes[0].first - MODE_DRAIN_CLOCKS - 1;
       // tic_qual may have counted the impulses of the beats between gocorr and the output
       if (qual_connected)
         log_event(EV_IMPULSE, reset_cycle - LATENCY, reset_cycle + 64,
                   NUM_LANES * (SKEWCORR_LATENCY + 4), 1'b1);
       for (
           int unsigned at = last_valid_cycle - LATENCY + step;
-          at <= reset_cycle + 2 && lost <= tic_ref_stream::lag_slots() + QUAL_REACH_BEATS;
+          at <= last_input && lost <= tic_ref_stream::lag_slots() + QUAL_REACH_BEATS;
           at += step
       ) begin
         if (!has_inputs(at)) break;
         push_slot(1'b1, input_beat(at), bank_of_epoch[last_epoch], coef_ok_of_epoch[last_epoch]);
         lost++;
       end
+      $display("[%0d] sb: the core reset in cycle %0d closes the segment, %0d beats lost up to input clock %0d",
+               cycle, reset_cycle, lost, last_input);
       finish_reset();
     end
 

@@ -2,14 +2,16 @@
 // drain_core_reset pulls rst_ni low at a fixed clock of a drain while tracking, before the load
 // in C + 53, after it, and so that the core enters reset in C + 129. The core must come out of
 // reset in the requested mode with neutral banks, epoch 0 and a commit pending, reach acquire,
-// and send as its first beat the one of input clock r + 3. The last pass writes the old mode
-// back in the reset. drain_apb_reset resets the register file in a 16-to-8 drain with
+// and send as its first beat the one of input clock r + 3. A pass writes the old mode back in
+// the reset, and two more hold the pin low for the shortest four clocks, entering reset in the
+// clock of the load. drain_apb_reset resets the register file in a 16-to-8 drain with
 // calibration off. The commit of its reset values waits for the end of the drain, so its commit
 // point is C + 129, the first clock of the first 8-way pair, and it drains back to 16-way mode
 // without a single 8-way beat. The same reset in a drain while tracking leaves calibration on,
 // so the commit of the reset values takes the first guard after the drain.
 localparam int DRAIN_RESET_DEPTH = 12;
 localparam int DRAIN_RESET_LOW = 6;  // clocks with the pin low
+localparam int DRAIN_RESET_SHORTEST = 4;
 localparam int DRAIN_RESET_SYNC = 3;  // pin to domain, both edges
 localparam int DRAIN_RESET_WATCH = 24;  // output clocks checked after the first beat
 localparam int DRAIN_RESET_LIVE_READS = 4;
@@ -84,7 +86,8 @@ class tic_drain_reset_steps extends tic_drain_steps;
 
   // One mode commit at a guard start while tracking, with rst_ni falling in clock C + offset.
   // CTRL is written in the reset when the core is to leave it in another mode.
-  task automatic reset_in_drain(mode_e mode, int offset, mode_e release_mode, string what);
+  task automatic reset_in_drain(mode_e mode, int offset, mode_e release_mode, string what,
+                                int low = DRAIN_RESET_LOW);
     int unsigned point;
     int unsigned fall_clock;
     int unsigned release_clock;
@@ -96,7 +99,7 @@ class tic_drain_reset_steps extends tic_drain_steps;
     env.vif.rst_n = 1'b0;
     env.sb.core_reset(fall_clock);
     if (release_mode != mode) collide.set_ctrl(1'b1, release_mode, 1'b0);
-    while (env.vif.cycle < fall_clock + DRAIN_RESET_LOW - 1) env.vif.wait_cycles(1);
+    while (env.vif.cycle < fall_clock + low - 1) env.vif.wait_cycles(1);
     env.release_core({what, ", release"});
     release_clock = env.vif.cycle;
     $display("%s: %s, commit point C = %0d, rst_ni low in C + %0d to C + %0d", name, what, point,
@@ -104,7 +107,7 @@ class tic_drain_reset_steps extends tic_drain_steps;
     tb_check(fall_clock == point + offset, $sformatf(
              "%s: %s, rst_ni fell in C + %0d, not C + %0d", name, what,
              int'(fall_clock) - int'(point), offset));
-    tb_check(release_clock == fall_clock + DRAIN_RESET_LOW, $sformatf(
+    tb_check(release_clock == fall_clock + low, $sformatf(
              "%s: %s, rst_ni low for %0d clocks", name, what, release_clock - fall_clock));
     first_status(release_clock, release_mode, what);
     check_resume(fall_clock, release_clock, release_mode, what);
@@ -288,6 +291,12 @@ task automatic test_drain_core_reset(tic_env env);
   steps.reset_in_drain(MODE_8WAY, MODE_DRAIN_CLOCKS + 1 - DRAIN_RESET_SYNC, MODE_8WAY,
                        "16 to 8, reset from C + 129");
   steps.reset_in_drain(MODE_16WAY, 20, MODE_8WAY, "8 to 16, CTRL back to 8-way in the reset");
+
+  // THE SHORTEST PULSE, ENTERING RESET IN C + 53
+  steps.reset_in_drain(MODE_16WAY, DRAIN_LOAD_CLOCK - DRAIN_RESET_SYNC, MODE_16WAY,
+                       "8 to 16, four clocks low from C + 50", DRAIN_RESET_SHORTEST);
+  steps.reset_in_drain(MODE_8WAY, DRAIN_LOAD_CLOCK - DRAIN_RESET_SYNC, MODE_8WAY,
+                       "16 to 8, four clocks low from C + 50", DRAIN_RESET_SHORTEST);
 
   // COMMIT PENDING IN 8-WAY MODE
   env.drv.scramble_odd = 1'b1;
