@@ -49,7 +49,11 @@ or a mode drain), each long enough to empty the cascade, so each segment
 starts from a fresh model. It matches every output beat to its input clock
 at a distance of exactly ``LATENCY`` and checks it bit-exact against the
 model's bank of the epoch in its TUSER, so every test checks the single
-bank and the latency of every beat. The calibration loop is modelled on the
+bank and the latency of every beat. A segment runs in the mode of the last
+mode change whose drain ended before its first input clock. A bank that
+corrects no beat, as in a drain followed at once by a drain back, is taken
+with the first beat after the gap, and a core reset that meets the last
+beats of the old mode loses no beat after the drain's commit point. The calibration loop is modelled on the
 same beats. In the RTL run the scoreboard also reads the swap, bank select,
 epoch, store and banks of u_coef and the guard, hold, abort and last-beat
 events of u_ingest by hierarchical name, and compares every swap with
@@ -207,6 +211,11 @@ Test                           Seed        What it checks
                                            tone, and in 8-way mode reads set up from c + 10 to c + 17 of a code
                                            forced on either clock of a pair or on an odd channel, each read
                                            against the model's impulse events
+``mode_batch_end``             1187        an 8-to-16 ``APPLY`` of an 8-way guard in P - 2, where the last accumulated
+                                           beat leaves the framer, P - 1 and P: a drain from P that drops the update,
+                                           or in P a commit left pending behind the update's own swap and a drain
+                                           one period later, each against the table of "Mode drain" with ``MODE_DONE``.
+                                           ``MU`` written in C + 60 of a drain acts in the first batch after it
 ``sb_selfcheck``               131         the scoreboard reports a deliberately wrong bank
 =============================  ==========  ===================================================================
 
@@ -283,6 +292,12 @@ Test                           Seed        What it checks
                                            disturbed beat leaving gocorr
 ``clip_after_hold``            917         a clip between the fall of a hold and the next guard aborts nothing
 ``held_mode_change_gated``     919         no estimator accumulates a beat before the batch after a gated hold
+``mode_first_abort``           1181        under ``ROLLBACK_AUTO``, an interference abort in the first guard after a
+                                           switch to 8-way mode and a clip abort in the first batch after the switch
+                                           back: one rollback to the last-good store of the old mode, hold, acquire
+                                           and track again. Interference and invalid input on the clocks of a
+                                           drain, the last in C + 128, abort nothing, and interference on C + 129
+                                           aborts in both directions
 ``interf_duty``                829         impulses over ``BATCH.DUTY = 3`` with ``QUAL_IMPULSE.THRESH = 6000``: the
                                            13 beats around each and the beat after it unqualified, no abort
 =============================  ==========  ===================================================================
@@ -345,6 +360,11 @@ Test                           Seed        What it checks
 ``held_last_beat_mode``        903         the same with a mode change, state acquire
 ``held_mode_write``            1093        mode commits while held with no update: commit point at once, drain,
                                            ``COMMIT_PENDING`` clear within the idle bound and the drain
+``mode_enable_switch``         1249        an ``APPLY`` with calibration off that enables it and changes the mode,
+                                           both ways, and the same commit of the reset values after a register file
+                                           reset over C + 129: the first batch from the first beat after the drain,
+                                           a second ``APPLY`` in C + 1 taken at its guard, and the output rows of both
+                                           drains with three 8-way beats between them
 ``drain_rollback_apply``       1131        an abort under ``ROLLBACK_AUTO`` gives a pending commit to 8-way mode its
                                            P, which disables calibration, and an ``APPLY`` written in the drain
                                            changes stages, bounds and ``OVR_GAIN``: one swap after the drain, the
@@ -395,6 +415,22 @@ Test                           Seed        What it checks
                                            P + 1 to P + 7 (``rst_ni`` falling in P - 2 to P + 4): ``CNT_CLAMP`` and
                                            ``IRQ_STATUS.CLAMP`` show none of its clamps up to P + 4 and all of them
                                            from P + 5, with a release commit that clamps nothing
+``drain_core_reset``           1163        a core reset falling in C + 20, C + 90 and C + 126 of a drain while tracking,
+                                           with the old mode written back in the reset, and four clocks low from
+                                           C + 50 in both directions: ``STATUS`` set up in r + 3
+                                           shows the requested mode, epoch 0 and ``COMMIT_PENDING``, the first beat
+                                           is that of input clock r + 3, store, state and counters against the model,
+                                           and track again. Then in 8-way mode with an ``APPLY`` of a gain override
+                                           and narrower bounds pending, falling 300 clocks before its commit point P,
+                                           in P - 1 and in P + 200: one release commit with the clamped
+                                           ``OVR_GAIN`` and epoch 1
+``drain_apb_reset``            1171        a register file reset in a 16-to-8 drain with calibration off: ``LIVE_GAIN``
+                                           set up from r + 3 reads the store that the drain loaded, the commit
+                                           of the reset values takes C + 129 and drains back with no 8-way beat,
+                                           ``m_axis_tvalid_o`` low from C + 54 to C + 310, ``MODE_DONE`` of both
+                                           drains, then calibration on the reset values. The same reset in a drain
+                                           while tracking: the reset values take the first guard after the drain
+                                           and drain back, the rows of both drains, track again
 =============================  ==========  ===================================================================
 
 Capture
@@ -433,6 +469,11 @@ Test                           Seed        What it checks
 ``history_enable_edge``        1201        ``CAP_CTRL.HISTORY`` set and cleared from t - 2 to t + 1 of a commit's
                                            swap, with t found from the output: a record exactly when ``HISTORY``
                                            is set in t, ``HIST_NEXT`` and the record against the model
+``capture_mode_switch``        1193        host captures from 100 clocks before a mode commit with calibration off,
+                                           both ways and on both clocks of a pair: old words on the rule of their
+                                           mode, bubbles zero, then the beats of the new mode in order from the
+                                           first after the drain, the corrected word of every beat, and the history
+                                           record of each mode commit
 =============================  ==========  ===================================================================
 
 Convergence and interference
@@ -490,7 +531,7 @@ is also proved or checked in a unit testbench, the last column names it.
 
    "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``cal_offset_track``", ``dv/unit/qual``
    "a phase wrap between two channels in one clock", "``cal_phase_wrap``, ``cal_phase_wrap_8way``", ``dv/unit/skew_est``
-   "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``",
+   "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``, ``mode_first_abort``, ``drain_core_reset``",
    "skew at its limit near 0.9 of Nyquist", "``skew_limit`` (-60 dBc not met), ``skew_limit_8way``", ``make spur``
    "a change to ``MU`` in the middle of a batch", "``cal_mu_midbatch``, ``cal_mu_midbatch_8way``", ``dv/unit/ingest``
    "active coefficients always from one complete bank", "every test, through the scoreboard", "proofs ``coef_bank``, ``coef_whole``, ``coef_build``"
@@ -499,7 +540,7 @@ is also proved or checked in a unit testbench, the last column names it.
    "latency of 53 clocks in both modes and across resets", "``latency``, ``mode_switch``, ``reset_track``, ``reset_track_8way``, and the scoreboard in every test",
    "the interference scenarios, 3 dB and one batch", "``interf_*``", ``dv/unit/qual``
    "the spur target in both modes within 128K samples per channel", "``converge``, ``converge_8way``, ``converge_8way_reset``", ``make converge``
-   "each reset alone in mid-traffic, an access in the first clock after it", "``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``, ``irq``, ``capture_reset``, ``capture_apb_reset``, ``reset_apb_commit``, ``apb_reset_edge``, ``core_release_clip``, ``soak_cal``", "``dv/unit/lib`` (synchronizers)"
+   "each reset alone in mid-traffic, an access in the first clock after it", "``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``, ``irq``, ``capture_reset``, ``capture_apb_reset``, ``reset_apb_commit``, ``apb_reset_edge``, ``core_release_clip``, ``drain_core_reset``, ``drain_apb_reset``, ``soak_cal``", "``dv/unit/lib`` (synchronizers)"
 
 Convergence sweep
 -----------------
@@ -967,6 +1008,19 @@ Not covered
   which the specification does not give, and of the automatic rollbacks of
   rejected updates and of aborts outside a drain. The scoreboard gives these
   a window, and ``CNT_CLAMP`` is exact for every other commit point.
+- Three points that the specification leaves open. The clock in which the
+  state enters acquire after a core release is not given. ``STATUS`` set up
+  in r + 3 reads off and from r + 5 acquire, and ``drain_core_reset``
+  accepts off up to r + 8. How many beat slots a capture that spans a drain
+  stores is not given. The design stores 90 bubble words from 16-way to
+  8-way mode and 101 or 102 from 8-way to 16-way mode, which fits slots that
+  follow the mode applied in C + 53, and ``capture_mode_switch`` only holds
+  the count between 64 and 129. Which rule of "Batches" starts the first
+  batch of a commit that enables calibration and changes the mode is not
+  given. The framer starts a guard on the last beat of the old mode that it
+  shows after the commit point, and the drain abandons it. The scoreboard
+  notes that guard, fails any other before the end of the drain, and holds
+  the first batch to the first beat after the drain.
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not

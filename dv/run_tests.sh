@@ -163,6 +163,12 @@ TESTS=(
   "clamp_reset 1171"
   "abort_rollback_apply 1181"
   "abort_rollback_reject 1187"
+  "drain_core_reset 1163"
+  "drain_apb_reset 1171"
+  "mode_first_abort 1181"
+  "mode_batch_end 1187"
+  "capture_mode_switch 1193"
+  "mode_enable_switch 1249"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

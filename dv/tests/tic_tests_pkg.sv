@@ -162,6 +162,11 @@ package tic_tests_pkg;
   `include "test_cal_host_writes.svh"
   `include "test_clamp_clock.svh"
   `include "test_abort_rollback_apply.svh"
+  `include "test_drain_reset.svh"
+  `include "test_mode_first_abort.svh"
+  `include "test_mode_batch_end.svh"
+  `include "test_capture_mode.svh"
+  `include "test_mode_enable_switch.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -285,6 +290,12 @@ package tic_tests_pkg;
       "clamp_reset": test_clamp_reset(env);
       "abort_rollback_apply": test_abort_rollback_apply(env, 1'b0);
       "abort_rollback_reject": test_abort_rollback_apply(env, 1'b1);
+      "drain_core_reset": test_drain_core_reset(env);
+      "drain_apb_reset": test_drain_apb_reset(env);
+      "mode_first_abort": test_mode_first_abort(env);
+      "mode_batch_end": test_mode_batch_end(env);
+      "capture_mode_switch": test_capture_mode_switch(env);
+      "mode_enable_switch": test_mode_enable_switch(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
