@@ -905,8 +905,9 @@ which is a power of two for every batch the framer forms, and the RTL takes
 no reference from a count that is not. A mean of 0 leaves it unchanged. The reference is cleared by
 a reset, by ``ref_clear_i`` (which already applies to the vector of the same
 clock), by a mode change, and by the second of two batches in a row that
-closed with a slip, where an aborted batch with a slip counts too. A mode
-change also restarts that run.
+closed with a slip, where an aborted batch with a slip counts too. Any batch
+that closes without a slip, completed or aborted, ends that run, and a mode
+change restarts it.
 
 At the largest depth an interval sum stays below 2^34, S below 2^38 and
 every numerator below 2^44 in magnitude, so none of the 48-bit sums or

@@ -301,7 +301,7 @@ module tic_skew_est
 
   // SLIP RUN
   // A batch that closes with a slip, by abort or at its end, extends the run,
-  // and a completed batch without one ends it. A mode change starts a new run.
+  // and a batch that closes without one ends it. A mode change starts a new run.
   logic [RUN_W-1:0] run_q;
   logic batch_slipped;
   logic run_drop;
@@ -319,7 +319,7 @@ module tic_skew_est
         run_q <= '0;
       end else if (batch_slipped) begin
         run_q <= run_q + RUN_W'(1);
-      end else if (batch_end) begin
+      end else begin
         run_q <= '0;
       end
     end

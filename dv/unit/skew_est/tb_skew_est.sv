@@ -385,7 +385,7 @@ module tb_skew_est;
         end else begin
           m_run++;
         end
-      end else if (!abort_now) begin
+      end else begin
         m_run = 0;
       end
       if (abort_now) cov_aborts++;
@@ -504,6 +504,7 @@ module tb_skew_est;
   real glitch_rate;
   real clear_rate;
   bit force_drop;  // adc_valid low in the next clock
+  bit force_glitch;  // channel 5 displaced in the next clock
   bit reset_active;
   phase_t nominal_low;  // NOMINAL fields, driven with the next vector
   phase_t nominal_high;
@@ -548,6 +549,7 @@ module tb_skew_est;
         vec.phase[chan] = phase_t'($urandom);
       end
     end
+    if (force_glitch) vec.phase[5] = vec.phase[5] + phase_t'(interval * 1.5);
 
     // glitch on one channel or a lasting oscillator slip
     glitch = uniform() < glitch_rate;
@@ -685,6 +687,18 @@ module tb_skew_est;
     idle_clocks(WORST_CASE_CLOCKS + 8);
   endtask
 
+  // Aborted batch of `clocks` accumulation clocks, with a glitch on clock `glitch_at` (-1 for
+  // none).
+  task automatic aborted_batch(int clocks, int glitch_at);
+    idle_clocks(60);
+    for (int index = 0; index < clocks; index++) begin
+      force_glitch = index == glitch_at;
+      drive_clock(1, 0, index == clocks - 1);
+    end
+    force_glitch = 0;
+    idle_clocks(8);
+  endtask
+
   typedef struct {
     int results;
     int requests;
@@ -807,6 +821,26 @@ module tb_skew_est;
     directed_batch(8, n_clocks);
     expect_exact("clean after drops", mark, MODE_16WAY, n_clocks, 0, 0, 4100);
 
+    // an aborted batch without a slip breaks a run of slipped batches, aborted ones included
+    mark = take_marks();
+    aborted_batch(40, 10);
+    aborted_batch(40, -1);
+    aborted_batch(40, 20);
+    if (seen_results != mark.results || seen_slip_clocks - mark.slip_clocks != 2) begin
+      fail("aborts in a run: results or slips");
+    end
+    if (int'(ref_interval) != 4100) begin
+      fail($sformatf("aborts in a run: reference %0d, expected 4100", ref_interval));
+    end
+    mark = take_marks();
+    aborted_batch(40, 10);
+    if (int'(ref_interval) != 0) begin
+      fail($sformatf("aborts in a run: reference %0d after two slips, expected 0", ref_interval));
+    end
+    mark = take_marks();
+    directed_batch(8, n_clocks);
+    expect_exact("clean after aborts", mark, MODE_16WAY, n_clocks, 0, 0, 4100);
+
     // the reference window rules while a reference is held, NOMINAL only without one
     nominal_low  = 16'd100;
     nominal_high = 16'd200;
@@ -889,6 +923,7 @@ module tb_skew_est;
     glitch_rate = 0.0;
     clear_rate = 0.0;
     force_drop = 0;
+    force_glitch = 0;
     worst_error = 0.0;
     new_skews(0.08);
     model_reset();
