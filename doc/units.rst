@@ -188,6 +188,11 @@ Coefficients and control
      - in
      - ``store_t``
      - host override values
+   * - ``regs_iso_i``
+     - in
+     - logic
+     - isolation of the register file reset, in which a load takes the copy
+       of ``ovr_i`` from the last clock before it
    * - ``load_i``
      - in
      - logic

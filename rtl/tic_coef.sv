@@ -12,6 +12,7 @@ module tic_coef
     input  logic                         rst_ni,
     input  applied_t                     applied_i,
     input  store_t                       ovr_i,
+    input  logic                         regs_iso_i,    // register file in reset
     input  logic                         load_i,
     input  logic                         rollback_i,
     input  logic                         snapshot_i,
@@ -172,9 +173,27 @@ module tic_coef
     end
   end
 
+  // OVERRIDES IN A REGISTER-FILE RESET
+  // A load while the register file is isolated takes the copy of the last clock before, because
+  // ovr_i then carries the reset values. The select keeps the clock of an OVR write unchanged.
+  store_t ovr_held_q;
+  store_t ovr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        ovr_held_q[chan] <= neutral_chan_param();
+      end
+    end else if (!regs_iso_i) begin
+      ovr_held_q <= ovr_i;
+    end
+  end
+
+  assign ovr = regs_iso_i ? ovr_held_q : ovr_i;
+
   // STORE UPDATE
   // A load or a rollback re-clamps every value. The load takes the override stages
-  // from ovr_i and the rollback takes the automatic stages from last-good, so both in
+  // from the overrides and the rollback takes the automatic stages from last-good, so both in
   // one clock act as a rollback followed by a load. A candidate registered in the same
   // clock as a load still lands on its non-override values, which it has already
   // clamped.
@@ -192,7 +211,7 @@ module tic_coef
       logic hit;
 
       current = widen(store_q[chan]);
-      loaded = widen(ovr_i[chan]);
+      loaded = widen(ovr[chan]);
       good = widen(good_q[chan]);
       hit = cand_valid_q && cand_chan_q == LANE_IDX_W'(chan);
       for (int param = 0; param < NUM_PARAMS; param++) begin

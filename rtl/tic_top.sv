@@ -424,6 +424,7 @@ module tic_top
       .rst_ni       (core_rst_n),
       .applied_i    (coef_applied),
       .ovr_i        (overrides),
+      .regs_iso_i   (regs_iso),
       .load_i       (load),
       .rollback_i   (rollback),
       .snapshot_i   (snapshot),

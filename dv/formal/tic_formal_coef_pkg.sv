@@ -6,6 +6,7 @@ package tic_formal_coef_pkg;
   typedef struct packed {
     applied_t              applied;
     store_t                ovr;
+    logic                  regs_iso;
     logic                  load;
     logic                  rollback;
     logic                  snapshot;

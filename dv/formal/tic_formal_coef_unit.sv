@@ -21,6 +21,7 @@ module tic_formal_coef_unit
       .rst_ni       (rst_ni),
       .applied_i    (inputs_i.applied),
       .ovr_i        (inputs_i.ovr),
+      .regs_iso_i   (inputs_i.regs_iso),
       .load_i       (inputs_i.load),
       .rollback_i   (inputs_i.rollback),
       .snapshot_i   (inputs_i.snapshot),

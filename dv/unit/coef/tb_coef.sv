@@ -16,6 +16,8 @@ module tb_coef #(
   logic rst_n = 1'b0;
   applied_t applied;
   store_t ovr;
+  logic regs_iso = 1'b0;
+  store_t ovr_held;  // overrides of the last clock without isolation
   logic load = 1'b0;
   logic rollback = 1'b0;
   logic snapshot = 1'b0;
@@ -46,6 +48,7 @@ module tb_coef #(
       .rst_ni       (rst_n),
       .applied_i    (applied),
       .ovr_i        (ovr),
+      .regs_iso_i   (regs_iso),
       .load_i       (load),
       .rollback_i   (rollback),
       .snapshot_i   (snapshot),
@@ -476,7 +479,7 @@ module tb_coef #(
     int   count;
     logic start;
     wait (dir_wanted);
-    model_write(applied, ovr, load, rollback, snapshot, accept, dir_cand_valid, dir_cand_chan,
+    model_write(applied, regs_iso ? ovr_held : ovr, load, rollback, snapshot, accept, dir_cand_valid, dir_cand_chan,
                 dir_cand, dir_cand_en, count);
     dir_counts[dir_counts.size()-1] = count;
     start = build || ((load || rollback) && dir_pending);
@@ -491,6 +494,7 @@ module tb_coef #(
       dir_loaded = 1'b1;
     end
     if (cand_valid && (dir_pending || start)) fail("testbench sent a candidate during a build");
+    if (!regs_iso) ovr_held = ovr;
     dir_cand_valid = cand_valid;
     dir_cand_chan = cand_chan;
     dir_cand = cand;
@@ -549,6 +553,7 @@ module tb_coef #(
     rst_n = 1'b0;
     end_pulses();
     reset_model();
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr_held[chan] = neutral_chan_param();
     repeat (clocks) begin
       @(posedge clk);
       #1;
@@ -738,6 +743,39 @@ module tb_coef #(
       load = 1'b1;
       dir_build(clocks);
       check_within_bounds("after the switch");
+    end
+  endtask
+
+  // REGISTER-FILE RESET CASES
+  // A load while the register file is isolated takes the overrides of the last clock before
+  // the isolation, whatever ovr_i carries then, and a load after it takes ovr_i again.
+  int iso_loads = 0;
+
+  task automatic isolation_cases();
+    int clocks;
+    store_t kept;
+    dir_reset(4);
+    for (int k = 0; k < 8; k++) begin
+      applied = wide_applied(mode_e'(k % 2));
+      ovr = draw_store();
+      kept = ovr;
+      dir_clock();
+      regs_iso = 1'b1;
+      if (k % 2 == 0) begin
+        for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = neutral_chan_param();
+      end else begin
+        ovr = draw_store();
+      end
+      repeat (k) dir_clock();
+      load = 1'b1;
+      dir_build(clocks);
+      if (store != kept) fail($sformatf("load %0d clocks into the isolation", k));
+      iso_loads++;
+      regs_iso = 1'b0;
+      kept = ovr;
+      load = 1'b1;
+      dir_build(clocks);
+      if (store != kept) fail("load after the isolation");
     end
   endtask
 
@@ -964,6 +1002,7 @@ module tb_coef #(
     reset_sweep();
     rollback_sweep();
     bound_change_cases();
+    isolation_cases();
 
     $display("%0d swaps (%0d paced by the read-only window), %0d restarts", swaps, window_limited,
              restarts);
@@ -983,6 +1022,7 @@ module tb_coef #(
              rollback_clamped);
     $display("%0d re-clamps on a bound change alone, %0d bound checks", bound_reclamps,
              bound_checks);
+    $display("%0d loads in a register-file reset", iso_loads);
     if (longint'(READ_ONLY_CLOCKS) > free_build && window_limited == 0) begin
       fail("no swap was held by the read-only window");
     end
@@ -992,7 +1032,7 @@ module tb_coef #(
         c_saturated == 0 || busy_resets == 0 || post_reset_builds != mid_resets ||
         rollback_restored == 0 || rollback_clamped == 0 || rollback_loads == 0 ||
         rollback_updates == 0 || rollback_8way == 0 || after_reset_rollbacks == 0 ||
-        bound_reclamps == 0) begin
+        bound_reclamps == 0 || iso_loads == 0) begin
       fail("stimulus did not reach every case");
     end
     foreach (stage_combos[combo]) begin
