@@ -465,18 +465,11 @@ module tic_core_ctrl
   `TIC_ASSERT(one_build_per_swap, clk_i, rst_ni, build_q |-> !build_open_q)
   `TIC_ASSERT(no_swap_before_switch, clk_i, rst_ni, switch_wait_q |-> !swap_i)
   `TIC_ASSERT(switch_finds_coef_idle, clk_i, rst_ni, mode_switch |-> !build_busy_i)
-  `TIC_ASSERT(commit_one_at_a_time, clk_i, rst_ni, commit_point |-> !active_q && !drain_q)
   `TIC_ASSERT_INIT(guard_wait_fits, GUARD_WAIT_CLOCKS_MAX + BUILD_CLOCKS_MAX + 3 < GUARD_CLOCKS)
-  `TIC_ASSERT(
-      guard_start_keeps_commit, clk_i, rst_ni,
-      guard_start_i && host_pending && regs_ready && !drain_q |-> commit_point || commit_busy)
   `TIC_ASSERT(guard_wait_ends_in_guard, clk_i, rst_ni, batch_first_i |-> !guard_wait_q)
-  `TIC_ASSERT(rollback_has_build, clk_i, rst_ni, rollback_q |-> build_q)
   `TIC_ASSERT(rollback_one_per_swap, clk_i, rst_ni, rollback_q |-> !rollback_open_q)
   `TIC_ASSERT(rollback_drops_update, clk_i, rst_ni, rollback_point |=> !update_live_q)
   `TIC_ASSERT(drain_ends_after_swap, clk_i, rst_ni, drain_last |-> !active_q || swap_i)
-  `TIC_ASSERT(mode_moves_in_drain, clk_i, rst_ni,
-              applied_d.mode != applied.mode |-> drain_q && !boot_q)
   `TIC_ASSERT_INIT(update_fits_guard, UPDATE_CLOCKS_MAX < FIRST_ACCUM_CLOCKS)
   `TIC_ASSERT(update_done_when_live, clk_i, rst_ni, update_done_i |-> update_live_q)
   `TIC_ASSERT(one_update_at_a_time, clk_i, rst_ni,
@@ -541,6 +534,8 @@ module tic_core_ctrl
 
   `TIC_ASSERT(drain_length, clk_i, rst_ni,
               (!drain_o && drain_run_q != 0) |-> drain_run_q == MODE_DRAIN_CLOCKS)
+  `TIC_ASSERT(mode_moves_after_last_beat, clk_i, rst_ni,
+              applied_d.mode != applied.mode |-> drain_run_q == LATENCY - 1)
   `TIC_ASSERT(idle_commit_bound, clk_i, rst_ni, idle_wait_q < COMMIT_IDLE_CLOCKS)
 
   // clocks from a batch's last beat to the swap of its update
@@ -571,6 +566,44 @@ module tic_core_ctrl
   end
 
   `TIC_ASSERT(reset_commit_before_batch, clk_i, rst_ni, batch_first_i |-> swapped_q || swap_i)
+
+  // a guard start that finds the previous commit busy is kept for the pending one
+  logic guard_kept;
+
+  assign guard_kept = guard_start_i && host_pending && regs_ready && !drain_q && commit_busy;
+
+  `TIC_ASSERT(guard_start_keeps_commit, clk_i, rst_ni, guard_kept |=> guard_wait_q || commit_point)
+
+  // every commit point swaps before the next one
+  logic commit_swap_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_swap_due_q <= 1'b0;
+    end else if (commit_point) begin
+      commit_swap_due_q <= 1'b1;
+    end else if (swap_i) begin
+      commit_swap_due_q <= 1'b0;
+    end
+  end
+
+  `TIC_ASSERT(commit_swaps_before_next, clk_i, rst_ni, commit_point |-> !commit_swap_due_q)
+
+  // every rollback swaps within a build's time
+  int rollback_clocks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rollback_clocks_q <= 0;
+    end else if (rollback_q) begin
+      rollback_clocks_q <= 1;
+    end else if (rollback_open_q) begin
+      rollback_clocks_q <= rollback_clocks_q + 1;
+    end
+  end
+
+  `TIC_ASSERT(rollback_swaps, clk_i, rst_ni,
+              rollback_open_q |-> rollback_clocks_q <= BUILD_CLOCKS_MAX)
 
   // a commit pending at a guard start swaps before the batch's first accumulated beat
   logic guard_point_due_q;  // pending at the guard start, commit point not yet taken

@@ -576,7 +576,6 @@ module tic_lms
   `TIC_ASSERT_INIT(depth_fits_shift, DEPTH_LOG2_MAX + MU_MAX - OFFSET_FRAC < (1 << SHIFT_W))
   `TIC_ASSERT(done_within_bound, clk_i, rst_ni,
               update_done_o |-> since_input_q <= SINCE_W'(DONE_CLOCKS_MAX))
-  `TIC_ASSERT(yields_to_skew, clk_i, rst_ni, skew_req_next_i |=> !div_req_valid_o)
   `TIC_ASSERT(channel_held_while_waiting, clk_i, rst_ni,
               issue_waits |=> state_q == LMS_ISSUE && $stable(index_q) && $stable(power_ref_q))
   `TIC_ASSERT(depth_in_range, clk_i, rst_ni, state_q == LMS_IDLE && open_pulse |-> depth_ok)

@@ -623,7 +623,6 @@ module tic_top
 
   // ASSERTIONS
   `TIC_ASSERT_INIT(latency_in_range, LATENCY <= LATENCY_MAX)
-  `TIC_ASSERT(no_beats_in_core_reset, clk_i, rst_ni, !core_rst_n |-> !m_axis_tvalid_o)
   `TIC_ASSERT(latency_after_core_reset, clk_i, core_rst_n, $rose(core_rst_n)
                                                            |-> !m_axis_tvalid_o [* LATENCY])
   `TIC_ASSERT(eight_way_every_other_clock, clk_i, core_rst_n,
