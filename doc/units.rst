@@ -221,7 +221,8 @@ Coefficients and control
    * - ``build_busy_o``
      - out
      - logic
-     - high from ``load_i``, ``rollback_i`` or ``build_i`` to the swap
+     - high from the clock after ``load_i``, ``rollback_i`` or ``build_i``
+       to the swap
    * - ``swap_o``
      - out
      - logic
@@ -384,6 +385,10 @@ A commit pending at ``guard_start_i`` while an earlier commit is still
 building or waiting for its swap (``build_busy_i`` or its own active flag)
 keeps that guard in ``guard_wait_q`` and takes its commit point in the clock
 after the swap.
+Because ``build_busy_i`` rises only in the clock after ``load_o``,
+``rollback_o`` or ``build_o``, no commit point may fall in a clock with one of
+them high, which the RTL asserts. No guard starts in the clock after an
+update's ``update_done_i``, so none can today.
 A core that leaves its reset inside a register-file reset takes its pending
 commit with the register file's reset values, while a commit requested before
 the register file entered its reset waits for that reset to end.

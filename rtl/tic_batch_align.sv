@@ -134,6 +134,9 @@ module tic_batch_align
   end
 
   `TIC_ASSERT(skew_window_closes, clk_i, rst_ni, last_q |-> accum)
+  // A stop reaches the framer an odd number of clocks after its beat, never on a pair's first.
+  `TIC_ASSERT(no_abort_on_pair_start, clk_i, rst_ni,
+              phase_q.mode == MODE_8WAY && !slot_q |-> !abort)
   `TIC_ASSERT(reject_before_candidates, clk_i, rst_ni,
               cand_valid_i |-> reject_ready_q && reject_age_q >= REJECT_LEAD)
   /* verilator lint_on SYNCASYNCNET */

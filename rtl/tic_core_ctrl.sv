@@ -465,6 +465,9 @@ module tic_core_ctrl
   `TIC_ASSERT(one_build_per_swap, clk_i, rst_ni, build_q |-> !build_open_q)
   `TIC_ASSERT(no_swap_before_switch, clk_i, rst_ni, switch_wait_q |-> !swap_i)
   `TIC_ASSERT(switch_finds_coef_idle, clk_i, rst_ni, mode_switch |-> !build_busy_i)
+  // tic_coef shows busy from the clock after a request, which commit_busy does not cover.
+  `TIC_ASSERT(no_commit_before_busy, clk_i, rst_ni,
+              load_q || rollback_q || build_q |-> !commit_point)
   `TIC_ASSERT_INIT(guard_wait_fits, GUARD_WAIT_CLOCKS_MAX + BUILD_CLOCKS_MAX + 3 < GUARD_CLOCKS)
   `TIC_ASSERT(guard_wait_ends_in_guard, clk_i, rst_ni, batch_first_i |-> !guard_wait_q)
   `TIC_ASSERT(rollback_one_per_swap, clk_i, rst_ni, rollback_q |-> !rollback_open_q)
