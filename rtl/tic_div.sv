@@ -337,9 +337,11 @@ module tic_div
               res_valid_o && res_ovf_o |-> res_quot_o == QUOT_MAX || res_quot_o == QUOT_MIN)
   `TIC_ASSERT(zero_divisor_overflows, clk_i, rst_ni,
               valid_q[OUT_STAGE] && round_info_q.den_zero |=> res_ovf_o)
-  `TIC_ASSERT(
-      zero_numerator_exact, clk_i, rst_ni,
-      valid_q[OUT_STAGE] && round_info_q.num_zero && !round_info_q.den_zero |=> res_quot_o == '0 && !res_ovf_o)
+  // verilog_format: off
+  `TIC_ASSERT(zero_numerator_exact, clk_i, rst_ni,
+              valid_q[OUT_STAGE] && round_info_q.num_zero && !round_info_q.den_zero
+              |=> res_quot_o == '0 && !res_ovf_o)
+  // verilog_format: on
   `TIC_ASSERT(sign_kept, clk_i, rst_ni,
               valid_q[OUT_STAGE] && !round_info_q.num_zero |=> res_quot_o[QUOT_W-1] == $past
               (round_info_q.neg) || res_quot_o == '0)

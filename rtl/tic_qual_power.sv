@@ -158,7 +158,8 @@ module tic_qual_power
       power_q <= 1'b0;
     end else begin
       tone_q <= ctrl_q[4].valid && tone_4_q;
-      power_q <= ctrl_q[4].valid && (power_floor_i != '0) && (TOTAL_W'(total_q) < TOTAL_W'(floor_scaled));
+      power_q <= ctrl_q[4].valid && (power_floor_i != '0) &&
+          (TOTAL_W'(total_q) < TOTAL_W'(floor_scaled));
     end
   end
 

@@ -652,9 +652,12 @@ module tic_reg_file
   `TIC_ASSERT(capture_read_one_request, clk_i, rst_ni, cap_read_q |=> !cap_read_q)
   `TIC_ASSERT(capture_error_ends_read, clk_i, rst_ni, cap_error_q |-> pready_o)
   `TIC_ASSERT(depth_in_range, clk_i, rst_ni, depth_valid(batch_q[DEPTH_LOG2_W-1:0]))
-  `TIC_ASSERT(
-      bounds_hold_neutral, clk_i, rst_ni,
-      bounds_q.gain_min <= GAIN_ONE && bounds_q.gain_max >= GAIN_ONE && bounds_q.offset_min <= OFFSET_ZERO && bounds_q.offset_max >= OFFSET_ZERO && bounds_q.skew_min <= SKEW_ZERO && bounds_q.skew_max >= SKEW_ZERO)
+  // verilog_format: off
+  `TIC_ASSERT(bounds_hold_neutral, clk_i, rst_ni,
+              bounds_q.gain_min <= GAIN_ONE && bounds_q.gain_max >= GAIN_ONE &&
+              bounds_q.offset_min <= OFFSET_ZERO && bounds_q.offset_max >= OFFSET_ZERO &&
+              bounds_q.skew_min <= SKEW_ZERO && bounds_q.skew_max >= SKEW_ZERO)
+  // verilog_format: on
   `TIC_ASSERT(slews_not_negative, clk_i, rst_ni,
               slew_q.gain >= 0 && slew_q.offset >= 0 && slew_q.skew >= 0)
 

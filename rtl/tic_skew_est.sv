@@ -6,7 +6,7 @@ module tic_skew_est
 #(
     parameter int WINDOW_SHIFT = 1,  // half window is the reference >> WINDOW_SHIFT
     parameter int SLIP_RUN_LIMIT = 2,  // slipped batches in a row that drop the reference
-    parameter logic [DIV_KIND_W-1:0] DIV_KIND = DIV_KIND_SKEW,  // divider tag kind of a skew request
+    parameter logic [DIV_KIND_W-1:0] DIV_KIND = DIV_KIND_SKEW,  // tag kind of a skew request
     localparam int SUM_W = STAT_SKEW_W,
     localparam int COUNT_W = DEPTH_LOG2_MAX + LANE_IDX_W + 1,
     localparam int SLIP_COUNT_W = DEPTH_LOG2_MAX + 1,
