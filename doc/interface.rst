@@ -379,11 +379,11 @@ happens in that clock too, so it takes the ``OVR_*`` values as they are in
 clock C + 53 instead of C, and a write whose access clock is C + 52 or earlier
 is taken. If the core ignores the register file in clock C + 53 because of its
 reset (see "Resets"), the load takes the ``OVR_*`` values of the last clock
-before that instead. The values that this load, and a rollback that waits with it, clamp
-count in ``CNT_CLAMP`` in clock C + 56, and those that the new bounds re-clamp
-at C count in clock C + 3. The bank for the new mode is then built and swapped
-while only bubbles are in flight, and input beats resume in the new mode at
-C + 129.
+before the core started to ignore it. The values that this load, and a
+rollback that waits with it, clamp count in ``CNT_CLAMP`` in clock C + 56,
+and those that the new bounds re-clamp at C count in clock C + 3. The bank for
+the new mode is then built and swapped while only bubbles are in flight, and
+input beats resume in the new mode at C + 129.
 
 In 8-way mode a pair whose second clock falls in the drain becomes a bubble,
 so when C is the first clock of a pair its samples are dropped and the last
@@ -594,7 +594,8 @@ the pin rises, so a reset pulse must last at least four clocks with the clock
 running. One clock before a domain's internal reset asserts, the other domain
 starts to ignore it, and keeps ignoring it until the reset ends. A store load
 of the core in that time takes the ``OVR_*`` values of the last clock before
-it, or their reset values if the core itself has been reset since. At power-up
+the core started to ignore the register file, or their reset values if the
+core itself has been reset since. At power-up
 the outputs are undefined until both domains have entered reset, so both pins
 must be held low for at least four clocks before the first use.
 

@@ -386,9 +386,9 @@ building or waiting for its swap (``build_busy_i`` or its own active flag)
 keeps that guard in ``guard_wait_q`` and takes its commit point in the clock
 after the swap.
 Because ``build_busy_i`` rises only in the clock after ``load_o``,
-``rollback_o`` or ``build_o``, no commit point may fall in a clock with one of
-them high, which the RTL asserts. No guard starts in the clock after an
-update's ``update_done_i``, so none can today.
+``rollback_o`` or ``build_o``, a commit point must not fall in a clock in
+which one of them is high, which the RTL asserts. This holds because no guard
+starts in the clock after an update's ``update_done_i``.
 A core that leaves its reset inside a register-file reset takes its pending
 commit with the register file's reset values, while a commit requested before
 the register file entered its reset waits for that reset to end.
