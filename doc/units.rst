@@ -188,6 +188,11 @@ Coefficients and control
      - in
      - ``store_t``
      - host override values
+   * - ``regs_iso_i``
+     - in
+     - logic
+     - isolation of the register file reset, in which a load takes the copy
+       of ``ovr_i`` from the last clock before it
    * - ``load_i``
      - in
      - logic
@@ -216,7 +221,8 @@ Coefficients and control
    * - ``build_busy_o``
      - out
      - logic
-     - high from ``load_i``, ``rollback_i`` or ``build_i`` to the swap
+     - high from the clock after ``load_i``, ``rollback_i`` or ``build_i``
+       to the swap
    * - ``swap_o``
      - out
      - logic
@@ -379,6 +385,10 @@ A commit pending at ``guard_start_i`` while an earlier commit is still
 building or waiting for its swap (``build_busy_i`` or its own active flag)
 keeps that guard in ``guard_wait_q`` and takes its commit point in the clock
 after the swap.
+Because ``build_busy_i`` rises only in the clock after ``load_o``,
+``rollback_o`` or ``build_o``, a commit point must not fall in a clock in
+which one of them is high, which the RTL asserts. This holds because no guard
+starts in the clock after an update's ``update_done_i``.
 A core that leaves its reset inside a register-file reset takes its pending
 commit with the register file's reset values, while a commit requested before
 the register file entered its reset waits for that reset to end.
@@ -905,8 +915,9 @@ which is a power of two for every batch the framer forms, and the RTL takes
 no reference from a count that is not. A mean of 0 leaves it unchanged. The reference is cleared by
 a reset, by ``ref_clear_i`` (which already applies to the vector of the same
 clock), by a mode change, and by the second of two batches in a row that
-closed with a slip, where an aborted batch with a slip counts too. A mode
-change also restarts that run.
+closed with a slip, where an aborted batch with a slip counts too. Any batch
+that closes without a slip, completed or aborted, ends that run, and a mode
+change restarts it.
 
 At the largest depth an interval sum stays below 2^34, S below 2^38 and
 every numerator below 2^44 in magnitude, so none of the 48-bit sums or

@@ -6,7 +6,7 @@ module tic_skew_est
 #(
     parameter int WINDOW_SHIFT = 1,  // half window is the reference >> WINDOW_SHIFT
     parameter int SLIP_RUN_LIMIT = 2,  // slipped batches in a row that drop the reference
-    parameter logic [DIV_KIND_W-1:0] DIV_KIND = DIV_KIND_SKEW,  // divider tag kind of a skew request
+    parameter logic [DIV_KIND_W-1:0] DIV_KIND = DIV_KIND_SKEW,  // tag kind of a skew request
     localparam int SUM_W = STAT_SKEW_W,
     localparam int COUNT_W = DEPTH_LOG2_MAX + LANE_IDX_W + 1,
     localparam int SLIP_COUNT_W = DEPTH_LOG2_MAX + 1,
@@ -301,7 +301,7 @@ module tic_skew_est
 
   // SLIP RUN
   // A batch that closes with a slip, by abort or at its end, extends the run,
-  // and a completed batch without one ends it. A mode change starts a new run.
+  // and a batch that closes without one ends it. A mode change starts a new run.
   logic [RUN_W-1:0] run_q;
   logic batch_slipped;
   logic run_drop;
@@ -319,7 +319,7 @@ module tic_skew_est
         run_q <= '0;
       end else if (batch_slipped) begin
         run_q <= run_q + RUN_W'(1);
-      end else if (batch_end) begin
+      end else begin
         run_q <= '0;
       end
     end
