@@ -101,7 +101,10 @@ are modelled to the clock:
   8-way mode). It takes every ``APPLY`` and ``ROLLBACK`` written before it
   as one rollback and one load, with the register image of that clock. A
   mode change loads the store ``LATENCY`` clocks later, with the ``OVR_*``
-  values of that clock.
+  values of that clock. When that clock falls in a register file reset,
+  from two clocks after ``presetn_i`` falls to two clocks after it rises, the
+  load takes the values of the clock before that span, and the reset values
+  count as written in r + 2.
 * Without a guard, the commit point is the first clock after the write in
   which calibration is off or the hold is high, no swap is in flight and no
   drain runs ("Commits" in ``doc/interface.rst``), and every request written
@@ -208,6 +211,12 @@ Test                           Seed        What it checks
                                            stage that is not automatic, ``COMMIT_DONE``
 ``cal_slip``                   349         a phase jump in track aborts and holds, store kept, one slip, no reject,
                                            ``SLIP``, ``HOLD``, ``ABORT``, back to track on the first clean batch
+``cal_slip_run``               1163        batches aborted by a slip, by interference and by a slip keep the skew
+                                           reference, so the next batch with glitches of 2000 LSB aborts at its first
+                                           glitch and clears it: aborts, ``CNT_SLIP``, ``CNT_ABORT_*`` and the state
+``cal_slip_run_clear``         1171        the same without the interference batch: the second slip clears the
+                                           reference and the batch with glitches closes without a slip
+``cal_slip_run_8way``          1181        ``cal_slip_run`` in 8-way mode, the glitches on channel 6
 ``cal_track_rule``             367         track only after two converged updates in a row, from reset, after a hold
                                            from acquire and after each mode switch
 ``cal_offset_track``           383         a tone at fs/16 of 0.5 % of full scale in track is rejected by
@@ -330,6 +339,11 @@ Test                           Seed        What it checks
 ``reset_apb_commit``           947         a transfer that completes in the clock of the automatic commit is taken
                                            by that commit, one swap
 ``apb_reset_batch``            907         a register file reset across a guard start keeps the batch's depth
+``drain_apb_reset``            1187        register file resets around the load in C + 53 of a switch to 8-way mode
+                                           with every stage in override, ``presetn_i`` falling in f: a load from
+                                           f + 2 to r + 2 takes ``OVR_GAIN`` of clock f + 1, a later one the reset
+                                           value, in ``LIVE_GAIN``, the store and the 8-way output, both edges of
+                                           that span and an ``OVR_GAIN`` write in C + 2
 ``apb_reset_edge``             1069        reads set up in r + 1 to r + 6 of a register file reset: before r + 3
                                            complete in r + 4, later ones a clock after setup, a write in r + 3 taken
 ``core_release_clip``          1087        clips from r - 4 to r + 11 of a core release in both modes: counted and

@@ -153,6 +153,10 @@ TESTS=(
   "drain_rollback_apply 1131"
   "drain_rollback_cal 1133"
   "qual_write 1139"
+  "cal_slip_run 1163"
+  "cal_slip_run_clear 1171"
+  "cal_slip_run_8way 1181"
+  "drain_apb_reset 1187"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -421,13 +421,16 @@ class tic_env;
   task automatic apb_reset_pulse(int unsigned low_cycles);
     vif.drive_point();
     vif.presetn = 1'b0;
+    sb.isolation_start(vif.cycle + 2);
     reset_image();
     vif.wait_cycles(low_cycles - 1);
     vif.drive_point();
     vif.presetn = 1'b1;
+    sb.isolation_end(vif.cycle + 2);
     sb.register_reset(vif.cycle + 3);
     reset_image();
-    if (log_images) sb.image_write(vif.cycle + 3, requested(), ovr_values());
+    // the core reads the reset values from r + 3, as a write with access clock r + 2
+    if (log_images) sb.image_write(vif.cycle + 2, requested(), ovr_values());
     applied = requested();
     sb.host_commit(applied, ovr_values(), vif.cycle + 3, "register file reset release");
     commits_expected++;

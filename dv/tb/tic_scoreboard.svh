@@ -268,6 +268,15 @@ class tic_scoreboard;
   int unsigned last_idle_point;  // commit point of the last request taken without a guard
   int unsigned drain_load_seq;  // swap that carries it
 
+  // REGISTER FILE ISOLATION
+  // The core ignores the register file from one clock before its reset asserts until the reset
+  // ends, and a drain load in that span takes the OVR_* values of the clock before it.
+  typedef struct {
+    int unsigned first;
+    int unsigned last;
+  } span_t;
+  span_t isolation[$];
+
   // ROLLBACK BEHIND A DRAIN
   // An abort's rollback that waits for the end of a drain has its commit point in the clock
   // after it, and every request written before that clock acts in the same build and swap. The
@@ -513,6 +522,26 @@ class tic_scoreboard;
     if (image_log.size() == 0 || image_log[0].cycle >= point || image_log[0].cycle <= from) return;
     r.applied = image_log[0].applied;
     r.ovr = image_log[0].ovr;
+  endfunction
+
+  // the register file's reset is entered with the clock before first, and isolation lasts
+  // until isolation_end gives its last clock
+  function void isolation_start(int unsigned first);
+    span_t span;
+    span.first = first;
+    span.last = 32'hFFFF_FFFF;
+    isolation.push_back(span);
+  endfunction
+
+  function void isolation_end(int unsigned last);
+    if (isolation.size() != 0) isolation[$].last = last;
+  endfunction
+
+  // the clock whose register values the core uses in a clock
+  function int unsigned register_view(int unsigned clock);
+    foreach (isolation[i])
+    if (clock >= isolation[i].first && clock <= isolation[i].last) return isolation[i].first - 1;
+    return clock;
   endfunction
 
   function void set_batch_schedule(int unsigned origin, int unsigned period);
@@ -2417,7 +2446,7 @@ class tic_scoreboard;
   protected function void take_drain_load();
     request_t image = drain_load;
     drain_load_due = 1'b0;
-    image_at(drain_load_clock, image, drain_load_from);
+    image_at(register_view(drain_load_clock), image, drain_load_from);
     drain_load.ovr = image.ovr;
     take_request(drain_load);
     foreach (pending[i])

@@ -155,6 +155,8 @@ package tic_tests_pkg;
   `include "test_reset_first_access.svh"
   `include "test_drain_rollback.svh"
   `include "test_qual_write.svh"
+  `include "test_cal_slip_run.svh"
+  `include "test_drain_apb_reset.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -268,6 +270,8 @@ package tic_tests_pkg;
       "core_release_capture": test_core_release_capture(env);
       "drain_rollback_apply", "drain_rollback_cal": test_drain_rollback(env, name);
       "qual_write": test_qual_write(env);
+      "cal_slip_run", "cal_slip_run_clear", "cal_slip_run_8way": test_cal_slip_run(env, name);
+      "drain_apb_reset": test_drain_apb_reset(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
