@@ -101,10 +101,10 @@ are modelled to the clock:
   8-way mode). It takes every ``APPLY`` and ``ROLLBACK`` written before it
   as one rollback and one load, with the register image of that clock. A
   mode change loads the store ``LATENCY`` clocks later, with the ``OVR_*``
-  values of that clock. When that clock falls in a register file reset,
-  from two clocks after ``presetn_i`` falls to two clocks after it rises, the
-  load takes the values of the clock before that span, and the reset values
-  count as written in r + 2.
+  values of that clock. A commit point or load in a register file reset,
+  from two clocks after ``presetn_i`` falls to two clocks after it rises,
+  takes the image of the clock before that span, and the reset values count
+  as written in r + 2.
 * Without a guard, the commit point is the first clock after the write in
   which calibration is off or the hold is high, no swap is in flight and no
   drain runs ("Commits" in ``doc/interface.rst``), and every request written

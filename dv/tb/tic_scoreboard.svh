@@ -270,7 +270,7 @@ class tic_scoreboard;
 
   // REGISTER FILE ISOLATION
   // The core ignores the register file from one clock before its reset asserts until the reset
-  // ends, and a drain load in that span takes the OVR_* values of the clock before it.
+  // ends, and a commit point or drain load in that span takes the image of the clock before it.
   typedef struct {
     int unsigned first;
     int unsigned last;
@@ -518,6 +518,7 @@ class tic_scoreboard;
   // of a point are dropped.
   protected function void image_at(int unsigned point, ref request_t r,
                                    input int unsigned from = 0);
+    point = register_view(point);
     while (image_log.size() > 1 && image_log[1].cycle < point) void'(image_log.pop_front());
     if (image_log.size() == 0 || image_log[0].cycle >= point || image_log[0].cycle <= from) return;
     r.applied = image_log[0].applied;
@@ -2446,7 +2447,7 @@ class tic_scoreboard;
   protected function void take_drain_load();
     request_t image = drain_load;
     drain_load_due = 1'b0;
-    image_at(register_view(drain_load_clock), image, drain_load_from);
+    image_at(drain_load_clock, image, drain_load_from);
     drain_load.ovr = image.ovr;
     take_request(drain_load);
     foreach (pending[i])
