@@ -339,7 +339,7 @@ Test                           Seed        What it checks
 ``reset_apb_commit``           947         a transfer that completes in the clock of the automatic commit is taken
                                            by that commit, one swap
 ``apb_reset_batch``            907         a register file reset across a guard start keeps the batch's depth
-``drain_apb_reset``            1187        register file resets around the load in C + 53 of a switch to 8-way mode
+``drain_ovr_reset``            1187        register file resets around the load in C + 53 of a switch to 8-way mode
                                            with every stage in override, ``presetn_i`` falling in f: a load from
                                            f + 2 to r + 2 takes ``OVR_GAIN`` of clock f + 1, a later one the reset
                                            value, in ``LIVE_GAIN``, the store and the 8-way output, both edges of

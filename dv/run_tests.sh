@@ -156,7 +156,7 @@ TESTS=(
   "cal_slip_run 1163"
   "cal_slip_run_clear 1171"
   "cal_slip_run_8way 1181"
-  "drain_apb_reset 1187"
+  "drain_ovr_reset 1187"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -156,7 +156,7 @@ package tic_tests_pkg;
   `include "test_drain_rollback.svh"
   `include "test_qual_write.svh"
   `include "test_cal_slip_run.svh"
-  `include "test_drain_apb_reset.svh"
+  `include "test_drain_ovr_reset.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -271,7 +271,7 @@ package tic_tests_pkg;
       "drain_rollback_apply", "drain_rollback_cal": test_drain_rollback(env, name);
       "qual_write": test_qual_write(env);
       "cal_slip_run", "cal_slip_run_clear", "cal_slip_run_8way": test_cal_slip_run(env, name);
-      "drain_apb_reset": test_drain_apb_reset(env);
+      "drain_ovr_reset": test_drain_ovr_reset(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -130,7 +130,7 @@ class tic_drain_reset_steps;
              ));
     env.wait_swaps_seen(2000);
     env.check_live(c.what);
-    $display("drain_apb_reset: %s, C = %0d, presetn_i low C + %0d to C + %0d, gain loaded %0d",
+    $display("drain_ovr_reset: %s, C = %0d, presetn_i low C + %0d to C + %0d, gain loaded %0d",
              c.what, point, c.fall, c.fall + c.low - 1, int'(model[0].gain));
 
     // 8-WAY OUTPUT WITH THE LOADED GAIN
@@ -139,7 +139,7 @@ class tic_drain_reset_steps;
 
 endclass
 
-task automatic test_drain_apb_reset(tic_env env);
+task automatic test_drain_ovr_reset(tic_env env);
   tic_drain_reset_steps steps = new(env);
   tic_drain_reset_case cases[$];
 
