@@ -169,6 +169,10 @@ TESTS=(
   "mode_batch_end 1187"
   "capture_mode_switch 1193"
   "mode_enable_switch 1249"
+  "cal_slip_run 1163"
+  "cal_slip_run_clear 1171"
+  "cal_slip_run_8way 1181"
+  "drain_ovr_reset 1187"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -167,6 +167,8 @@ package tic_tests_pkg;
   `include "test_mode_batch_end.svh"
   `include "test_capture_mode.svh"
   `include "test_mode_enable_switch.svh"
+  `include "test_cal_slip_run.svh"
+  `include "test_drain_ovr_reset.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -296,6 +298,8 @@ package tic_tests_pkg;
       "mode_batch_end": test_mode_batch_end(env);
       "capture_mode_switch": test_capture_mode_switch(env);
       "mode_enable_switch": test_mode_enable_switch(env);
+      "cal_slip_run", "cal_slip_run_clear", "cal_slip_run_8way": test_cal_slip_run(env, name);
+      "drain_ovr_reset": test_drain_ovr_reset(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
