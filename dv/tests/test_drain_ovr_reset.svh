@@ -11,7 +11,7 @@
 localparam int DRAIN_RESET_GAIN = 70000;
 localparam int DRAIN_RESET_WRITTEN = 71000;  // written in the drain
 localparam int DRAIN_RESET_WRITE_AT = 2;  // access clock of that write, from C
-localparam int DRAIN_RESET_SYNC = 3;  // pin to domain, both edges
+localparam int OVR_RESET_SYNC = 3;  // pin to domain, both edges
 
 class tic_drain_reset_case;
   string what;
@@ -20,7 +20,7 @@ class tic_drain_reset_case;
   bit write;  // OVR_GAIN[0] written in C + 2
 endclass
 
-class tic_drain_reset_steps;
+class tic_drain_ovr_steps;
 
   tic_env env;
 
@@ -54,8 +54,8 @@ class tic_drain_reset_steps;
   // The gain that the rule gives to the load in C + 53, with the pin falling in C + fall and
   // rising low clocks later.
   static function int rule_gain(tic_drain_reset_case c);
-    int first = c.fall + DRAIN_RESET_SYNC - 1;
-    int last = c.fall + c.low + DRAIN_RESET_SYNC - 1;
+    int first = c.fall + OVR_RESET_SYNC - 1;
+    int last = c.fall + c.low + OVR_RESET_SYNC - 1;
     int view = DRAIN_LOAD_CLOCK;
     if (DRAIN_LOAD_CLOCK > last) return 65536;
     if (DRAIN_LOAD_CLOCK >= first) view = first - 1;
@@ -140,7 +140,7 @@ class tic_drain_reset_steps;
 endclass
 
 task automatic test_drain_ovr_reset(tic_env env);
-  tic_drain_reset_steps steps = new(env);
+  tic_drain_ovr_steps steps = new(env);
   tic_drain_reset_case cases[$];
 
   tb_watchdog_cycles = 60000;
