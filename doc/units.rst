@@ -191,8 +191,10 @@ Coefficients and control
    * - ``regs_iso_i``
      - in
      - logic
-     - isolation of the register file reset, in which a load takes the copy
-       of ``ovr_i`` from the last clock before it
+     - isolation of the register file reset. ``ovr_i`` carries the reset
+       values from the clock after the flag rises to the clock after it
+       falls, and a load in those clocks takes the copy of ``ovr_i`` from
+       the clock before them
    * - ``load_i``
      - in
      - logic

@@ -175,21 +175,28 @@ module tic_coef
 
   // OVERRIDES IN A REGISTER-FILE RESET
   // A load while the register file is isolated takes the copy of the last clock before, because
-  // ovr_i then carries the reset values. The select keeps the clock of an OVR write unchanged.
+  // ovr_i then carries the reset values. ovr_i shows a register one clock after the clock that
+  // the isolation flag refers to, so the flag is delayed by a flop to cover those values
+  // exactly. The select keeps the clock of an OVR write unchanged.
+  logic   regs_iso_q;
   store_t ovr_held_q;
   store_t ovr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      regs_iso_q <= 1'b0;
       for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
         ovr_held_q[chan] <= neutral_chan_param();
       end
-    end else if (!regs_iso_i) begin
-      ovr_held_q <= ovr_i;
+    end else begin
+      regs_iso_q <= regs_iso_i;
+      if (!regs_iso_q) begin
+        ovr_held_q <= ovr_i;
+      end
     end
   end
 
-  assign ovr = regs_iso_i ? ovr_held_q : ovr_i;
+  assign ovr = regs_iso_q ? ovr_held_q : ovr_i;
 
   // STORE UPDATE
   // A load or a rollback re-clamps every value. The load takes the override stages

@@ -18,6 +18,7 @@ module tb_coef #(
   store_t ovr;
   logic regs_iso = 1'b0;
   store_t ovr_held;  // overrides of the last clock without isolation
+  logic regs_iso_q = 1'b0;  // isolation in the timing of ovr
   logic load = 1'b0;
   logic rollback = 1'b0;
   logic snapshot = 1'b0;
@@ -479,7 +480,7 @@ module tb_coef #(
     int   count;
     logic start;
     wait (dir_wanted);
-    model_write(applied, regs_iso ? ovr_held : ovr, load, rollback, snapshot, accept, dir_cand_valid, dir_cand_chan,
+    model_write(applied, regs_iso_q ? ovr_held : ovr, load, rollback, snapshot, accept, dir_cand_valid, dir_cand_chan,
                 dir_cand, dir_cand_en, count);
     dir_counts[dir_counts.size()-1] = count;
     start = build || ((load || rollback) && dir_pending);
@@ -494,7 +495,8 @@ module tb_coef #(
       dir_loaded = 1'b1;
     end
     if (cand_valid && (dir_pending || start)) fail("testbench sent a candidate during a build");
-    if (!regs_iso) ovr_held = ovr;
+    if (!regs_iso_q) ovr_held = ovr;
+    regs_iso_q = regs_iso;
     dir_cand_valid = cand_valid;
     dir_cand_chan = cand_chan;
     dir_cand = cand;
@@ -554,6 +556,7 @@ module tb_coef #(
     end_pulses();
     reset_model();
     for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr_held[chan] = neutral_chan_param();
+    regs_iso_q = 1'b0;
     repeat (clocks) begin
       @(posedge clk);
       #1;
@@ -748,7 +751,9 @@ module tb_coef #(
 
   // REGISTER-FILE RESET CASES
   // A load while the register file is isolated takes the overrides of the last clock before
-  // the isolation, whatever ovr_i carries then, and a load after it takes ovr_i again.
+  // the isolation, whatever ovr_i carries then, and a load after it takes ovr_i again. As from
+  // the register file, ovr_i changes to the reset values one clock after the isolation flag
+  // rises and keeps them until one clock after it falls.
   int iso_loads = 0;
 
   task automatic isolation_cases();
@@ -761,6 +766,7 @@ module tb_coef #(
       kept = ovr;
       dir_clock();
       regs_iso = 1'b1;
+      dir_clock();
       if (k % 2 == 0) begin
         for (int chan = 0; chan < NUM_CHANNELS; chan++) ovr[chan] = neutral_chan_param();
       end else begin
@@ -772,6 +778,9 @@ module tb_coef #(
       if (store != kept) fail($sformatf("load %0d clocks into the isolation", k));
       iso_loads++;
       regs_iso = 1'b0;
+      load = 1'b1;
+      dir_build(clocks);
+      if (store != kept) fail("load in the clock after the isolation");
       kept = ovr;
       load = 1'b1;
       dir_build(clocks);
