@@ -458,12 +458,12 @@ violation, or a slew or capacitance violation.
    tic_ingest, "4,115", "8,103", 55 %, 80.3, 62.0, 336.7, 14.8, 2.6 GB, PASS, 86c963c
    tic_gocorr, "36,471", "38,704", 42 %, 414.6, 57.1, 949.6, 15.1, 11.1 GB, PASS, 7890f79
    ``skew_filter_d1``, "6,608", "6,645", 42 %, 595.4, 65.4, 1041.8, 17.6, 3.3 GB, PASS, 86c963c
-   ``skew_filter_d2``, , , , , , , , , not run,
+   ``skew_filter_d2``, "10,663", "10,807", 42 %, 460.4, 64.4, 980.2, 18.6, 4.1 GB, PASS, 159fd86
    ``skew_filter_e2_s1``, "7,030", "7,089", 42 %, 467.4, 62.1, 983.5, 17.5, 3.2 GB, PASS, 86c963c
    ``skew_filter_d3``, , , , , , , , , not run,
    ``skew_filter_e2``, "6,948", "7,022", 42 %, 446.1, 62.8, 973.6, 18.3, 2.7 GB, PASS, not recorded
    ``skew_filter_d``, "23,380", "23,915", 42 %, 403.0, 64.8, 949.2, 18.5, 7.6 GB, PASS, cf182ff
-   ``skew_filter_e3``, , , , , , , , , not run,
+   ``skew_filter_e3``, "10,462", "10,745", 42 %, 358.8, 61.8, 927.2, 17.0, 4.0 GB, PASS, 159fd86
    ``skew_stage_1``, "2,512", "2,527", 41 %, 714.0, 73.5, 1282.4, 20.6, 1.6 GB, PASS, 4b6425f
    ``skew_stage_2``, "5,187", "5,179", 41 %, 559.9, 64.1, 1261.1, 26.1, 2.1 GB, PASS, 88f771e
    ``skew_stage_4``, "7,624", "7,567", 41 %, 578.7, 74.2, 1281.5, 23.0, 2.7 GB, PASS, 86c963c

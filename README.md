@@ -143,8 +143,12 @@ issue is a data corruption or a hang that a test shows.
   tic_qual, tic_coef and tic_skewcorr outside their parts is not laid out
   ("Layout" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
-  fit in memory. `make synth` has not run since `applied_o` of core control
-  was narrowed to `run_cfg_o` and the divider requests were registered.
+  fit in memory. `make synth` last ran on e8af83f. tic_lms, tic_skew_est,
+  tic_qual, tic_coef and tic_core_ctrl have changed since.
+- The path from `side_i` to `skew_accum_o` crosses tic_batch_align without a
+  flop, and the unit SDC gives that output no budget of its own. The budget
+  check of `make synth` misses it, because it takes the start of the worst
+  path into an output only.
 - Neither simulator loads the whole netlist. The skew filters and stages are
   never simulated at cell level, tic_qual, tic_coef and tic_gocorr only in
   `make gatesim-x`, and no calibration test runs on the netlist.
@@ -158,6 +162,11 @@ issue is a data corruption or a hang that a test shows.
   requirement holds up to +-0.1 Ts and 0.85 of Nyquist.
 - The proof `coef_build` is bounded at 60 clocks on lanes 0 and 15
   ("Reductions" in `doc/verification.rst`). Simulation checks every lane.
+- The specification does not give the clock in which the state enters
+  acquire after a core release, how many beat slots a capture across a mode
+  drain stores, or which rule starts the first batch of a commit that both
+  enables calibration and changes the mode. The tests accept a range there
+  ("Not covered" in `doc/verification.rst`).
 - Counter saturation is tested only in the register file's unit testbench,
   because a 32-bit counter needs at least 2^28 clocks to saturate. The swap
   clock is found from the output stream in `status_swap_read`, not predicted
