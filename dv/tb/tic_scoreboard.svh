@@ -9,6 +9,8 @@ class tic_scoreboard;
   localparam int unsigned IMPULSE_EVENT_CLOCKS = 12;  // CNT_IMPULSE event after the input clock
   localparam int unsigned READ_LAG_CLOCKS = 2;  // event clock to the access clock of a read
   localparam int unsigned COMMIT_CLAMP_CLOCKS = 3;  // commit point to the clock its clamps count in
+  localparam int unsigned BATCH_EVENT_CLOCKS = 3;  // CNT_BATCH and CNT_CLIP after the input clock
+  localparam int unsigned SWAP_OUTPUT_CLOCKS = 50;  // swap clock to the first beat of the new bank
 
   // one expected swap
   typedef struct {
@@ -107,6 +109,8 @@ class tic_scoreboard;
     EV_ABORT_SLIP,
     EV_ABORT_TONE,
     EV_ABORT_POWER,
+    EV_CLIP,  // logged only with log_sample_counts set
+    EV_SAT,
     EV_COUNT
   } event_e;
 
@@ -333,6 +337,10 @@ class tic_scoreboard;
   longint seg_slots;
   longint next_check;
   int unsigned last_valid_cycle;
+  int unsigned previous_valid_cycle;  // valid beat before the present one, 0 at a segment start
+  int unsigned swap_first;  // range of the swap clock of the last epoch seen on the output
+  int unsigned swap_last;
+  bit log_sample_counts;  // log CNT_CLIP and CNT_SAT per beat, for tests that read them exactly
   seen_t seen[longint];
   int unsigned segments;
   bit mode_done_due;
@@ -704,6 +712,7 @@ class tic_scoreboard;
     lane_mask_t impulse;
     int unsigned at = cycle - LATENCY;
 
+    previous_valid_cycle = seg_open ? last_valid_cycle : 0;
     if (!seg_open) open_segment(cycle);
     else if (seg_mode == MODE_8WAY && cycle - last_valid_cycle != 2)
       tb_fail($sformatf(
@@ -733,6 +742,9 @@ class tic_scoreboard;
     if (coef_ok == 1 && abort_near(at)) coef_ok = -1;
 
     beat = input_beat(at);
+    if (log_sample_counts)
+      log_event(EV_CLIP, at + BATCH_EVENT_CLOCKS + READ_LAG_CLOCKS,
+                at + BATCH_EVENT_CLOCKS + READ_LAG_CLOCKS, $countones(beat.clip));
 
     record.cycle = cycle;
     record.tdata = tdata;
@@ -946,11 +958,30 @@ class tic_scoreboard;
       end
   endfunction
 
-  // counters, interrupts and state that change with a swap, around its first beat
+  // Counters, interrupts and state that change with a swap. CNT_SWAP counts in the swap clock t
+  // and the others in t + 1. The first beat of the new bank leaves in t + 50, so t is exact when
+  // the beat before it left in the clock before, one of two clocks in 8-way mode, and otherwise
+  // only bounded by the write and the first beat.
   protected function void swap_events(commit_t c, int unsigned stamp_cycle);
     int unsigned lo = (c.host ? c.write_cycle : c.guard);
     int unsigned hi = stamp_cycle + 4;
-    log_event(EV_SWAP, lo, hi);
+    int unsigned swap_lo = lo;
+    int unsigned swap_hi = hi;
+    int unsigned state_lo = lo;
+    int unsigned state_hi = hi;
+    int unsigned output_cycle = stamp_cycle + LATENCY;
+    swap_first = 0;
+    swap_last = 0;
+    if (previous_valid_cycle != 0 && output_cycle > previous_valid_cycle &&
+        output_cycle - previous_valid_cycle <= slot_clocks()) begin
+      swap_first = previous_valid_cycle + 1 - SWAP_OUTPUT_CLOCKS;
+      swap_last = output_cycle - SWAP_OUTPUT_CLOCKS;
+      swap_lo = swap_first + READ_LAG_CLOCKS;
+      swap_hi = swap_last + READ_LAG_CLOCKS;
+      lo = swap_lo + 1;
+      hi = swap_hi + 1;
+    end
+    log_event(EV_SWAP, swap_lo, swap_hi);
     if (c.commit_done) log_event(EV_COMMIT_DONE, lo, hi);
     if (c.rollback) log_event(EV_ROLLBACK, lo, hi);
     if (c.update) begin
@@ -959,7 +990,7 @@ class tic_scoreboard;
       log_event(EV_CONVERGED, lo, hi, longint'(c.entered_track));
       log_event(EV_HOLD, lo, hi, longint'(c.entered_hold));
     end
-    if (c.state_after != c.state_before) log_state(lo, hi, c.state_after);
+    if (c.state_after != c.state_before) log_state(state_lo, state_hi, c.state_after);
   endfunction
 
   // SEGMENTS
@@ -1147,6 +1178,8 @@ class tic_scoreboard;
     logic [15:0] qbits = record.tuser[15:0];
     beats_checked++;
     sat_expected += sat_count;
+    if (log_sample_counts)
+      log_event(EV_SAT, record.cycle + READ_LAG_CLOCKS, record.cycle + READ_LAG_CLOCKS, sat_count);
     if (record.tdata !== expected) begin
       mismatches++;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -1668,7 +1701,8 @@ class tic_scoreboard;
         tb_fail($sformatf("sb: model statistics did not close at input cycle %0d", c));
       if (!last_probe.exists(probe))
         tb_fail($sformatf("sb: the framer does not end the batch at input cycle %0d", c));
-      log_event(EV_BATCH, c, c + 16);
+      log_event(EV_BATCH, c + BATCH_EVENT_CLOCKS + READ_LAG_CLOCKS,
+                c + BATCH_EVENT_CLOCKS + READ_LAG_CLOCKS);
       update_ready = 1'b1;
       update_stats = batch_stats;
       update_skew = skew_result;
