@@ -458,5 +458,98 @@ task automatic test_irq_w1c_edge(tic_env env);
              ));
     env.wait_swaps_seen(1000);
   end
+
+  // COMMIT_DONE, READ SET UP AND W1C IN x - 1, x AND x + 1
+  // The event of a commit's swap in clock t is that of clock x = t + 1. The swap clock comes from
+  // the output, where the new bank's first beat leaves in t + 50, and the probes are placed by the
+  // delay of the first commit, so they are repeated until every offset has been met.
+  begin
+    int delay = -1;
+    bit met[2][3];
+    int tries = 0;
+    env.write_reg(ADDR_IRQ_ENABLE, END_COMMIT_DONE);
+    while (tries < 40 && !(met[0][0] && met[0][1] && met[0][2] && met[1][0] && met[1][1] &&
+                           met[1][2])) begin
+      int offset = tries % 3 - 1;
+      bit clear = (tries / 3) % 2;
+      int unsigned planned;
+      int unsigned probe_at = 0;
+      int unsigned clear_at;
+      int unsigned read_at;
+      int unsigned x;
+      int seen_offset;
+      bit expected;
+      longint least, most;
+      bit probed;
+      string what;
+      tries++;
+      env.wait_swaps_seen(1000);
+      env.vif.wait_cycles(20);
+      env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
+      clear_at = env.apb.last_end_cycle;
+      randomize_ovr(env, 4);
+      env.commit_write(w);
+      env.commit_expect($sformatf("COMMIT_DONE probe %0d", tries), w);
+      planned = w + delay + 1;
+      probed = delay >= 0 && env.vif.cycle + 3 <= planned + offset;
+      if (probed) begin
+        if (clear) begin
+          steps.access_at(planned + offset, 1'b1, ADDR_IRQ_STATUS, END_COMMIT_DONE, value,
+                          "COMMIT_DONE W1C");
+          probe_at = env.apb.last_end_cycle;
+          clear_at = probe_at;
+          env.vif.wait_cycles(20);
+          env.apb.read(ADDR_IRQ_STATUS, value);
+        end else begin
+          steps.access_at(planned + offset + 1, 1'b0, ADDR_IRQ_STATUS, '0, value,
+                          "COMMIT_DONE read");
+          probe_at = env.apb.last_end_cycle - 1;
+        end
+      end
+      read_at = env.apb.last_end_cycle;
+      env.wait_swaps_seen(1000);
+      tb_check(env.sb.swap_first != 0 && env.sb.swap_first == env.sb.swap_last, $sformatf(
+               "irq_w1c_edge: swap of COMMIT_DONE probe %0d not placed on the output, clocks %0d to %0d",
+               tries,
+               env.sb.swap_first,
+               env.sb.swap_last
+               ));
+      x = env.sb.swap_first + 1;
+      if (delay < 0) begin
+        delay = int'(env.sb.swap_first - w);
+        $display("irq_w1c_edge: commit written in clock %0d swaps in clock %0d", w,
+                 env.sb.swap_first);
+        continue;
+      end
+      if (!probed) continue;
+      seen_offset = int'(probe_at) - int'(x);
+      if (seen_offset >= -1 && seen_offset <= 1) met[clear][seen_offset+1] = 1'b1;
+      expected = clear ? seen_offset <= 0 : seen_offset >= 1;
+      what = $sformatf(
+          "COMMIT_DONE %s in clock %0d, x = %0d", pick_text(clear, "W1C", "read set up"), probe_at, x
+      );
+      tb_check(value[IRQ_COMMIT_DONE] == expected, $sformatf(
+               "irq_w1c_edge: %s, IRQ_STATUS 0x%03h, COMMIT_DONE expected %0d",
+               what,
+               value[9:0],
+               expected
+               ));
+      while (env.sb.model_cycle < read_at + 20) env.vif.wait_cycles(1);
+      env.sb.event_bounds(tic_scoreboard::EV_COMMIT_DONE, clear_at + 1, read_at, least, most);
+      tb_check(least == most && least == longint'(expected), $sformatf(
+               "irq_w1c_edge: %s, the model has %s COMMIT_DONE events for the read in clock %0d",
+               what,
+               range_text(
+                   least, most
+               ),
+               read_at
+               ));
+      if (!clear || seen_offset <= 0) steps.expect_irq(x, "0011", what);
+      else steps.expect_irq(x, "00100", what);
+    end
+    tb_check(met[0][0] && met[0][1] && met[0][2] && met[1][0] && met[1][1] && met[1][2],
+             $sformatf("irq_w1c_edge: COMMIT_DONE probes did not meet every offset in %0d commits",
+                       tries));
+  end
   env.vif.wait_cycles(200);
 endtask

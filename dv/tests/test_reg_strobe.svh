@@ -2,10 +2,14 @@
 // Writes honour PSTRB byte by byte, so a COMMIT write whose byte 0 is not strobed requests
 // nothing. Every address of the gaps in the register map, and every write to a read-only
 // register, strobed or not, gets PSLVERR without wait states. Transfers run back to back, and
-// the wait states of each are checked. Reads of core resources set up in the clocks after rst_ni
-// falls are refused from the clock in which STATUS.CORE_RESET reads 1.
+// the wait states of each are checked. Ones written to the bits without a field read back as 0.
+// With rst_ni falling in clock f, reads of core resources set up from f + 2 are refused, and
+// core events of f + 1 count while those of f + 2 do not.
 localparam logic [31:0] STROBE_CAP_CTRL_MASK = 32'h0000_000F;
 localparam logic [31:0] STROBE_CAP_ADDR_MASK = 32'h0000_1FFF;
+// input clocks before f with full-scale codes, whose clips and saturated samples fall in f + 1
+// and f + 2
+localparam int unsigned STROBE_FULL_SCALE_BEFORE[4] = '{2, 1, LATENCY - 1, LATENCY - 2};
 
 // A conditional of two string literals is a packed vector in Verilator, which pads the shorter one
 // with spaces, so messages pick their words through string arguments.
@@ -129,6 +133,7 @@ task automatic test_reg_strobe(tic_env env);
   tb_watchdog_cycles = 60000;
   env.drv.kind = tic_adc_driver::SRC_RANDOM;
   env.apb.wait_limit = CAP_READ_WAIT_MAX;
+  env.sb.log_sample_counts = 1'b1;
   host_setup(env);
   env.apb.write(ADDR_IRQ_STATUS, 32'h3FF);
   env.write_reg(ADDR_IRQ_ENABLE, 32'h3FF);
@@ -302,17 +307,84 @@ task automatic test_reg_strobe(tic_env env);
                      "CNT_SWAP after a strobed ROLLBACK");
   env.vif.wait_cycles(200);
 
-  // ENTRY INTO A CORE RESET
-  // From the clock in which STATUS.CORE_RESET reads 1, a read of a core resource gets PSLVERR
-  // without wait states, and a read set up two or more clocks before it is served. Each probe
-  // has a core reset of its own, with rst_ni driven low in clock f.
+  // BITS WITHOUT A FIELD
+  // Ones written to them are ignored without PSLVERR and read as 0, while the fields keep their
+  // values. The QUAL_* registers keep all 32 bits, and COMMIT with ones above bit 2 alone requests
+  // nothing.
   begin
-    int first = -1;
+    logic [31:0] spare[int];
+    logic [31:0] earlier;
+    spare[ADDR_CTRL] = 32'hFFFF_FFF8;
+    spare[ADDR_STAGE] = 32'hFFFF_FFC0;
+    spare[ADDR_BATCH] = 32'hFFFF_F0E0;
+    spare[ADDR_MU] = 32'hF000_F000;
+    spare[ADDR_CONV] = 32'hFFFF_0000;
+    spare[ADDR_IRQ_ENABLE] = 32'hFFFF_FC00;
+    foreach (spare[addr]) begin
+      string what = $sformatf("0x%03h with ones in 0x%08h", addr, spare[addr]);
+      steps.access(1'b1, 12'(addr), env.image[addr] | spare[addr], 4'hF, 1'b0, 0, what, rdata);
+      steps.access(1'b0, 12'(addr), '0, '0, 1'b0, 0, what, value);
+      tb_check(value == env.image[addr], $sformatf(
+               "reg_strobe: %s reads 0x%08h, expected 0x%08h", what, value, env.image[addr]));
+    end
+    spare.delete();
+    spare[ADDR_QUAL_CLIP] = 32'hFFFF_0000;
+    spare[ADDR_QUAL_TONE] = 32'hFFFF_F0F0;
+    spare[ADDR_QUAL_FLOOR] = 32'hFF00_0000;
+    foreach (spare[addr]) begin
+      string what = $sformatf("0x%03h with ones in 0x%08h", addr, spare[addr]);
+      steps.access(1'b1, 12'(addr), env.image[addr] | spare[addr], 4'hF, 1'b0, 0, what, rdata);
+      steps.access(1'b0, 12'(addr), '0, '0, 1'b0, 0, what, value);
+      tb_check(value == (env.image[addr] | spare[addr]), $sformatf(
+               "reg_strobe: %s reads 0x%08h, expected all written bits 0x%08h",
+               what,
+               value,
+               env.image[addr] | spare[addr]
+               ));
+      steps.access(1'b1, 12'(addr), env.image[addr], 4'hF, 1'b0, 0, what, rdata);
+    end
+    foreach (steps.cap_reg[addr]) begin
+      logic [31:0] mask = (addr == ADDR_CAP_CTRL) ? STROBE_CAP_CTRL_MASK : STROBE_CAP_ADDR_MASK;
+      string what = $sformatf("0x%03h with ones in 0x%08h", addr, ~mask);
+      steps.access(1'b1, 12'(addr), steps.cap_reg[addr] | ~mask, 4'hF, 1'b0, 0, what, rdata);
+      steps.access(1'b0, 12'(addr), '0, '0, 1'b0, 0, what, value);
+      tb_check(value == steps.cap_reg[addr], $sformatf(
+               "reg_strobe: %s reads 0x%08h, expected 0x%08h", what, value, steps.cap_reg[addr]));
+    end
+    steps.access(1'b0, ADDR_IRQ_STATUS, '0, '0, 1'b0, 0, "IRQ_STATUS", earlier);
+    steps.access(1'b1, ADDR_IRQ_STATUS, 32'hFFFF_FC00, 4'hF, 1'b0, 0, "W1C of bits 31:10", rdata);
+    steps.access(1'b0, ADDR_IRQ_STATUS, '0, '0, 1'b0, 0, "IRQ_STATUS", value);
+    tb_check(value[31:10] == '0 && (value & earlier) == earlier, $sformatf(
+             "reg_strobe: IRQ_STATUS 0x%08h after a W1C of bits 31:10, 0x%08h before", value, earlier));
+    steps.access(1'b1, ADDR_COMMIT, 32'hFFFF_FFF8, 4'hF, 1'b0, 0, "COMMIT bits 31:3", rdata);
+    steps.access(1'b0, ADDR_COMMIT, '0, '0, 1'b0, 0, "COMMIT read", value);
+    tb_check(value == '0, $sformatf("reg_strobe: COMMIT reads 0x%08h", value));
+    steps.access(1'b0, ADDR_STATUS, '0, '0, 1'b0, 0, "STATUS", value);
+    tb_check(value[31:17] == '0 && value[7:5] == '0 && !value[3], $sformatf(
+             "reg_strobe: STATUS 0x%08h after COMMIT bits 31:3, bits 31:17 and 7:5 must read 0 and COMMIT_PENDING clear",
+             value));
+    steps.access(1'b0, ADDR_CAP_STATUS, '0, '0, 1'b0, 0, "CAP_STATUS", value);
+    tb_check(value[31:13] == '0, $sformatf("reg_strobe: CAP_STATUS 0x%08h, bits 31:13 set", value));
+  end
+  env.vif.wait_cycles(COMMIT_IDLE_CLOCKS + LATENCY + 100);
+  env.read_counter(CNT_SWAP, value);
+  tb_check(value == counts[CNT_SWAP] + 1, $sformatf(
+           "reg_strobe: CNT_SWAP %0d after writes of bits without a field, expected %0d",
+           value,
+           counts[CNT_SWAP] + 1
+           ));
+
+  // ENTRY INTO A CORE RESET
+  // With rst_ni falling in clock f, a transfer set up in f + 1 or earlier is served with the
+  // core's values. From f + 2 STATUS reads CORE_RESET alone, and LIVE_* and CAP_STATUS get PSLVERR
+  // without wait states. Each probe has a core reset of its own.
+  begin
     logic [11:0] probes[] = '{ADDR_STATUS, ADDR_LIVE_GAIN + 12, ADDR_CAP_STATUS};
     foreach (probes[i])
     for (int k = 1; k <= 6; k++) begin
       int unsigned fall;
       bit err;
+      bit in_reset = (k >= 2);
       string what = $sformatf("read of 0x%03h set up in f + %0d", probes[i], k);
       env.vif.drive_point();
       env.vif.rst_n = 1'b0;
@@ -324,30 +396,82 @@ task automatic test_reg_strobe(tic_env env);
                "reg_strobe: %s completed in f + %0d", what, env.apb.last_end_cycle - fall));
       if (probes[i] == ADDR_STATUS) begin
         tb_check(!err, {"reg_strobe: ", what, ", pslverr"});
-        if (value[16] && first < 0) first = k;
-        tb_check(value[16] == (first >= 0 && k >= first), $sformatf(
-                 "reg_strobe: %s, CORE_RESET %0d after it read 1 in f + %0d", what, value[16], first
-                 ));
-      end else if (first >= 0 && k >= first) begin
-        tb_check(err, $sformatf(
-                 "reg_strobe: %s, served while CORE_RESET reads 1 from f + %0d", what, first));
-      end else if (first >= 0 && k + 1 < first) begin
-        tb_check(!err, $sformatf(
-                 "reg_strobe: %s, pslverr before the core reset, CORE_RESET reads 1 from f + %0d",
+        tb_check(value[16] == in_reset && (!in_reset || value == 32'h0001_0000), $sformatf(
+                 "reg_strobe: %s, STATUS 0x%08h, expected CORE_RESET %0d%s",
                  what,
-                 first
+                 value,
+                 in_reset,
+                 pick_text(
+                     in_reset, " alone", ""
+                 )
                  ));
-      end else if (first >= 0) begin
-        $display("reg_strobe: %s, one clock before CORE_RESET, pslverr %0d", what, err);
+      end else begin
+        tb_check(err == in_reset, $sformatf(
+                 "reg_strobe: %s, pslverr %0d, expected %0d", what, err, in_reset));
       end
       env.vif.wait_cycles(8 - k);
       env.release_core({"core release after the ", what});
       env.wait_swaps_seen(1000);
       env.vif.wait_cycles(20);
     end
-    $display("reg_strobe: STATUS.CORE_RESET reads 1 from f + %0d", first);
-    tb_check(first > 0,
-             "reg_strobe: STATUS.CORE_RESET never read 1 in the six clocks after the fall");
+  end
+
+  // EVENTS AROUND THE ENTRY
+  // Core events of clock f + 1 count and those of f + 2 do not. Full-scale codes on every lane
+  // give clips of clocks f + 1 and f + 2 and saturated samples on the output in those clocks.
+  // CNT_CLIP is cleared in f - 6 and CNT_SAT in f - 4, and both are read while the core is in
+  // reset. The clips come from the reference ingest on the recorded inputs, the saturated samples
+  // from the model.
+  begin
+    int unsigned fall = env.vif.cycle + 80;
+    int unsigned clip_clear;
+    int unsigned sat_clear;
+    logic [31:0] clips;
+    logic [31:0] saturated;
+    longint expected_clips = 0;
+    longint least, most;
+    foreach (STROBE_FULL_SCALE_BEFORE[i]) env.drv.force_clip_code(fall - STROBE_FULL_SCALE_BEFORE[i], 16'hFFFF);
+    while (env.vif.cycle + 2 < fall - 6) env.vif.wait_cycles(1);
+    env.apb.write(12'(ADDR_CNT_BASE + 4 * CNT_CLIP), 32'h0);
+    clip_clear = env.apb.last_end_cycle;
+    env.apb.write(12'(ADDR_CNT_BASE + 4 * CNT_SAT), 32'h0);
+    sat_clear = env.apb.last_end_cycle;
+    tb_check(clip_clear == fall - 6 && sat_clear == fall - 4, $sformatf(
+             "reg_strobe: counter clears in clocks %0d and %0d, planned f - 6 and f - 4 with f = %0d",
+             clip_clear,
+             sat_clear,
+             fall
+             ));
+    while (env.vif.cycle + 1 < fall) env.vif.wait_cycles(1);
+    env.vif.drive_point();
+    env.vif.rst_n = 1'b0;
+    tb_check(env.vif.cycle == fall, $sformatf(
+             "reg_strobe: rst_ni driven low in clock %0d, planned %0d", env.vif.cycle, fall));
+    env.sb.core_reset(fall);
+    env.vif.wait_cycles(4);
+    env.read_counter(CNT_CLIP, clips);
+    env.read_counter(CNT_SAT, saturated);
+    env.vif.wait_cycles(4);
+    env.release_core("core release after the counted entry");
+    env.wait_swaps_seen(1000);
+    env.vif.wait_cycles(20);
+    for (int unsigned c = clip_clear - 3; c <= fall - 2; c++)
+      expected_clips += $countones(tic_ref_pkg::ref_ingest_16(env.sb.inputs[c]).clip);
+    tb_check(longint'(clips) == expected_clips, $sformatf(
+             "reg_strobe: CNT_CLIP %0d in the core reset, the clips of clocks f - 6 to f + 1 are %0d",
+             clips,
+             expected_clips
+             ));
+    env.sb.event_bounds(tic_scoreboard::EV_SAT, sat_clear + 1, fall + 3, least, most);
+    tb_check(least == most && longint'(saturated) == least, $sformatf(
+             "reg_strobe: CNT_SAT %0d in the core reset, the model has %s in clocks f - 4 to f + 1",
+             saturated,
+             range_text(
+                 least, most
+             )
+             ));
+    env.sb.event_bounds(tic_scoreboard::EV_SAT, fall + 3, fall + 4, least, most);
+    tb_check(least > 0, "reg_strobe: no saturated sample on the output in clock f + 2, stimulus is wrong");
   end
   env.vif.wait_cycles(200);
 endtask
