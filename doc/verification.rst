@@ -58,6 +58,15 @@ low for four clocks, because flops start random. A run fails on any
 scoreboard error, any design assertion and the cycle watchdog (100,000
 clocks, 300,000 for the convergence tests).
 
+Counter and interrupt events are logged with the access clock of the first
+read that shows them, two clocks after their event clock ("Event clocks" in
+``doc/interface.rst``). ``CNT_IMPULSE``, ``CNT_BATCH`` and the clamps of a
+commit point are exact. ``CNT_SWAP`` is placed in the swap clock t and the
+other counts and bits of a swap in t + 1, with t taken from the output beat
+of the new epoch, which leaves in t + 50. ``CNT_CLIP`` and ``CNT_SAT`` are
+logged per output beat, in c + 3 and c + 53, only in the tests that set
+``log_sample_counts``, to keep the event lists of long runs short.
+
 tb_qual, tb_skew_est, tb_coef and tb_capture hand each clock to one process
 that runs their model, because Verilator inlines a task at every call.
 
@@ -196,17 +205,23 @@ Test                           Seed        What it checks
                                            wait states in every gap of the map and for read-only writes with and
                                            without strobes, ``CAP_DATA`` reads back to back with zero-wait ones,
                                            and ``STATUS``, ``LIVE_GAIN`` and ``CAP_STATUS`` set up from f + 1 to
-                                           f + 6 of a core reset whose pin falls in f: PSLVERR from the clock in
-                                           which ``CORE_RESET`` reads 1
+                                           f + 6 of a core reset whose pin falls in f: served in f + 1, PSLVERR
+                                           and ``STATUS`` reading ``CORE_RESET`` alone from f + 2, ``CNT_CLIP``
+                                           and ``CNT_SAT`` counting events of f + 1 and not of f + 2, ones
+                                           written to every bit without a field (read as 0 without PSLVERR, kept
+                                           by ``QUAL_*``)
 ``irq_w1c_edge``               1187        W1C of every bit in e, e + 1 and e + 2 of a capture that ends in e, and
                                            of ``MODE_DONE`` in C + 129 and C + 130, ``IRQ_ENABLE`` set and cleared
                                            in e + 1 and e + 2, ``irq_o`` in every clock, C = W + 1 checked from the
-                                           first beat of the new mode
+                                           first beat of the new mode, and ``COMMIT_DONE`` read set up and W1C in
+                                           x - 1, x and x + 1 of its event x = t + 1, with t from the output
 ``counter_read_edge``          1193        ``CNT_IMPULSE`` reads set up and clears written from c + 10 to c + 15 of
                                            an impulse in beats c and c + 1, 300 reads and clears back to back on a
                                            tone, and in 8-way mode reads set up from c + 10 to c + 17 of a code
                                            forced on either clock of a pair or on an odd channel, each read
-                                           against the model's impulse events
+                                           against the model's impulse events, and one read set up or clear in
+                                           x - 1, x and x + 1 of ``CNT_CLIP``, ``CNT_SAT``, ``CNT_SWAP`` and
+                                           ``CNT_BATCH`` events of clock x
 ``sb_selfcheck``               131         the scoreboard reports a deliberately wrong bank
 =============================  ==========  ===================================================================
 
@@ -949,7 +964,19 @@ Not covered
   coverage excludes it.
 - The swap clock is not predicted by the model. ``status_swap_read`` finds
   it from the first output beat of the new epoch, 50 clocks later, and the
-  active bank bit of ``STATUS`` is not checked.
+  active bank bit of ``STATUS`` is not checked. The scoreboard places the
+  counts and interrupt bits of a swap on that clock only when the output
+  beat before the new epoch's first beat is present, and one of two clocks
+  in 8-way mode. After a reset, a drain or a gap in ``adc_valid`` they keep
+  the window from the write or guard start to the first beat.
+- Reads, counter clears and W1C writes in the clock of ``CNT_REJECT``,
+  ``CNT_ROLLBACK``, ``CNT_SLIP``, ``CNT_ABORT_*``, ``CONVERGED``, ``HOLD``,
+  ``DIV_OVF`` and update clamp events. The scoreboard logs the aborts and
+  slips in a window of about ten clocks. The clamps of an update
+  (t - 60 + m) and of the automatic rollback of a rejected update (t - 43)
+  and the division overflows keep a window over the guard after their
+  batch, because the model takes an update at its guard start, before the
+  output shows its swap, and gives the overflow of a batch as one flag.
 - ``coef_build`` beyond 60 clocks and on lanes other than 0 and 15. The
   twins of ``tic_coef_checks``, which compare all lanes, run only in the coef
   unit testbench.
@@ -958,15 +985,10 @@ Not covered
 - The +-0.15 Ts corner, which ``make converge`` does not run and whose
   spurs do not reach -60 dBc.
 - The cases that the soak leaves out (see "Calibration soak").
-- Reads, counter clears and W1C writes in the clock of an event whose clock
-  the specification does not give against a pin (the counts and interrupt
-  bits of a swap, ``CNT_CLIP``, ``CNT_SAT``, ``CNT_BATCH``). The host tests
-  place these meetings on ``CNT_IMPULSE``, ``SLIP``, ``CAPTURE_DONE`` and
-  ``MODE_DONE`` only.
 - The clock of the clamps of a core release's commit with calibration off,
   which the specification does not give, and of the automatic rollbacks of
-  rejected updates and of aborts outside a drain. The scoreboard gives these
-  a window, and ``CNT_CLAMP`` is exact for every other commit point.
+  aborts outside a drain. The scoreboard gives these a window, and
+  ``CNT_CLAMP`` is exact for every other commit point.
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not
