@@ -60,8 +60,8 @@ clocks, 300,000 for the convergence tests).
 
 Counter and interrupt events are logged with the access clock of the first
 read that shows them, two clocks after their event clock ("Event clocks" in
-``doc/interface.rst``). ``CNT_IMPULSE``, ``CNT_BATCH`` and the clamps of a
-commit point are exact. ``CNT_SWAP`` is placed in the swap clock t and the
+``doc/interface.rst``). ``CNT_IMPULSE``, ``CNT_BATCH``, ``CNT_SLIP`` and
+the clamps of a commit point are exact. ``CNT_SWAP`` is placed in the swap clock t and the
 other counts and bits of a swap in t + 1, with t taken from the output beat
 of the new epoch, which leaves in t + 50. ``CNT_CLIP`` and ``CNT_SAT`` are
 logged per output beat, in c + 3 and c + 53, only in the tests that set
@@ -971,8 +971,8 @@ Not covered
   the window from the write or guard start to the first beat.
 - Reads, counter clears and W1C writes in the clock of ``CNT_REJECT``,
   ``CNT_ROLLBACK``, ``CNT_SLIP``, ``CNT_ABORT_*``, ``CONVERGED``, ``HOLD``,
-  ``DIV_OVF`` and update clamp events. The scoreboard logs the aborts and
-  slips in a window of about ten clocks. The clamps of an update
+  ``DIV_OVF`` and update clamp events. The scoreboard logs the aborts in a
+  window of about ten clocks. The clamps of an update
   (t - 60 + m) and of the automatic rollback of a rejected update (t - 43)
   and the division overflows keep a window over the guard after their
   batch, because the model takes an update at its guard start, before the

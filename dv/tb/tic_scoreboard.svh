@@ -10,6 +10,7 @@ class tic_scoreboard;
   localparam int unsigned READ_LAG_CLOCKS = 2;  // event clock to the access clock of a read
   localparam int unsigned COMMIT_CLAMP_CLOCKS = 3;  // commit point to the clock its clamps count in
   localparam int unsigned BATCH_EVENT_CLOCKS = 3;  // CNT_BATCH and CNT_CLIP after the input clock
+  localparam int unsigned SLIP_EVENT_CLOCKS = 7;  // CNT_SLIP after the accumulation clock
   localparam int unsigned SWAP_OUTPUT_CLOCKS = 50;  // swap clock to the first beat of the new bank
 
   // one expected swap
@@ -1663,7 +1664,9 @@ class tic_scoreboard;
     skew_closed = skew_est.push_clock(vec, accum, last, skew_abort_due, skew_result);
     skew_abort_due = 1'b0;
     slips_now = (skew_closed ? skew_result.slips : skew_est.slips_so_far()) - slips_before;
-    if (slips_now > 0) log_event(EV_SLIP, c, c + 16, slips_now);
+    if (slips_now > 0)
+      log_event(EV_SLIP, c + SLIP_EVENT_CLOCKS + READ_LAG_CLOCKS,
+                c + SLIP_EVENT_CLOCKS + READ_LAG_CLOCKS, slips_now);
 
     // A slip is a sample cause of the beat of its clock. In 8-way mode that beat completes on
     // the next clock.
