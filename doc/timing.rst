@@ -472,7 +472,7 @@ violation, or a slew or capacitance violation.
    ``skew_window_s3``, "3,025", "5,595", 4 %, 803.5, 95.2, 1085.9, 66.7, 7.9 GB, PASS, cf182ff
    tic_core_cfg, "1,280", "1,986", 51 %, 14.9, 69.0, 127.8, 18.2, 1.4 GB, PASS, 86c963c
    tic_qual_flags, 181, 385, 61 %, 1109.1, 64.2, 1286.3, 18.2, 1.0 GB, PASS, 4b6425f
-   tic_qual_power, , , , , , , , , not run,
+   tic_qual_power, "32,031", "33,101", 42 %, 33.3, 59.5, 746.5, 16.5, 10.4 GB, PASS, 159fd86
    tic_qual_reject, , , , , , , , , not run,
    tic_batch_align, 767, "1,777", 61 %, 472.7, 71.7, 518.8, 21.5, 1.3 GB, PASS, 86c963c
    tic_gain_est, "15,591", "17,163", 44 %, 891.3, 68.5, 1149.6, 17.7, 5.2 GB, PASS, e8af83f
