@@ -484,15 +484,17 @@ violation, or a slew or capacitance violation.
    tic_capture, , , , , , , , , miss, e8af83f
    tic_reg_file, , , , , , , , , not run,
 
-Of the 29 blocks, 19 pass, tic_capture is a miss with a third attempt
-under way, and nine have no finished run. ``make pnr`` has not been run as a
-whole, and it fails while any block has no passing summary.
+Of the 29 blocks, 22 pass, tic_div among them on an earlier RTL and SDC.
+Seven have no finished run: tic_capture in its third attempt, tic_off_est,
+the D3 filter, tic_reg_file, tic_qual_reject, tic_coef_builder and
+tic_skew_est. ``make pnr`` has not been run as a whole, and it fails while
+any block has no passing summary.
 
-For each block except ``skew_filter_e2``, the RTL that the layout read is
-that of 86c963c for that block, apart from the names of widths in tic_pkg.
-The present RTL takes more widths from the packages, with the same values,
-and sizes the priming count of tic_lms_step by its bound. No layout has run
-on it.
+The commit column names the commit whose RTL a layout read. Since then the
+files of the blocks that pass have changed only in assertions, comments, line
+breaks and the names of widths, with the same values. tic_skew_est (the run
+of slipped batches) and the glue of tic_coef (the held overrides) have
+changed in logic and have no layout yet.
 
 The worst setup paths of the blocks that pass run through ports with small
 shares. In tic_core_ctrl the path from ``regs_iso_i`` (420 ps outside) to
@@ -505,7 +507,9 @@ outside), tic_gain_est into the recovery check of its highpass sums, tic_div
 from its request register through the negation, the filters from ``taps_i``
 into ``pair_q`` after the 625 ps input budget, the stages from ``filt_i``
 into the product register, and the windows from their mode select flops and
-``line_i`` straight to ``window_o``.
+``line_i`` straight to ``window_o``. tic_qual_power has the smallest margin,
+33 ps at WC, on the path from ``tone_fraction_i`` after the 625 ps input
+budget into its product register.
 
 Misses
 ~~~~~~
@@ -525,7 +529,5 @@ Misses
   pins face the cells, and no port pin is placed on that edge. With it the
   hold repair of clock tree synthesis stays within its limit (1,031
   buffers), but the third attempt has no finished run yet.
-- The nine blocks without a finished run are the filters D2, D3 and E3,
-  tic_qual_power, tic_qual_reject, tic_off_est, tic_skew_est,
-  tic_coef_builder and tic_reg_file. tic_off_est has a stopped run, with
-  672 ps of setup slack after global routing.
+- tic_off_est has a stopped run, with 672 ps of setup slack after global
+  routing.

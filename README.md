@@ -98,9 +98,9 @@ noted. Their checks run in every `make test`, which passed on ffbbc6c.
 | Figure | Value | Target | Run by | Commit |
 |---|---|---|---|---|
 | Worst interleaving spur from reset, default registers, window ending at sample 131,072 per channel, 6 tone and pattern pairs, 16-way | -73.0 dBc | below -60 dBc | `make test` (converge) | |
-| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (16-way), -76.4 dBc (8-way) | below -60 dBc | `make converge` | 88f771e |
-| SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 88f771e (sweep) |
-| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 88f771e (sweep) |
+| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (16-way), -76.4 dBc (8-way) | below -60 dBc | `make converge` | 159fd86 |
+| SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 159fd86 (sweep) |
+| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 159fd86 (sweep) |
 | Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset | -53.6 dBc (float model -53.4 dBc) | none, printed only | `make test` (skew_limit) | |
 | Interference in track: rise of the worst spur, and clocks from the last disturbed clock to the swap of the next accepted update at depth 2^12 | 1.5 dB (input off), 4,960 clocks (phase slip) | at most 3 dB, at most `N + 962` = 5,058 | `make test` (interf_*) | |
 | Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) | |
@@ -116,7 +116,7 @@ noted. Their checks run in every `make test`, which passed on ffbbc6c.
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
 | Coverage of `rtl/` by the top-level tests | 2,495 of 2,497 lines, 806 of 806 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | ffbbc6c |
-| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 19 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
+| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 22 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
 | CI on 8 cores, 243 checks | 243 passed, 1279 s, 4806 s CPU | about half an hour | `.ci/run` | ffbbc6c |
 | CI pinned to 2 cores, 224 checks | 224 passed, 3071 s, 5636 s CPU, not repeated on ffbbc6c, whose run needs 4806 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | e28ae13 |
 
@@ -136,10 +136,10 @@ issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
-- Layout is incomplete: 19 of the 29 blocks pass. tic_capture is a miss
+- Layout is incomplete: 22 of the 29 blocks pass. tic_capture is a miss
   after two attempts, and its third, with a macro placement of our own, has
   no finished run. tic_div passed on the RTL before its requesters were
-  registered, and nine blocks have no finished run. The glue logic of
+  registered, and six blocks have no finished run. The glue logic of
   tic_qual, tic_coef and tic_skewcorr outside their parts is not laid out
   ("Layout" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
