@@ -38,10 +38,12 @@ class tic_slip_run_steps;
   endfunction
 
   // slips the model has logged for one input clock
+  // the model logs a slip of accumulation clock k in the read clock of its event, k + 7
   function longint model_slips_at(int unsigned clock);
     longint count = 0;
+    int unsigned logged = clock + tic_scoreboard::SLIP_EVENT_CLOCKS + tic_scoreboard::READ_LAG_CLOCKS;
     foreach (env.sb.events[tic_scoreboard::EV_SLIP][i])
-    if (env.sb.events[tic_scoreboard::EV_SLIP][i].lo == clock)
+    if (env.sb.events[tic_scoreboard::EV_SLIP][i].lo == logged)
       count += env.sb.events[tic_scoreboard::EV_SLIP][i].count;
     return count;
   endfunction
