@@ -93,7 +93,7 @@ drawn from the seed of each test.
 ## Results
 
 The rows without a commit were recorded on an earlier commit that was not
-noted. Their checks run in every `make test`, which passed on ffbbc6c.
+noted. Their checks run in every `make test`, which ran on d3f4374.
 
 | Figure | Value | Target | Run by | Commit |
 |---|---|---|---|---|
@@ -115,21 +115,22 @@ noted. Their checks run in every `make test`, which passed on ffbbc6c.
 | Budget check | 187 connections within one period (worst 1,682 ps with the wire allowance), 244 ports within their budget, 61 budgeted connections (tightest 2,076 ps) | every connection at most 2083 ps, every port within its budget | `make synth` | e8af83f |
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
-| Coverage of `rtl/` by the top-level tests | 2,495 of 2,497 lines, 806 of 806 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | ffbbc6c |
+| Coverage of `rtl/` by the top-level tests | 2,519 of 2,521 lines, 814 of 814 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | d3f4374 |
 | Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 22 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
-| CI on 8 cores, 243 checks | 243 passed, 1279 s, 4806 s CPU | about half an hour | `.ci/run` | ffbbc6c |
-| CI pinned to 2 cores, 224 checks | 224 passed, 3071 s, 5636 s CPU, not repeated on ffbbc6c, whose run needs 4806 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | e28ae13 |
+| CI on 8 cores, 263 checks | 260 passed and 3 failed, 1693 s, 5715 s CPU. The three were the runs of `cal_slip_run`, whose check of the model looked for a slip in its accumulation clock instead of its event clock; with that mended (d2adac4) the three pass | about half an hour | `.ci/run` | d3f4374 |
+| CI pinned to 2 cores, 224 checks | 224 passed, 3071 s, 5636 s CPU, not repeated since, and the run of d3f4374 needs 5715 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | e28ae13 |
 
 ## Release 1.0
 
 Release 1.0 holds every feature listed above, in 16-way and 8-way mode. It
-has passed CI (lint, elaboration, unit and top-level tests, 76 mutants
-killed or proved equivalent with none waived, the proofs and coverage) on
-ffbbc6c, the synthesis and budget checks on e8af83f, the gate-level runs,
-the bounded equivalence of tic_ingest and the convergence sweep (74 of 74
-runs), with the figures above. The RTL has changed since e8af83f in
-tic_lms, tic_skew_est and tic_qual, so `make synth` and the sweep have to
-be run again on the release commit.
+has passed lint, elaboration, the unit and top-level tests, 76 mutants
+killed or proved equivalent with none waived, the proofs and coverage on
+d3f4374 and d2adac4 (see the CI row above), the convergence sweep (74 of 74
+runs) on 159fd86, and the synthesis and budget checks, the gate-level runs
+and the bounded equivalence of tic_ingest on e8af83f. The RTL has changed
+since e8af83f in tic_lms, tic_skew_est, tic_qual, tic_coef and
+tic_core_ctrl, and since 159fd86 in tic_skew_est and tic_coef, so
+`make synth` and the sweep have to be run again on the release commit.
 
 The release is not signed off while the layout misses below stand. No known
 issue is a data corruption or a hang that a test shows.
@@ -172,4 +173,4 @@ issue is a data corruption or a hang that a test shows.
   clock is found from the output stream in `status_swap_read`, not predicted
   by the model.
 - CI on two cores keeps little margin to its 60 minutes. Its CPU time alone
-  needs at least 47 minutes of two idle cores.
+  needs at least 48 minutes of two idle cores (5,715 s on d3f4374).
