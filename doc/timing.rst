@@ -446,9 +446,7 @@ extracted parasitics. Cells after layout count the clock, hold, reset and
 I/O buffers and the tie cells, but not fillers and taps. Utilization is of
 the core area, peak memory the largest of the flow steps, and the commit the
 one the run read. A result of miss means that the block has used its two
-attempts without passing, and not run that it has no finished run. A
-figure marked GR is the flow's own estimate after global routing of a run
-that did not finish. No block with a summary has an open net, a router
+attempts without passing, and not run that it has no finished run. No block with a summary has an open net, a router
 violation, or a slew or capacitance violation.
 
 .. csv-table:: Layout of the blocks of ``PNR_UNITS``
@@ -476,7 +474,7 @@ violation, or a slew or capacitance violation.
    tic_qual_reject, , , , , , , , , not run,
    tic_batch_align, 767, "1,777", 61 %, 472.7, 71.7, 518.8, 21.5, 1.3 GB, PASS, 86c963c
    tic_gain_est, "15,591", "17,163", 44 %, 891.3, 68.5, 1149.6, 17.7, 5.2 GB, PASS, e8af83f
-   tic_off_est, , , , 672 GR, , , , , not run,
+   tic_off_est, "13,178", "13,667", 42 %, 695.2, 64.8, 1099.2, 18.4, 4.8 GB, PASS, 1b0a045
    tic_skew_est, , , , , , , , , not run,
    tic_div, "21,015", "20,652", 41 %, 618.7, 66.3, 1238.7, 16.7, 6.4 GB, "PASS, earlier SDC", ff966ae
    tic_lms, "15,433", "17,579", 45 %, 412.5, 62.9, 844.8, 17.7, 6.0 GB, PASS, 7890f79
@@ -484,10 +482,9 @@ violation, or a slew or capacitance violation.
    tic_capture, , , , , , , , , miss, e8af83f
    tic_reg_file, , , , , , , , , not run,
 
-Of the 29 blocks, 22 pass, tic_div among them on an earlier RTL and SDC.
-Seven have no finished run: tic_capture in its third attempt, tic_off_est,
-the D3 filter, tic_reg_file, tic_qual_reject, tic_coef_builder and
-tic_skew_est. ``make pnr`` has not been run as a whole, and it fails while
+Of the 29 blocks, 23 pass, tic_div among them on an earlier RTL and SDC.
+Six have no finished run: tic_capture in its third attempt, the D3 filter,
+tic_reg_file, tic_qual_reject, tic_coef_builder and tic_skew_est. ``make pnr`` has not been run as a whole, and it fails while
 any block has no passing summary.
 
 The commit column names the commit whose RTL a layout read. Since then the
@@ -529,5 +526,3 @@ Misses
   pins face the cells, and no port pin is placed on that edge. With it the
   hold repair of clock tree synthesis stays within its limit (1,031
   buffers), but the third attempt has no finished run yet.
-- tic_off_est has a stopped run, with 672 ps of setup slack after global
-  routing.

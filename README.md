@@ -116,7 +116,7 @@ noted. Their checks run in every `make test`, which ran on d3f4374.
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
 | Coverage of `rtl/` by the top-level tests | 2,519 of 2,521 lines, 814 of 814 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | d3f4374 |
-| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 22 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
+| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 23 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
 | CI on 8 cores, 263 checks | 260 passed and 3 failed, 1693 s, 5715 s CPU. The three were the runs of `cal_slip_run`, whose check of the model looked for a slip in its accumulation clock instead of its event clock; with that mended (d2adac4) the three pass | about half an hour | `.ci/run` | d3f4374 |
 | CI pinned to 2 cores, 224 checks | 224 passed, 3071 s, 5636 s CPU, not repeated since, and the run of d3f4374 needs 5715 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | e28ae13 |
 
@@ -137,10 +137,10 @@ issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
-- Layout is incomplete: 22 of the 29 blocks pass. tic_capture is a miss
+- Layout is incomplete: 23 of the 29 blocks pass. tic_capture is a miss
   after two attempts, and its third, with a macro placement of our own, has
   no finished run. tic_div passed on the RTL before its requesters were
-  registered, and six blocks have no finished run. The glue logic of
+  registered, and five blocks have no finished run. The glue logic of
   tic_qual, tic_coef and tic_skewcorr outside their parts is not laid out
   ("Layout" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
