@@ -18,8 +18,16 @@ if {[info exists ::env(UNIT_LAYOUT)] && $::env(UNIT_LAYOUT) ne ""} {
 
 # I/O BUDGET
 set input_delay_max [expr {0.30 * $clk_period}]
-set input_delay_min [expr {0.05 * $clk_period}]
 set output_delay_max [expr {0.30 * $clk_period}]
+set flop_launch_max [expr {0.05 * $clk_period}]
+
+# HOLD AT THE PORTS
+# Both sides of a connection between units are laid out apart, so their hold checks must
+# compose. An output may not change before the clock uncertainty has passed after its unit's
+# clock, and an input is checked as changing right at its own unit's clock. The uncertainty is
+# charged on both sides, so every connection keeps hold with up to twice the uncertainty
+# (50 ps) of skew between the two units' clocks at the fast corner.
+set input_delay_min 0
 set output_delay_min 0
 
 set data_inputs [all_inputs -no_clocks]
@@ -31,11 +39,11 @@ set_output_delay -min $output_delay_min -clock $clk_name {*}$port_reference [all
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
-# Inputs that a flop drives directly in the parent get the minimum delay as their maximum,
+# Inputs that a flop drives directly in the parent get a flop's launch as their maximum,
 # because the 30 % budget would charge a whole multiplier input to the parent.
 if {[info exists ::env(UNIT_FLOP_INPUTS)] && $::env(UNIT_FLOP_INPUTS) ne ""} {
   foreach port $::env(UNIT_FLOP_INPUTS) {
-    set_input_delay -max $input_delay_min -clock $clk_name {*}$port_reference [get_ports $port*]
+    set_input_delay -max $flop_launch_max -clock $clk_name {*}$port_reference [get_ports $port*]
   }
 }
 
