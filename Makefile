@@ -31,11 +31,27 @@ lint-format:
 	verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify --inplace $(RTL_SOURCES)
 
 # ELABORATION
-# Front end only, about 40 s. Fails on latches outside the clock gate, logic loops, and
-# undriven or multiply driven nets.
+# Front end only, under a minute. Fails on latches outside the clock gate, logic loops, and
+# undriven or multiply driven nets. Two constraint checks follow, which need no synthesis:
+# every synchronous input of tic_top must reach a setup and a hold check in the logic of tic_top
+# with its units as shells, timed with syn/constraint.sdc, and the hold checks of the unit SDC
+# must compose across every connection between units with the skew allowance.
+GLUE_DIR       := $(BUILD)/glue
+GLUE_UNITS     := tic_ingest tic_gocorr tic_skewcorr tic_core_cfg tic_qual tic_batch_align \
+  tic_gain_est tic_off_est tic_skew_est tic_div tic_lms tic_coef tic_capture tic_reg_file \
+  tic_core_ctrl
+SKEW_ALLOWANCE := 50
+
 elab:
-	mkdir -p $(BUILD)
+	mkdir -p $(GLUE_DIR)
 	FILE_LIST=$(FILE_LIST) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+	FILE_LIST=$(FILE_LIST) GLUE_DIR=$(GLUE_DIR) GLUE_UNITS="$(GLUE_UNITS)" \
+	  yosys -q -l $(GLUE_DIR)/glue.log -c syn/top_glue.tcl
+	GLUE_DIR=$(GLUE_DIR) GLUE_UNITS="$(GLUE_UNITS)" SDC_FILE=syn/constraint.sdc \
+	  sta -no_init -exit syn/top_inputs.tcl > $(GLUE_DIR)/inputs.log 2>&1; \
+	  status=$$?; grep -E "^(pass|FAIL|Error|top inputs)" $(GLUE_DIR)/inputs.log; \
+	  [ $$status -eq 0 ] && grep -q "^top inputs: .*, 0 checks missing$$" $(GLUE_DIR)/inputs.log
+	syn/budget_check.py --hold $(SKEW_ALLOWANCE) syn/units/constraint.sdc
 
 # TESTS
 # Unit testbenches and generated-file checks run beside the top-level build and tests, and their

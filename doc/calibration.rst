@@ -515,7 +515,7 @@ core reset to its end.
 The gated units hold their state while the clock is stopped, and the gate
 opens at least 140 clocks before the first accumulated beat of a batch, which
 refills every pipeline and predecessor register from the guard. Gating therefore changes no result, and the core
-behaves the same with ``test_mode_i`` high. tic_qual, tic_coef, core control,
+behaves the same with ``test_mode_i`` high, low or changing while it runs. tic_qual, tic_coef, core control,
 the framer and the correction path are never gated. With D = 0 the gate stays
 open for as long as calibration runs.
 

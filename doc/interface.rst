@@ -35,7 +35,7 @@ besides the resets is ``ext_interf_i``.
    * - ``test_mode_i``
      - in
      - 1
-     - forces clock gates open
+     - forces clock gates open, synchronous to ``clk_i``, may change in any clock
    * - ``adc_valid_i``
      - in
      - 1

@@ -22,8 +22,10 @@ Whole design
 - The clock is 2083 ps on ``clk_i`` with 25 ps of uncertainty. Inputs and
   outputs have 625 ps (30 % of the period) for setup, and 104 ps and 0 ps
   for hold, with a BUFx2 driver on the inputs and 2 fF on the outputs. The
-  reset pins, ``ext_interf_i`` (synchronized inside) and ``test_mode_i``
-  (static) are false paths.
+  reset pins and ``ext_interf_i`` enter through synchronizers and are false
+  paths. ``test_mode_i`` is synchronous to ``clk_i`` and may change in any
+  clock, so it is timed like the other inputs, at the SE pin of the
+  estimator clock gate.
 - The run is held to 9 GB of address space with ``prlimit``.
 
 ``read_slang`` elaborates one module per instance, and a flat synthesis of
@@ -73,6 +75,21 @@ buffers before placement.
 ``make synth-flat`` times the whole netlist flat in OpenROAD instead
 (``syn/report.tcl``), which needs more memory than the machine has.
 
+Inputs of tic_top
+~~~~~~~~~~~~~~~~~
+
+``make elab`` checks in about 10 s, without ``make synth``, that no
+synchronous input of tic_top escapes timing. ``syn/top_glue.tcl`` maps the
+logic of tic_top itself to ASAP7 cells with Yosys, with every unit a black
+box, and ``syn/top_inputs.tcl`` times it with OpenSTA and
+``syn/constraint.sdc``. Each unit is replaced by a shell that captures every
+input bit in a flop and drives every output bit from one. A unit input
+counts as timed because the unit SDC times it, except ``clk_i``, ``rst_ni``
+and ``ext_interf_i``, which the shell leaves open. The check fails when an
+input bit of tic_top other than ``clk_i``, the reset pins and
+``ext_interf_i`` has no setup or no hold check, or when ``test_mode_i`` does
+not have both at the SE pin of the clock gate.
+
 Budgets between blocks
 ----------------------
 
@@ -85,6 +102,9 @@ every connection between blocks with figures from the block timing:
   its loads, which includes the setup time and the clock uncertainty.
 - A connection fits when the two figures and a wire allowance of 300 ps for
   the route and its repeaters add up to no more than 2083 ps.
+
+This composition is for setup. Hold is composed from the unit SDC alone
+(see Corners, hold and resets).
 
 ``syn/port_figures.tcl`` writes the figures of every bit of a block into a
 ``.ports`` file, and a shell takes those of its module's own run.
@@ -411,15 +431,15 @@ The target sets ``UNIT_LAYOUT``, which changes two things in the SDC:
 
 - The port delays are taken from the clock pin of one flop of the block
   (``-reference_pin``), so a port stands for a parent flop with the same
-  insertion delay at each corner. From the ideal edge the insertion delay
-  exceeds the 104 ps minimum input delay, and the hold repair fills every
-  registered input with buffers.
+  insertion delay at each corner. From the ideal edge every registered
+  input would see its data change an insertion delay before its clock, and
+  the hold repair would fill them all with buffers.
 - ``rst_ni`` is timed as a data input, which adds the recovery and removal
   checks at every flop with an asynchronous reset.
 
-In a layout as in synthesis, inputs have 625 ps maximum and 104 ps minimum
-delay and outputs 625 ps and 0 ps, unless a ``port_budget`` line or ``flops_<unit>`` gives the
-port a maximum of its own. ``flops_<unit>`` covers the registered inputs of
+In a layout as in synthesis, inputs have 625 ps maximum and 0 ps minimum
+delay and outputs 625 ps and 0 ps, unless a ``port_budget`` line or
+``flops_<unit>`` gives the port a maximum of its own. ``flops_<unit>`` covers the registered inputs of
 the skew stages and windows and the squares that tic_gain_est takes from
 tic_qual. ``ext_interf_i`` stays a false path.
 
@@ -431,6 +451,28 @@ at BC, setup and hold at both. The hold slack at BC lies between 14 and 27
 ps in every block but the skew windows, close to the 20 ps margin, because
 the repair adds buffers only until the margin is met and BC has the shortest
 paths.
+
+The two ends of a connection between blocks are laid out apart, so their
+hold checks must compose. The port rules of the unit SDC are:
+
+- An output has 0 ps minimum delay. With the 25 ps clock uncertainty its
+  check keeps the data from changing until 25 ps after the clock of the
+  driving block.
+- An input has 0 ps minimum delay. With the uncertainty its check holds
+  for a change as early as 25 ps before the clock of the receiving block.
+
+Both are taken from the clock pin that the block's port delays refer to.
+A connection therefore keeps hold while the receiver's clock lags the
+driver's by no more than 50 ps at BC. This is the skew allowance between
+the clocks of two blocks, twice the uncertainty, and the assembly of the
+core must keep within it.
+
+``make elab`` runs ``syn/budget_check.py --hold`` on the unit SDC, which
+reads the minimum delays and the uncertainty, prints the skew that a
+connection tolerates and fails when that is less than the allowance. Every
+unit port has the same minimum delays, so one line covers every connection
+and no netlist is needed. A line of the SDC that can change a hold check
+and is not one of those the check reads makes it fail.
 
 A unit's reset comes from a reset synchronizer flop in tic_top, whose
 ``rst_q`` reaches only reset pins (see Block timing). The layout builds the

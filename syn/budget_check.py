@@ -2,6 +2,7 @@
 """Budget check of the connections between blocks, from the .ports files of time_blocks.sh.
 
 Usage: budget_check.py <timing folder> <wire allowance in ps> <unit SDC> <unit config>
+       budget_check.py --hold <skew allowance in ps> <unit SDC>
 """
 import collections
 import fnmatch
@@ -36,11 +37,60 @@ def read_budgets(sdc):
         module, direction, pattern, delay = match.groups()
         budgets[(module, direction)].append((pattern.strip("{}"), int(delay)))
     default = re.search(r"set input_delay_max \[expr \{([\d.]+) \* \$clk_period\}\]", text)
-    minimum = re.search(r"set input_delay_min \[expr \{([\d.]+) \* \$clk_period\}\]", text)
+    flop = re.search(r"set flop_launch_max \[expr \{([\d.]+) \* \$clk_period\}\]", text)
     uncertainty = re.search(r"set_clock_uncertainty (\d+) ", text)
-    if not budgets or not default or not minimum or not uncertainty:
+    if not budgets or not default or not flop or not uncertainty:
         sys.exit(f"budget check: no port budgets, default delays or uncertainty in {sdc}")
-    return budgets, float(default.group(1)), float(minimum.group(1)), int(uncertainty.group(1))
+    return budgets, float(default.group(1)), float(flop.group(1)), int(uncertainty.group(1))
+
+
+# HOLD
+# Every line that can change a hold check must be one of these, or the check fails.
+HOLD_TOUCH = re.compile(r"-min\b|-hold\b|set_min_delay|set_clock_uncertainty|set_clock_latency|"
+                        r"set_multicycle_path|^set \w+_min |^set clk_period ")
+HOLD_LINES = {
+    "period": re.compile(r"set clk_period (\d+)"),
+    "uncertainty": re.compile(r"set_clock_uncertainty (\d+) \[get_clocks \$clk_name\]"),
+    "input": re.compile(r"set input_delay_min (-?\d+|\[expr \{([\d.]+) \* \$clk_period\}\])"),
+    "output": re.compile(r"set output_delay_min (-?\d+|\[expr \{([\d.]+) \* \$clk_period\}\])"),
+    "inputs": re.compile(r"set_input_delay -min \$input_delay_min -clock \$clk_name "
+                         r"\{\*\}\$port_reference \$data_inputs"),
+    "outputs": re.compile(r"set_output_delay -min \$output_delay_min -clock \$clk_name "
+                          r"\{\*\}\$port_reference \[all_outputs\]"),
+}
+
+
+def check_hold(sdc, allowance):
+    """Composes the hold checks of the two sides of every connection between units"""
+    found = {}
+    for line in pathlib.Path(sdc).read_text().splitlines():
+        line = line.strip()
+        if line.startswith("#") or not HOLD_TOUCH.search(line):
+            continue
+        names = [name for name, pattern in HOLD_LINES.items() if pattern.fullmatch(line)]
+        if len(names) != 1 or names[0] in found:
+            sys.exit(f"budget check: unparsed hold line in {sdc}: {line}")
+        found[names[0]] = HOLD_LINES[names[0]].fullmatch(line)
+    if len(found) != len(HOLD_LINES):
+        sys.exit(f"budget check: no {', '.join(sorted(set(HOLD_LINES) - set(found)))} in {sdc}")
+    period = int(found["period"].group(1))
+    uncertainty = int(found["uncertainty"].group(1))
+    minimum = {kind: round(float(found[kind].group(2)) * period) if found[kind].group(2)
+               else int(found[kind].group(1)) for kind in ("input", "output")}
+
+    # The output check lets the driver change no earlier than the uncertainty less its minimum
+    # delay after its own clock, and the input check covers a change as early as the minimum
+    # delay less the uncertainty after the receiver's clock. The difference is the skew between
+    # the two clocks that the connection tolerates.
+    earliest = uncertainty - minimum["output"]
+    assumed = minimum["input"] - uncertainty
+    skew = earliest - assumed
+    verdict = "pass" if skew >= allowance else "FAIL"
+    print(f"hold: clock uncertainty {uncertainty} ps, minimum delay {minimum['input']} ps at "
+          f"inputs and {minimum['output']} ps at outputs, skew allowance {allowance} ps")
+    print("verdict skew earliest assumed: driver -> receiver")
+    print(f"{verdict:4} {skew:>5} {earliest:>8} {assumed:>7} every unit output -> every unit input")
+    return 1 if verdict != "pass" else 0
 
 
 def read_flop_inputs(config):
@@ -58,9 +108,11 @@ def read_flop_inputs(config):
 
 
 def main():
+    if sys.argv[1] == "--hold":
+        return check_hold(sys.argv[3], int(sys.argv[2]))
     folder = pathlib.Path(sys.argv[1])
     wire = int(sys.argv[2])
-    budgets, default_share, minimum_share, uncertainty = read_budgets(sys.argv[3])
+    budgets, default_share, flop_share, uncertainty = read_budgets(sys.argv[3])
     flop_inputs = read_flop_inputs(sys.argv[4])
     files = sorted(folder.glob("*.ports"))
     if not files:
@@ -257,7 +309,7 @@ def main():
     # synthesis figure, and a unit crossed without a flop adds the delay outside the input it
     # is crossed from.
     default = round(default_share * period)
-    flop_delay = round(minimum_share * period)
+    flop_delay = round(flop_share * period)
     used = set()
 
     def module_budget(module, direction, name):

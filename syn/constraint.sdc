@@ -22,10 +22,12 @@ set_output_delay -min $output_delay_min -clock $clk_name [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
-# ASYNCHRONOUS AND STATIC INPUTS
-# The reset pins and the interference flag enter through synchronizer flops, and test mode is
-# static during operation, so none of them is timed. tic_skewcorr has only rst_ni of these.
-set untimed [get_ports -quiet {rst_ni presetn_i ext_interf_i test_mode_i}]
+# ASYNCHRONOUS INPUTS
+# The reset pins and the interference flag enter through synchronizer flops and are never
+# timed. test_mode_i is synchronous to clk_i and may change in any clock, so it keeps the input
+# delays of the other ports and is checked at the SE pin of the estimator clock gate.
+# tic_skewcorr has only rst_ni of these.
+set untimed [get_ports -quiet {rst_ni presetn_i ext_interf_i}]
 if {[llength $untimed] > 0} {
   set_false_path -from $untimed
 }
