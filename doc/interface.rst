@@ -235,7 +235,7 @@ epoch, which wraps. With t the swap clock, the first clock in which ``STATUS``
 shows the new epoch, output beats from clock t + 50 on carry the new epoch and
 those before it the old one. The epoch of the bank that corrected a beat is in
 ``m_axis_tuser_o[23:16]``. Every sample of a beat is corrected by one bank.
-After a core reset both banks are neutral and the epoch is 0.
+After a core reset both banks are neutral, bank A is active and the epoch is 0.
 
 Store updates
 ~~~~~~~~~~~~~
@@ -938,13 +938,14 @@ read them back, and the bits outside their fields (``QUAL_CLIP`` 31:16,
      - ``SLEW_GAIN``, ``SLEW_OFFSET``, ``SLEW_SKEW``
      - RW
      - 4096, 16384, 32768
-     - largest automatic step, must not be negative
+     - largest automatic step, 18, 20 and 18 bits, read back sign-extended,
+       must not be negative
    * - 0x080
      - ``STATUS``
      - RO
      - 0x0
      - 1:0 calibration state (0 off, 1 acquire, 2 track, 3 hold), 2 applied
-       mode, 3 ``COMMIT_PENDING``, 4 active bank, 15:8 epoch, 16
+       mode, 3 ``COMMIT_PENDING``, 4 active bank (0 A, 1 B), 15:8 epoch, 16
        ``CORE_RESET``
    * - 0x084
      - ``IRQ_STATUS``
