@@ -121,7 +121,11 @@ forms its samples, with value zero and the invalid flag set. A sample is
 marked clipped when its overrange flag is set or its code is 0 or 4095, and
 only when ``adc_valid_i`` is high. ``ext_interf_i`` passes a two-flop
 synchronizer. A level high at clock edge t marks every sample captured at edge
-t + 2 as interfered. Beats that carry no data (drain) are called bubbles. A
+t + 2 as interfered. A level that changes near edge t is taken at edge t or
+t + 1, so a flag must stay high for at least two clocks to be seen. The
+synchronizer is reset with the core, so after a core reset the samples of
+input clocks r + 3 and r + 4 (r as in "Resets") are never marked as
+interfered. Beats that carry no data (drain) are called bubbles. A
 bubble's samples are zero, and beat slots before the first one after a core
 reset count as bubbles. A sample of a clock with ``adc_valid_i`` low is not a
 bubble. It enters gain and offset correction as zero, like any sample.
@@ -190,8 +194,9 @@ not 0 and the sample differs from its predecessor in its channel by more than
 twice ``THRESH`` (see "Sample flags" in ``doc/calibration.rst``).
 Coefficients are fit when the calibration state is track, or when
 calibration is disabled, all three stages are in override and no commit is
-pending. The flag is the
-same for the 16 samples of a beat.
+pending. A beat takes the fitness of clock c + 3 of its input clock c (in
+8-way mode the second clock of its pair), the clock in which it takes its
+bank. The flag is the same for the 16 samples of a beat.
 
 Latency
 ~~~~~~~
