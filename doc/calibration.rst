@@ -191,7 +191,12 @@ Further causes keep the hold high without new aborts. A sub-block is dirty when
 it holds a beat with a sample cause (a slipped beat included), when its own clip or impulse count reaches
 the batch limit, or when it fails the tone or power test. The hold ends with
 the test result of a clean sub-block, provided the sub-block after it has had
-no event yet. Calibration turned off ends the hold at once.
+no event yet. With c the input clock of the clean sub-block's last beat,
+``hold_o`` falls in clock c + 19 unless a beat of the next sub-block has made
+that sub-block dirty by then (a beat of input clock c' does so in clock
+c' + 13). The framer then starts the next guard with the first beat that
+leaves it from clock c + 20 on (c + 21 in 8-way mode). Calibration turned off
+ends the hold at once.
 
 ``hold_o`` therefore falls at most 522 clocks after the last disturbed beat
 leaves gocorr, which is two sub-blocks of 256 clocks and the 11 clocks of the
@@ -219,8 +224,10 @@ there too.
 A cause can reach tic_qual after the framer has already closed its batch,
 because the abort takes about 11 clocks to come back to the framer. Such a
 batch still reaches its last beat, and tic_qual rejects all three of its
-parts, also when the cause is a slip. The abort then restarts the next
-batch's guard, which is harmless.
+parts, also when the cause is a slip. This includes an abort in the very clock
+in which the batch's last beat leaves the framer, so that batch completes and
+is rejected as a whole. The abort then restarts the next batch's guard, which
+is harmless.
 
 Batch-end rejects
 ~~~~~~~~~~~~~~~~~
@@ -470,8 +477,11 @@ start, with the DUTY latched at that guard start.
 
 An active batch is therefore retried in the next batch period after an abort
 or a rejection, and never D periods later. Qualification runs in idle periods
-as in active ones, so a disturbance raises its abort and hold and counts in
-``CNT_ABORT_*`` even when no batch is accumulating.
+too, so interference, invalid input and the tone and power tests abort and
+hold there and count in ``CNT_ABORT_*`` while no batch is accumulating. The
+clip and impulse counts and slips run only over the accumulated beats of an
+active batch, so clipping, impulses or a phase jump in an idle period abort
+nothing. The sub-block counts still keep a hold from ending.
 
 Settings, commits and states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

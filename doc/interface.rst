@@ -431,7 +431,9 @@ are latched with the first beat of the guard and hold for that batch and its
 update. With c the input clock of that beat, they are the register values of
 clock c + 2, so a write whose access clock is c + 1 or earlier is taken. The
 first batch starts with the first beat after calibration is enabled, after a
-core reset, or after a mode change. A batch period is ``256 + N`` clocks in
+core reset, or after a mode change. After a commit point P that enables
+calibration, this is the first beat that leaves the framer (in clock c + 3 of
+its input clock c) in clock P + 2 or later. A batch period is ``256 + N`` clocks in
 both modes, 16,640 clocks at the default depth of 2^14. While calibration is
 off or qualification holds the framer, no batch runs and qualification
 follows the ``QUAL_*`` registers as given in "Qualification settings" below.
