@@ -1111,8 +1111,11 @@ the clocks of a drain count no clips. Neither does the first clock of an 8-way
 pair whose second clock is the first clock of a drain, because the drain turns
 that pair into a bubble.
 
-``NOMINAL`` is read by the skew estimator as it is, without a commit. Its
-maximum of 0 (the reset value) turns the nominal window off.
+``NOMINAL`` is read by the skew estimator as it is, without a commit. The
+differences of accumulation clock a meet the ``NOMINAL`` of clock a + 3, so a
+write whose access clock is a + 2 or earlier is taken. In 8-way mode this
+holds for each clock of a pair on its own. A maximum of 0 (the reset value)
+turns the nominal window off.
 
 Event clocks
 ~~~~~~~~~~~~
@@ -1258,6 +1261,10 @@ Where requests meet
   well, an abort that comes while a rejected update is running goes with that
   update's rollback and swap, and the host rollback keeps a commit point and
   a swap of its own (see "Commits").
+* An abort under ``ROLLBACK_AUTO`` whose hold lets a pending ``COMMIT.APPLY``
+  take its commit point in the abort's own clock does not join that commit.
+  Its rollback takes the next commit point, after the ``APPLY``'s swap, and
+  has a swap of its own.
 * An abort in the clock in which a commit disables calibration or changes the
   mode leaves the state to the commit (off or acquire). An abort in the clock
   of an update's outcome sends the state to hold whatever the outcome.
