@@ -433,10 +433,15 @@ clock c + 2, so a write whose access clock is c + 1 or earlier is taken. The
 first batch starts with the first beat after calibration is enabled, after a
 core reset, or after a mode change. After a commit point P that enables
 calibration, this is the first beat that leaves the framer (in clock c + 3 of
-its input clock c) in clock P + 2 or later. A batch period is ``256 + N`` clocks in
-both modes, 16,640 clocks at the default depth of 2^14. While calibration is
-off or qualification holds the framer, no batch runs and qualification
-follows the ``QUAL_*`` registers as given in "Qualification settings" below.
+its input clock c) in clock P + 2 or later. When the commit also changes the
+mode, that beat is one of the old mode, and the drain abandons the guard that
+it starts at the drain's first bubble. Its impulse test takes the copy of clock
+c + 9, as that of a guard's first beat does (see "Qualification settings"),
+and the first batch starts after the drain. A batch period is ``256 + N``
+clocks in both modes, 16,640 clocks at the default depth of 2^14. While
+calibration is off or qualification holds the framer, no batch runs and
+qualification follows the ``QUAL_*`` registers as given in "Qualification
+settings" below.
 
 The skew estimator accumulates the phase vectors of exactly the N clocks of
 the batch. In 8-way mode these are both clocks of every accumulated pair,
@@ -619,6 +624,8 @@ the following:
   and later are not counted.
 * The core itself is in reset from clock f + 3 to clock r + 2. In clock
   r + 3 ``CORE_RESET`` reads 0 again and core events count.
+* ``STATUS`` reads the state off in clock r + 3 and, when the applied
+  settings enable calibration, acquire from clock r + 4.
 
 .. list-table::
    :header-rows: 1
@@ -711,7 +718,14 @@ correction:
   corrected word a is the output beat slot of clock ``w_0 + 50 + 2 a``.
 
 Bubbles are stored as they are, as zero. A capture that spans a mode change
-stores the beat slots as they come.
+stores the beat slots as they come. In a drain with commit point C, the input
+clocks up to C + 53 give beat slots at the old mode's rate, and those from
+C + 54, the first clock that ingest takes in the new mode, at the new mode's
+rate. On a switch to 8-way mode, C + 54 is the first clock of a pair, and the
+pairing restarts at C + 129, so the pair left open in C + 128 gives no slot.
+A drain therefore gives 90 bubble slots from 16-way to 8-way mode, and from
+8-way to 16-way mode 102 when C is the first clock of a pair and 101 when it
+is the second.
 
 ``CAP_STATUS.BUSY`` is set from clock t + 1 until the clock e in which the
 last corrected word (255) is taken. In clock e + 1 ``BUSY`` is clear and

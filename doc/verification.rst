@@ -1044,19 +1044,10 @@ Not covered
   which the specification does not give, and of the automatic rollbacks of
   aborts outside a drain. The scoreboard gives these a window, and
   ``CNT_CLAMP`` is exact for every other commit point.
-- Three points that the specification leaves open. The clock in which the
-  state enters acquire after a core release is not given. ``STATUS`` set up
-  in r + 3 reads off and from r + 5 acquire, and ``drain_core_reset``
-  accepts off up to r + 8. How many beat slots a capture that spans a drain
-  stores is not given. The design stores 90 bubble words from 16-way to
-  8-way mode and 101 or 102 from 8-way to 16-way mode, which fits slots that
-  follow the mode applied in C + 53, and ``capture_mode_switch`` only holds
-  the count between 64 and 129. Which rule of "Batches" starts the first
-  batch of a commit that enables calibration and changes the mode is not
-  given. The framer starts a guard on the last beat of the old mode that it
-  shows after the commit point, and the drain abandons it. The scoreboard
-  notes that guard, fails any other before the end of the drain, and holds
-  the first batch to the first beat after the drain.
+- Two rules that the tests hold to a window only. ``drain_core_reset``
+  accepts the state off in ``STATUS`` up to r + 8 after a core release, and
+  ``capture_mode_switch`` holds the bubble words of a capture across a drain
+  between 64 and 129.
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not

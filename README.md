@@ -163,11 +163,6 @@ issue is a data corruption or a hang that a test shows.
   requirement holds up to +-0.1 Ts and 0.85 of Nyquist.
 - The proof `coef_build` is bounded at 60 clocks on lanes 0 and 15
   ("Reductions" in `doc/verification.rst`). Simulation checks every lane.
-- The specification does not give the clock in which the state enters
-  acquire after a core release, how many beat slots a capture across a mode
-  drain stores, or which rule starts the first batch of a commit that both
-  enables calibration and changes the mode. The tests accept a range there
-  ("Not covered" in `doc/verification.rst`).
 - Counter saturation is tested only in the register file's unit testbench,
   because a 32-bit counter needs at least 2^28 clocks to saturate. The swap
   clock is found from the output stream in `status_swap_read`, not predicted
