@@ -101,7 +101,7 @@ noted. Their checks run in every `make test`, which ran on d3f4374.
 | Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (16-way), -76.4 dBc (8-way) | below -60 dBc | `make converge` | 159fd86 |
 | SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 159fd86 (sweep) |
 | Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 159fd86 (sweep) |
-| Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset | -53.6 dBc (float model -53.4 dBc) | none, printed only | `make test` (skew_limit) | |
+| Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset, over 12 draws of tone phase, noise and mismatch in each mode | -53.8 to -53.3 dBc (16-way), -78.1 to -73.7 dBc (8-way), float model on the same draws -53.4 to -53.2 dBc and -78.3 to -73.4 dBc | none, printed only | `make test-top` (skew_limit, skew_limit_8way, 12 seeds each in `LIST`) | a31aecd |
 | Interference in track: rise of the worst spur, and clocks from the last disturbed clock to the swap of the next accepted update at depth 2^12 | 1.5 dB (input off), 4,960 clocks (phase slip) | at most 3 dB, at most `N + 962` = 5,058 | `make test` (interf_*) | |
 | Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) | |
 | Mode switches while tracking, worst spur after reconvergence | -83.2 dBc (8-way), -90.9 dBc (16-way) | below -60 dBc | `make test` (mode_switch) | |
