@@ -121,7 +121,11 @@ forms its samples, with value zero and the invalid flag set. A sample is
 marked clipped when its overrange flag is set or its code is 0 or 4095, and
 only when ``adc_valid_i`` is high. ``ext_interf_i`` passes a two-flop
 synchronizer. A level high at clock edge t marks every sample captured at edge
-t + 2 as interfered. Beats that carry no data (drain) are called bubbles. A
+t + 2 as interfered. A level that changes near edge t is taken at edge t or
+t + 1, so a flag must stay high for at least two clocks to be seen. The
+synchronizer is reset with the core, so after a core reset the samples of
+input clocks r + 3 and r + 4 (r as in "Resets") are never marked as
+interfered. Beats that carry no data (drain) are called bubbles. A
 bubble's samples are zero, and beat slots before the first one after a core
 reset count as bubbles. A sample of a clock with ``adc_valid_i`` low is not a
 bubble. It enters gain and offset correction as zero, like any sample.
@@ -190,8 +194,9 @@ not 0 and the sample differs from its predecessor in its channel by more than
 twice ``THRESH`` (see "Sample flags" in ``doc/calibration.rst``).
 Coefficients are fit when the calibration state is track, or when
 calibration is disabled, all three stages are in override and no commit is
-pending. The flag is the
-same for the 16 samples of a beat.
+pending. A beat takes the fitness of clock c + 3 of its input clock c (in
+8-way mode the second clock of its pair), the clock in which it takes its
+bank. The flag is the same for the 16 samples of a beat.
 
 Latency
 ~~~~~~~
@@ -235,7 +240,7 @@ epoch, which wraps. With t the swap clock, the first clock in which ``STATUS``
 shows the new epoch, output beats from clock t + 50 on carry the new epoch and
 those before it the old one. The epoch of the bank that corrected a beat is in
 ``m_axis_tuser_o[23:16]``. Every sample of a beat is corrected by one bank.
-After a core reset both banks are neutral and the epoch is 0.
+After a core reset both banks are neutral, bank A is active and the epoch is 0.
 
 Store updates
 ~~~~~~~~~~~~~
@@ -426,10 +431,17 @@ are latched with the first beat of the guard and hold for that batch and its
 update. With c the input clock of that beat, they are the register values of
 clock c + 2, so a write whose access clock is c + 1 or earlier is taken. The
 first batch starts with the first beat after calibration is enabled, after a
-core reset, or after a mode change. A batch period is ``256 + N`` clocks in
-both modes, 16,640 clocks at the default depth of 2^14. While calibration is
-off or qualification holds the framer, no batch runs and qualification
-follows the ``QUAL_*`` registers as given in "Qualification settings" below.
+core reset, or after a mode change. After a commit point P that enables
+calibration, this is the first beat that leaves the framer (in clock c + 3 of
+its input clock c) in clock P + 2 or later. When the commit also changes the
+mode, that beat is one of the old mode, and the drain abandons the guard that
+it starts at the drain's first bubble. Its impulse test takes the copy of clock
+c + 9, as that of a guard's first beat does (see "Qualification settings"),
+and the first batch starts after the drain. A batch period is ``256 + N``
+clocks in both modes, 16,640 clocks at the default depth of 2^14. While
+calibration is off or qualification holds the framer, no batch runs and
+qualification follows the ``QUAL_*`` registers as given in "Qualification
+settings" below.
 
 The skew estimator accumulates the phase vectors of exactly the N clocks of
 the batch. In 8-way mode these are both clocks of every accumulated pair,
@@ -612,6 +624,8 @@ the following:
   and later are not counted.
 * The core itself is in reset from clock f + 3 to clock r + 2. In clock
   r + 3 ``CORE_RESET`` reads 0 again and core events count.
+* ``STATUS`` reads the state off in clock r + 3 and, when the applied
+  settings enable calibration, acquire from clock r + 4.
 
 .. list-table::
    :header-rows: 1
@@ -704,7 +718,14 @@ correction:
   corrected word a is the output beat slot of clock ``w_0 + 50 + 2 a``.
 
 Bubbles are stored as they are, as zero. A capture that spans a mode change
-stores the beat slots as they come.
+stores the beat slots as they come. In a drain with commit point C, the input
+clocks up to C + 53 give beat slots at the old mode's rate, and those from
+C + 54, the first clock that ingest takes in the new mode, at the new mode's
+rate. On a switch to 8-way mode, C + 54 is the first clock of a pair, and the
+pairing restarts at C + 129, so the pair left open in C + 128 gives no slot.
+A drain therefore gives 90 bubble slots from 16-way to 8-way mode, and from
+8-way to 16-way mode 102 when C is the first clock of a pair and 101 when it
+is the second.
 
 ``CAP_STATUS.BUSY`` is set from clock t + 1 until the clock e in which the
 last corrected word (255) is taken. In clock e + 1 ``BUSY`` is clear and
@@ -938,13 +959,14 @@ read them back, and the bits outside their fields (``QUAL_CLIP`` 31:16,
      - ``SLEW_GAIN``, ``SLEW_OFFSET``, ``SLEW_SKEW``
      - RW
      - 4096, 16384, 32768
-     - largest automatic step, must not be negative
+     - largest automatic step, 18, 20 and 18 bits, read back sign-extended,
+       must not be negative
    * - 0x080
      - ``STATUS``
      - RO
      - 0x0
      - 1:0 calibration state (0 off, 1 acquire, 2 track, 3 hold), 2 applied
-       mode, 3 ``COMMIT_PENDING``, 4 active bank, 15:8 epoch, 16
+       mode, 3 ``COMMIT_PENDING``, 4 active bank (0 A, 1 B), 15:8 epoch, 16
        ``CORE_RESET``
    * - 0x084
      - ``IRQ_STATUS``
@@ -1103,8 +1125,11 @@ the clocks of a drain count no clips. Neither does the first clock of an 8-way
 pair whose second clock is the first clock of a drain, because the drain turns
 that pair into a bubble.
 
-``NOMINAL`` is read by the skew estimator as it is, without a commit. Its
-maximum of 0 (the reset value) turns the nominal window off.
+``NOMINAL`` is read by the skew estimator as it is, without a commit. The
+differences of accumulation clock a meet the ``NOMINAL`` of clock a + 3, so a
+write whose access clock is a + 2 or earlier is taken. In 8-way mode this
+holds for each clock of a pair on its own. A maximum of 0 (the reset value)
+turns the nominal window off.
 
 Event clocks
 ~~~~~~~~~~~~
@@ -1250,6 +1275,10 @@ Where requests meet
   well, an abort that comes while a rejected update is running goes with that
   update's rollback and swap, and the host rollback keeps a commit point and
   a swap of its own (see "Commits").
+* An abort under ``ROLLBACK_AUTO`` whose hold lets a pending ``COMMIT.APPLY``
+  take its commit point in the abort's own clock does not join that commit.
+  Its rollback takes the next commit point, after the ``APPLY``'s swap, and
+  has a swap of its own.
 * An abort in the clock in which a commit disables calibration or changes the
   mode leaves the state to the commit (off or acquire). An abort in the clock
   of an update's outcome sends the state to hold whatever the outcome.
