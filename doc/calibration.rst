@@ -243,18 +243,27 @@ mean is formed, so the limits are applied as below with k the batch depth.
      - ``(max - min) 256 C > SKEW sum``
    * - offset
      - sample sums of tic_off_est
-     - ``max - min > OFFSET 16 2^k``, or in track
+     - ``max - min > OFFSET 16 2^k``, or with the track limit
        ``(max - min) 16 > OFFSET_TRACK 2^k``
 
 ``GAIN`` and ``SKEW`` are limits on the spread relative to the mean in units
 of 1/256. ``OFFSET`` limits the spread of the channel means in units of 16
 output LSBs and ``OFFSET_TRACK`` in units of 1/16 LSB, all fields of
-``QUAL_SPREAD``. The state for the track limit is the one in force when
-tic_qual takes the batch's last beat. Every part is rejected when an abort
-cause hit an accumulated beat of the batch or a sub-block of the batch failed
-its tone or power test. A weak tone at a multiple of fs/16 that passes the
-tone test in track shows as a spread of the channel means and is then rejected
-by ``OFFSET_TRACK`` instead of being learned as channel offsets.
+``QUAL_SPREAD``. Every part is rejected when an abort cause hit an
+accumulated beat of the batch or a sub-block of the batch failed its tone or
+power test.
+
+The track limit applies while the state is track or a hold entered from
+track, taking the state in force when tic_qual takes the batch's last beat.
+It stays in force through that hold because a batch that it rejects is what
+moves the state to hold, and the batch after it would otherwise be judged
+without the limit. A weak tone at a multiple of fs/16 that passes the tone
+test in track shows as a spread of the channel means. Every batch with the
+tone has its offset part rejected by ``OFFSET_TRACK``, so no offset is
+learned from it and the state stays in hold, and the first batch after the
+tone returns the state to track. A step in the converter's own offsets
+beyond the track limit is held off in the same way, until the host raises or
+clears ``OFFSET_TRACK`` or restarts calibration.
 
 Commits and rollback
 --------------------

@@ -454,7 +454,8 @@ estimators.
    * - ``cal_state_i``
      - in
      - ``cal_state_e``
-     - calibration state, off clears the hold and stops aborts
+     - calibration state, off clears the hold and stops aborts, track and a
+       hold entered from track apply the offset track limit
    * - ``batch_cfg_i``
      - in
      - ``batch_cfg_t``

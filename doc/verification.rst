@@ -79,7 +79,8 @@ Qualification and rollback in the scoreboard
 
 The scoreboard's model forms the impulse flags, abort causes, clip and
 impulse counts and tone and power tests from the gocorr output that it
-predicts, and the batch-end rejects from its own statistics. The first slip
+predicts, and the batch-end rejects from its own statistics, with the offset
+track limit in track and in a hold entered from track. The first slip
 of an accumulated batch is a sample cause of the beat of that clock. It
 predicts ``abort_i`` and ``hold_i`` of the framer in every clock, compares
 them with the design, and frames the batches from its own prediction. The timing follows "Aborts and holds" in ``doc/calibration.rst``
@@ -532,6 +533,9 @@ Test                           Seed        What it checks
 ``interf_fs16_reset``          827         a tone at exactly fs/16 from reset learns nothing and never tracks, then
                                            with a sky tone the first update swaps within the recovery bound, spurs
                                            are below -60 dBc after seven updates, and track follows within three
+``interf_fs16_weak``           831         a weak tone at k fs/16 added to the sky in track for eight batch periods,
+                                           see "Interference scenarios"
+``interf_fs16_weak_auto``      833         the same under ``ROLLBACK_AUTO``
 ``soak``                       127, 227    a random mix of host commits, bounds, stage controls, mode switches,
                                            invalid, clip and interference events, core resets and input changes
 ``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak". 1130 and
@@ -558,7 +562,7 @@ is also proved or checked in a unit testbench, the last column names it.
    :header: "Case", "Top-level tests", "Elsewhere"
    :widths: 30 45 25
 
-   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``cal_offset_track``", ``dv/unit/qual``
+   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``interf_fs16_weak``, ``cal_offset_track``", ``dv/unit/qual``
    "a phase wrap between two channels in one clock", "``cal_phase_wrap``, ``cal_phase_wrap_8way``", ``dv/unit/skew_est``
    "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``, ``mode_first_abort``, ``drain_core_reset``",
    "skew at its limit near 0.9 of Nyquist", "``skew_limit`` (-60 dBc not met), ``skew_limit_8way``", ``make spur``
@@ -628,6 +632,20 @@ Each scenario checks that:
 * the worst spur of the mean spectrum of eight windows after the disturbance
   (the bank it left, the recovered bank and the next six) is at most 3 dB
   above the converged state's.
+
+``interf_fs16_weak`` and ``interf_fs16_weak_auto`` add a tone at k fs/16
+(k is 1 + seed mod 7) of 1 to 2 % of full scale to the sky for eight batch
+periods instead. The tone test passes, so only ``OFFSET_TRACK`` can see it.
+They check the spur rule above, and that:
+
+* the state goes to hold with the first batch of the tone and stays there
+  until the tone ends,
+* no ``LIVE_OFFSET`` moves by more than 32 (2 LSB) from the store before the
+  tone,
+* the first beat of the bank that returns the state to track comes at most
+  ``2N + 435`` input clocks (8,627 at 2^12) after the last clock of the tone,
+  which covers the batch that holds that clock, the next batch and the swap
+  of its update.
 
 Calibration soak
 ----------------

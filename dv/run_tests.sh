@@ -80,6 +80,8 @@ TESTS=(
   "interf_off 821"
   "interf_slip 823"
   "interf_fs16_reset 827"
+  "interf_fs16_weak 831"
+  "interf_fs16_weak_auto 833"
   "interf_duty 829"
   "cal_clip 463"
   "mode_switch 401"
@@ -290,8 +292,8 @@ export BUILD LOGS TIMEOUT WALL_TIMEOUT TEST_TAG TEST_PLUSARGS
 # duty take as long as a convergence run, with the spur checks they run in Python.
 LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_limit_8way skew_error cal_states"
 LONG_TESTS+=" interf_tone1 interf_tone3 interf_clip interf_impulse interf_off interf_slip"
-LONG_TESTS+=" interf_fs16_reset duty cal_collide cal_collide_abort cal_collide_merge_point mode_switch"
-LONG_TESTS+=" converge_8way_reset "
+LONG_TESTS+=" interf_fs16_reset interf_fs16_weak interf_fs16_weak_auto duty cal_collide cal_collide_abort"
+LONG_TESTS+=" cal_collide_merge_point mode_switch converge_8way_reset "
 for entry in "${TESTS[@]}"; do
   read -r name _ <<< "${entry}"
   [[ ${LONG_TESTS} == *" ${name} "* ]] && echo "0 ${entry}" || echo "1 ${entry}"

@@ -612,12 +612,26 @@ module tic_qual
     end
   end
 
+  // TRACK LIMIT
+  // The offset track limit stays in force through a hold entered from track. A batch rejected by
+  // it sends the state to hold, and the batches after it must still be judged by it.
+  logic track_before_hold_q;  // last state before the present hold was track
+  logic track_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_before_hold_q <= 1'b0;
+    end else if (cal_state_i != CAL_HOLD) begin
+      track_before_hold_q <= cal_state_i == CAL_TRACK;
+    end
+  end
+
+  assign track_limit = cal_state_i == CAL_TRACK || (cal_state_i == CAL_HOLD && track_before_hold_q);
+
   // BATCH-END REJECTS
   logic verdict_ends_batch;
-  logic in_track;
 
   assign verdict_ends_batch = verdict_valid && verdict_tag[TAG_BATCH_LAST];
-  assign in_track = cal_state_i == CAL_TRACK;
 
   tic_qual_reject #(
       .POWER_W     (POWER_W),
@@ -633,7 +647,7 @@ module tic_qual
       .mode_i        (batch_mode_q),
       .depth_i       (batch_depth_q),
       .cfg_i         (cfg),
-      .track_i       (in_track),
+      .track_i       (track_limit),
       .gain_valid_i  (gain_valid_i),
       .highpass_sum_i(highpass_sum_i),
       .offset_valid_i(offset_valid_i),

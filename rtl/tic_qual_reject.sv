@@ -20,7 +20,7 @@ module tic_qual_reject
     /* verilator lint_off UNUSEDSIGNAL */  // only the spread limits are read
     input qual_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic track_i,  // track in this clock
+    input logic track_i,  // offset track limit in force in this clock
     input logic gain_valid_i,
     input logic [NUM_CHANNELS-1:0][POWER_W-1:0] highpass_sum_i,
     input logic offset_valid_i,

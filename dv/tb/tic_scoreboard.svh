@@ -1813,7 +1813,7 @@ class tic_scoreboard;
           seg_mode,
           qual_spread,
           int'(batch_cfg.depth_log2),
-          fsm.state,
+          fsm.track_limit(),
           batch_stats.highpass,
           batch_stats.offset,
           skew_result.interval

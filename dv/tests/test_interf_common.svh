@@ -454,21 +454,22 @@ class tic_interf_run;
     end
   endtask
 
+  // nothing may be learned while the disturbance lasts
+  task automatic check_store_kept();
+    store_t live;
+    read_live(live);
+    compare_live(store_before, live, 1'b0, "store at the end of the disturbance");
+  endtask
+
   // RECOVERY
   // Follows the swaps after the disturbance until the state is back in track, and measures the
   // clocks from the last disturbed clock to the first beat of that bank.
-  task automatic recover();
-    store_t live;
+  task automatic recover(int unsigned bound);
     cal_state_e state;
     int unsigned stamp;
-    int unsigned bound = (1 << INTERF_DEPTH_LOG2) + RECOVERY_FIXED_CLOCKS + GOCORR_LATENCY + 1;
     int epoch;
     int swaps = 0;
     real worst;
-
-    // nothing may be learned while the disturbance lasts
-    read_live(live);
-    compare_live(store_before, live, 1'b0, "store at the end of the disturbance");
 
     // the bank that the disturbance left in force, before the output history moves on
     after_windows = "";
@@ -581,7 +582,8 @@ class tic_interf_run;
     start_loop();
     converge();
     disturb();
-    recover();
+    check_store_kept();
+    recover((1 << INTERF_DEPTH_LOG2) + RECOVERY_FIXED_CLOCKS + GOCORR_LATENCY + 1);
     check_spurs();
     check_events();
   endtask

@@ -678,6 +678,15 @@ module tb_qual;
     return limit != 0 && ((high - low) << shift) > longint'(limit) * total;
   endfunction
 
+  // The offset track limit applies in track and in a hold entered from track.
+  function automatic logic track_limit_at(int at);
+    for (int c = at; c >= 0; c--) begin
+      if (!rst_log[c]) return 1'b0;
+      if (cal_log[c] != CAL_HOLD) return cal_log[c] == CAL_TRACK;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic offset_spread_rejects(offset_vec_t values, mode_e batch_mode,
                                                  logic track);
     longint high = -(longint'(1) << 40);
@@ -781,6 +790,7 @@ module tb_qual;
   int worst_restart = 0;
   int rejects_seen = 0;
   int rejected_parts[NUM_PARTS];
+  int hold_track_rejects[2] = '{0, 0};  // offset parts rejected by the track limit in hold, by mode
   int whole_rejects = 0;
   int qualified = 0;
   int unqualified = 0;
@@ -844,9 +854,16 @@ module tb_qual;
           check(1'b0, $sformatf("clock %0d: reject without a batch", clock));
         end else begin
           automatic batch_t done = batches.pop_front();
+          // offset parts that only the track limit rejects, in hold
+          if (done.has_offset && !done.expected[PART_OFFSET] &&
+              cal_log[done.last_clock+4] == CAL_HOLD &&
+              offset_spread_rejects(done.offsets, done.batch_mode, 1'b1) &&
+              !offset_spread_rejects(done.offsets, done.batch_mode, 1'b0)) begin
+            hold_track_rejects[done.batch_mode] += int'(track_limit_at(done.last_clock + 4));
+          end
           // the tight limit follows the state with which the last beat left the event stage
           if (done.has_offset && offset_spread_rejects(done.offsets, done.batch_mode,
-                                                       cal_log[done.last_clock+4] == CAL_TRACK)) begin
+                                                       track_limit_at(done.last_clock + 4))) begin
             done.expected[PART_OFFSET] = 1'b1;
           end
           check(clock - done.last_clock <= REJECT_BOUND && done.has_gain && done.has_offset &&
@@ -1231,6 +1248,17 @@ module tb_qual;
     step(2 * 4352);
     offset_spread_lsb16 = 3000;  // beyond the loose limit in track too
     step(2 * 4352);
+
+    // a hold entered from track keeps the track limit, one entered from acquire does not
+    offset_spread_lsb16 = 4;
+    step(4352);
+    cal_next = CAL_HOLD;
+    offset_spread_lsb16 = 48;
+    step(3 * 4352);
+    cal_next = CAL_ACQUIRE;
+    step(2 * 4352);
+    cal_next = CAL_HOLD;
+    step(2 * 4352);
     offset_spread_lsb16 = 4;
     cal_next = CAL_ACQUIRE;
 
@@ -1258,6 +1286,13 @@ module tb_qual;
     gain_spread_256 = 40;
     step(2 * 4352);
     gain_spread_256 = 4;
+    cal_next = CAL_TRACK;
+    step(4352);
+    cal_next = CAL_HOLD;
+    offset_spread_lsb16 = 48;
+    step(2 * 4352);
+    offset_spread_lsb16 = 4;
+    cal_next = CAL_ACQUIRE;
 
     // calibration off clears a hold
     disturb_mid_batch("hold cleared by calibration off");
@@ -1287,6 +1322,10 @@ module tb_qual;
                                                   rejected_parts[index]));
     end
     check(rejects_seen >= 20 && rejects_seen == batches_done - batches.size(), "every batch rejected or passed once");
+    foreach (hold_track_rejects[index])
+      check(hold_track_rejects[index] >= 1, $sformatf(
+            "%0d offset parts rejected by the track limit in hold in mode %0d",
+            hold_track_rejects[index], index));
     check(holds_ended >= 10, "holds ended");
     $display("tb_qual: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_qual failed");
