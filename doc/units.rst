@@ -399,7 +399,8 @@ commit point like a host rollback, unless the rollback of a rejected update
 serves it first. The RTL asserts that the swap of an update comes at most
 178 clocks after the batch's last beat and before the next
 ``batch_first_i``, that a commit with calibration off or while held swaps
-within 128 clocks, also when the hold falls before its commit point, and that
+within 128 clocks of its write or of the swap or drain end that it waits
+for, also when the hold falls before its commit point, and that
 no ``batch_first_i`` comes before the first swap after a core reset. It also
 asserts that a guard start with a commit pending is kept unless an earlier
 commit is still in flight, that such a commit waits at most 67 clocks for the

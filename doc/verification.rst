@@ -407,6 +407,15 @@ Test                           Seed        What it checks
 ``abort_rollback_reject``      1187        the same behind an update whose gain divisions overflow: its rollback
                                            serves the abort, ``ROLLBACK`` set between the swaps, ``CNT_ROLLBACK``
                                            up by 2 and ``CNT_REJECT`` by 1, last-good unchanged
+``commit_chain``               1259        calibration off, every stage in override: three ``APPLY`` and then three
+                                           ``ROLLBACK``, the second two clocks after the first and the third three
+                                           clocks after the first swap. Each swap comes within 128 clocks of its
+                                           write or of the swap before it, and the chain lasts longer than 128
+                                           clocks from its first commit point
+``held_rollback_chain``        1277        under ``ROLLBACK_AUTO`` an ``APPLY`` waiting for its guard takes its
+                                           commit point at an abort, the abort's rollback follows at its swap, and
+                                           an ``APPLY`` three clocks after that swap waits for the rollback's: each
+                                           swap within 128 clocks of the abort or of the swap before it
 =============================  ==========  ===================================================================
 
 Resets

@@ -175,6 +175,8 @@ TESTS=(
   "cal_slip_run_clear 1171"
   "cal_slip_run_8way 1181"
   "drain_ovr_reset 1187"
+  "commit_chain 1259"
+  "held_rollback_chain 1277"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

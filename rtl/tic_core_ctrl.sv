@@ -513,7 +513,8 @@ module tic_core_ctrl
   assign guard_since_hold = guard_since_hold_q || guard_start_i;
 
   // Commits counted under a hold keep their bound after the hold falls, without the clocks up
-  // to the guard start, which waits for the next beat.
+  // to the guard start, which waits for the next beat. A commit behind another counts from that
+  // one's swap, so every swap restarts the count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_run_q <= 0;
@@ -525,7 +526,7 @@ module tic_core_ctrl
       held_carry_q <= chain && !drain_q && !regs_iso_i &&
           (no_batch_held || (held_carry_q && !chain_new && !batch_first_i));
       guard_since_hold_q <= !hold_i && guard_since_hold;
-      if (!chain || drain_q || regs_iso_i) begin
+      if (!chain || drain_q || regs_iso_i || swap_i) begin
         idle_wait_q <= 0;
       end else if (no_batch || (held_carry_q && !hold_i && guard_since_hold)) begin
         idle_wait_q <= idle_wait_q + 1;

@@ -151,6 +151,7 @@ package tic_tests_pkg;
   `include "test_held_mode_write.svh"
   `include "test_capture_reset_edge.svh"
   `include "test_commit_idle_ovr.svh"
+  `include "test_commit_chain.svh"
   `include "test_status_swap_read.svh"
   `include "test_capture_trigger_apb_reset.svh"
   `include "test_reset_first_access.svh"
@@ -279,6 +280,8 @@ package tic_tests_pkg;
       "commit_off_ovr": test_commit_off_ovr(env);
       "commit_behind_ovr": test_commit_behind_ovr(env);
       "commit_held_ovr": test_commit_held_ovr(env);
+      "commit_chain": test_commit_chain(env);
+      "held_rollback_chain": test_held_rollback_chain(env);
       "status_swap_read": test_status_swap_read(env);
       "capture_trigger_apb_reset": test_capture_trigger_apb_reset(env);
       "reset_first_access": test_reset_first_access(env);
