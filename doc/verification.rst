@@ -323,7 +323,8 @@ Test                           Seed        What it checks
                                            drain, the last in C + 128, abort nothing, and interference on C + 129
                                            aborts in both directions
 ``interf_duty``                829         impulses over ``BATCH.DUTY = 3`` with ``QUAL_IMPULSE.THRESH = 6000``: the
-                                           13 beats around each and the beat after it unqualified, no abort
+                                           13 beats around each and the beat after it unqualified, no abort, and
+                                           the spurs after them (see "Interference scenarios")
 =============================  ==========  ===================================================================
 
 Commits, rollbacks and collisions
@@ -530,8 +531,9 @@ Test                           Seed        What it checks
 ``interf_off``                 821         the input switched off in track
 ``interf_slip``                823         an oscillator phase slip in track
 ``interf_fs16_reset``          827         a tone at exactly fs/16 from reset learns nothing and never tracks, then
-                                           with a sky tone the first update swaps within the recovery bound, spurs
-                                           are below -60 dBc after seven updates, and track follows within three
+                                           with a sky tone the first update's bank starts within the recovery
+                                           bound, spurs are below -60 dBc after seven updates, and track follows
+                                           within three
 ``soak``                       127, 227    a random mix of host commits, bounds, stage controls, mode switches,
                                            invalid, clip and interference events, core resets and input changes
 ``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak". 1130 and
@@ -596,38 +598,53 @@ The ``QUAL_*`` fields are written before the core leaves reset:
    "``QUAL_FLOOR.FLOOR``", 65536, "mean ``x^2`` below 256 LSB rms (the sky is at 11,585 LSB rms)"
    "``QUAL_SPREAD`` ``GAIN``, ``OFFSET``, ``SKEW``, ``OFFSET_TRACK``", "64, 64, 128, 128", "25 % of the mean highpass power, 1,024 LSB and 50 % of the mean interval, above the spreads of the uncorrected converter, and 8 LSB in track, below the 164 LSB of a tone at fs/16 of 0.5 % of full scale"
 
-The loop converges with seven updates at the default depth, and the depth
-is set to 2^12 during the seventh batch. A bank at 2^12 wanders by several
-dB, so the spur level of a state is the worst interleaving spur of the mean
-power spectrum of one window in each of eight banks
-(``spur_fft.py --average``), and every single window must also be below
--60 dBc. The converged state takes the first eight banks from 2^12 batches.
-The disturbance starts 1,200 clocks after the swap of the next update.
+Every scenario runs at the default depth. A spur window is 16,384 output
+samples of one epoch, taken from the 16th input clock after a swap unless
+given otherwise, and every window must be below -60 dBc. The loop converges
+from reset until an update leaves the state in track. The window of that bank
+and those of the banks of the next seven updates, all in track, give the
+converged state, which is the worst interleaving spur of these eight windows.
+A single bank in track still moves by several dB from one update to the next,
+so one window would not serve as the reference. The worst spur of the mean
+power spectrum of the eight windows (``spur_fft.py --average``) is printed as
+well. The disturbance starts 1,200 clocks after the swap of the next update.
 
 .. csv-table::
    :header: "Test", "Disturbance", "Cause counted"
 
-   "``interf_tone1``, ``interf_tone3``", "a tone at exactly fs/16 or 3 fs/16 of 0.5 of full scale for three batch periods", ``CNT_ABORT_TONE``
+   "``interf_tone1``, ``interf_tone3``", "a tone at exactly fs/16 or 3 fs/16 of 0.5 of full scale for one batch period", ``CNT_ABORT_TONE``
    ``interf_clip``, "five bursts of 256 clocks, 3,360 clocks apart, at 1.5 of full scale, so 5 % of the samples from the first to the last burst clip", ``CNT_ABORT_CLIP``
-   ``interf_impulse``, "pulses of +-0.45 of full scale every 997 samples for three batch periods", "``CNT_ABORT_IMPULSE``, ``CNT_IMPULSE``"
-   ``interf_off``, "the sky off for three batch periods, noise and offsets remain", ``CNT_ABORT_POWER``
+   ``interf_impulse``, "pulses of +-0.45 of full scale every 997 samples for one batch period", "``CNT_ABORT_IMPULSE``, ``CNT_IMPULSE``"
+   ``interf_off``, "the sky off for one batch period, noise and offsets remain", ``CNT_ABORT_POWER``
    ``interf_slip``, "every phase steps by three quarters of an interval, one slip", ``CNT_ABORT_SLIP``
 
-Each scenario checks that:
+The last disturbed clock is the input clock after the last disturbed sample,
+whose highpass still reads it, or the slip clock itself. The recovered bank is
+the bank of the update that returns the state to track. Each scenario checks
+that:
 
 * nothing is learned while the disturbance lasts (``LIVE_*`` is unchanged),
 * the state goes to hold and back to track, ``HOLD`` and ``ABORT`` are set
   (and ``SLIP`` after a slip), and the abort counter of the cause counts,
-* the first beat of the bank that returns the state to track comes at most
-  ``N + 962`` input clocks (5,058 at 2^12) after the last disturbed clock.
-  This is the bound ``956 + N`` of "Aborts and holds" in
-  ``doc/calibration.rst``, counted from the last disturbed beat leaving
-  gocorr, plus the gocorr latency and the clock from the swap to the first
-  beat. The last disturbed clock is the one after the last disturbed sample,
-  whose highpass still reads it, or the slip clock itself,
-* the worst spur of the mean spectrum of eight windows after the disturbance
-  (the bank it left, the recovered bank and the next six) is at most 3 dB
-  above the converged state's.
+* tracking resumes within one batch, so the first beat of the recovered bank
+  has its input clock at most ``N + 962`` clocks (17,346 at the default
+  depth) after the last disturbed clock,
+* the bank that the disturbance left in force, in the window from 64 clocks
+  after the last disturbed clock, and the recovered bank each have a worst
+  spur at most 3 dB above the converged state.
+
+The recovery bound is the ``956 + N`` of "Aborts and holds" in the
+calibration document, which runs from the clock in which the last disturbed
+beat leaves gocorr to the swap, plus the gocorr latency and the clock from the
+swap to the first beat.
+
+``interf_duty`` takes its converged state in the same way, with a sky tone of
+0.3 of full scale and a small mismatch draw. It then sets ``BATCH.DUTY = 3``
+and places 128 impulses of +-0.68 of full scale at random clocks over four
+batch periods, which hold one whole active batch. ``QUAL_IMPULSE.THRESH`` is
+6000 and ``LIMIT`` is 0, so the impulses abort nothing. The bank in force when
+the impulses end is the one learned from that batch, and the recovered bank is
+that of the next update. Both are held to 3 dB above the converged state.
 
 Calibration soak
 ----------------

@@ -286,11 +286,13 @@ run_one() {
 export -f run_one
 export BUILD LOGS TIMEOUT WALL_TIMEOUT TEST_TAG TEST_PLUSARGS
 
-# Longest runs first, so that the last ones to finish are short. The interference tests and
-# duty take as long as a convergence run, with the spur checks they run in Python.
+# Longest runs first, so that the last ones to finish are short. The interference tests take
+# about twice as long as a convergence run and duty about as long, with the spur checks they
+# run in Python.
 LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_limit_8way skew_error cal_states"
 LONG_TESTS+=" interf_tone1 interf_tone3 interf_clip interf_impulse interf_off interf_slip"
-LONG_TESTS+=" interf_fs16_reset duty cal_collide cal_collide_abort cal_collide_merge_point mode_switch"
+LONG_TESTS+=" interf_fs16_reset interf_duty"
+LONG_TESTS+=" duty cal_collide cal_collide_abort cal_collide_merge_point mode_switch"
 LONG_TESTS+=" converge_8way_reset "
 for entry in "${TESTS[@]}"; do
   read -r name _ <<< "${entry}"

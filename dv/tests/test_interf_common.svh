@@ -1,12 +1,10 @@
 // INTERFERENCE SCENARIOS
-// The loop converges from reset at the default depth, then runs at depth 2^12 through a
-// disturbance of several batch periods. The spur windows of the converged state are taken at
-// 2^12 too, so both sides of the comparison carry the same estimate noise.
-localparam int INTERF_DEPTH_LOG2 = 12;
-localparam int INTERF_PERIOD = GUARD_CLOCKS + (1 << INTERF_DEPTH_LOG2);
-localparam int INTERF_CONVERGE_EPOCH = 8;  // the reset commit and seven updates
-localparam int INTERF_STATE_BANKS = 8;  // spur windows that give the level of a state
-localparam int INTERF_DISTURB_CLOCKS = 3 * INTERF_PERIOD;
+// Everything runs at the default depth, where the spur of a single bank is steady enough to
+// hold it to the 3 dB of the requirement.
+localparam int INTERF_PERIOD = GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT);
+localparam int INTERF_TRACK_UPDATES = 12;  // updates from reset within which track must come
+localparam int INTERF_CONVERGED_BANKS = 8;  // banks in track that give the converged state
+localparam int INTERF_DISTURB_CLOCKS = INTERF_PERIOD;
 localparam int INTERF_START_OFFSET = 1200;  // disturbance start after the swap of a batch's guard
 localparam real INTERF_AMPLITUDE = 0.5;  // sky tone and interferer, of full scale
 localparam real INTERF_SKY_FRACTION = 0.394;  // of Nyquist, 0.15 of a channel's own rate
@@ -15,6 +13,10 @@ localparam int WINDOW_CLOCKS = WINDOW_POINTS / NUM_CHANNELS;
 
 // hold release, guard, batch and update swap after the last disturbed beat leaves gocorr
 localparam int RECOVERY_FIXED_CLOCKS = 778 + 178;
+
+// input clocks from the last disturbed clock to the first beat of the recovered bank
+localparam int RECOVERY_BOUND = (1 << DEPTH_LOG2_DEFAULT) + RECOVERY_FIXED_CLOCKS +
+    GOCORR_LATENCY + 1;
 
 // CLIP BURSTS
 // Overdriven to 1.5 of full scale a tone clips in 54 % of its samples, so five bursts of 256
@@ -78,12 +80,14 @@ class tic_interf_run;
   int unsigned last_disturbed;  // last clock whose samples or predecessors are disturbed
   int unsigned recovery_stamp;
   int recovery_epoch;
+  int epoch_in_force;  // bank that the disturbance finds
+  int last_converged_epoch;
 
   // FIGURES
-  string converged_windows;  // file names, separated by spaces
-  string after_windows;
-  real reference_worst;
-  real worst_after;
+  real reference_worst;  // worst spur of the converged windows
+  real converged_mean;  // worst spur of their mean spectrum, printed only
+  real worst_left;
+  real worst_recovered;
   int unsigned recovery_clocks;
   bit hold_seen;
   store_t store_before;
@@ -102,7 +106,7 @@ class tic_interf_run;
   // an odd window bin, every disturbance source in place but idle, and the QUAL_* fields.
   task automatic setup();
     real freq;
-    tb_watchdog_cycles = 300000;
+    tb_watchdog_cycles = 450000;
     tone_bin = tic_src_tone::window_bin(INTERF_SKY_FRACTION);
     freq = tic_src_tone::coherent_freq(tone_bin, WINDOW_POINTS);
     sky = new(INTERF_AMPLITUDE, freq, env.drv.conv.generator().uniform_range(0.0, 2.0 * PI));
@@ -365,37 +369,68 @@ class tic_interf_run;
   endtask
 
   // CONVERGED STATE
-  // Seven updates at the default depth, then the depth goes to 2^12 during the seventh batch.
-  // The windows of the banks of the next eight updates, all from 2^12 batches, give the
-  // converged state, and the disturbance starts in the batch after them.
+  // Follows the updates from reset until one leaves the state in track.
+  task automatic reach_track(output int unsigned stamp, output int epoch, output bit ok);
+    cal_state_e state = CAL_OFF;
+    ok = 1'b0;
+    for (int k = 0; k < INTERF_TRACK_UPDATES; k++) begin
+      next_epoch(2 * INTERF_PERIOD, stamp, epoch, "update before track");
+      if (epoch < 0) return;
+      scan_cycle = stamp + LATENCY + 1;
+      read_state(state);
+      if (state == CAL_TRACK) begin
+        ok = 1'b1;
+        return;
+      end
+    end
+    tb_fail($sformatf("%s: state %s after %0d updates, not track", name, state.name(),
+                      INTERF_TRACK_UPDATES));
+  endtask
+
+  // One window in the bank of the swap at stamp and in each of the banks of the next updates,
+  // all in track. The worst spur of these windows is the converged state.
+  task automatic measure_converged(int unsigned stamp, int epoch);
+    string paths = "";
+    cal_state_e state;
+    real worst;
+    int seen;
+    reference_worst = -1000.0;
+    for (int k = 1; k <= INTERF_CONVERGED_BANKS; k++) begin
+      if (k > 1) begin
+        next_epoch(2 * INTERF_PERIOD, stamp, epoch, "update in track");
+        if (epoch < 0) return;
+        read_state(state);
+        tb_check(state == CAL_TRACK, $sformatf(
+                 "%s: state %s after the update to epoch %0d, converged banks must be in track",
+                 name, state.name(), epoch));
+      end
+      window_after(stamp + 16, $sformatf("converged%0d", k), SPUR_LIMIT_DBC, worst, seen, paths);
+      tb_check(seen == epoch, $sformatf("%s: converged window in epoch %0d, expected %0d", name,
+                                        seen, epoch));
+      if (worst > reference_worst) reference_worst = worst;
+      scan_cycle = stamp + LATENCY + 1;
+    end
+    last_converged_epoch = epoch;
+    average(paths, "converged", SPUR_LIMIT_DBC, converged_mean);
+    $display("%s: converged state %0.1f dBc, the worst of %0d windows, mean spectrum %0.1f dBc",
+             name, reference_worst, INTERF_CONVERGED_BANKS, converged_mean);
+  endtask
+
+  // The disturbance starts in the batch after the converged banks.
   task automatic converge();
     int unsigned stamp;
     int epoch;
-    real worst;
-    wait_epoch(INTERF_CONVERGE_EPOCH - 1, 8 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp,
-               "convergence");
-    env.wait_quiet(64);
-    env.write_reg(ADDR_BATCH, 32'(INTERF_DEPTH_LOG2));
-    wait_epoch(INTERF_CONVERGE_EPOCH, 2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp,
-               "seventh update");
-    converged_windows = "";
-    for (int k = 1; k <= INTERF_STATE_BANKS; k++) begin
-      wait_epoch(INTERF_CONVERGE_EPOCH + k, 2 * INTERF_PERIOD, stamp, "update at depth 2^12");
-      window_after(stamp + 16, $sformatf("converged%0d", k), SPUR_LIMIT_DBC, worst, epoch,
-                   converged_windows);
-      tb_check(
-          epoch == INTERF_CONVERGE_EPOCH + k, $sformatf(
-          "%s: converged window in epoch %0d, expected %0d", name, epoch, INTERF_CONVERGE_EPOCH + k
-          ));
-    end
-    average(converged_windows, "converged", SPUR_LIMIT_DBC, reference_worst);
-    wait_epoch(INTERF_CONVERGE_EPOCH + INTERF_STATE_BANKS + 1, 2 * INTERF_PERIOD, stamp,
-               "update before the disturbance");
+    bit ok;
+    reach_track(stamp, epoch, ok);
+    if (!ok) return;
+    measure_converged(stamp, epoch);
+    next_epoch(2 * INTERF_PERIOD, stamp, epoch, "update before the disturbance");
+    if (epoch < 0) return;
+    epoch_in_force = epoch;
     first_disturbed = stamp + INTERF_START_OFFSET;
     read_live(store_before);
-    $display(
-        "%s: converged, worst spur of the mean spectrum %0.1f dBc, disturbance from input clock %0d",
-        name, reference_worst, first_disturbed);
+    $display("%s: disturbance from input clock %0d, epoch %0d in force", name, first_disturbed,
+             epoch_in_force);
   endtask
 
   // DISTURBANCE
@@ -461,18 +496,19 @@ class tic_interf_run;
     store_t live;
     cal_state_e state;
     int unsigned stamp;
-    int unsigned bound = (1 << INTERF_DEPTH_LOG2) + RECOVERY_FIXED_CLOCKS + GOCORR_LATENCY + 1;
     int epoch;
     int swaps = 0;
-    real worst;
+    string paths = "";
 
     // nothing may be learned while the disturbance lasts
     read_live(live);
     compare_live(store_before, live, 1'b0, "store at the end of the disturbance");
 
     // the bank that the disturbance left in force, before the output history moves on
-    after_windows = "";
-    window_after(last_disturbed + 64, "after", SPUR_LIMIT_DBC, worst, epoch, after_windows);
+    window_after(last_disturbed + 64, "left", SPUR_LIMIT_DBC, worst_left, epoch, paths);
+    tb_check(epoch == epoch_in_force, $sformatf(
+             "%s: window after the disturbance in epoch %0d, expected %0d", name, epoch,
+             epoch_in_force));
     scan_cycle = last_disturbed + LATENCY;
     recovery_stamp = 0;
     while (swaps < 4) begin
@@ -495,49 +531,42 @@ class tic_interf_run;
       return;
     end
     recovery_clocks = recovery_stamp - last_disturbed;
-    $display("%s: recovery %0d clocks after the last disturbed clock, bound %0d", name,
-             recovery_clocks, bound);
-    tb_check(recovery_clocks <= bound, $sformatf(
-             "%s: the next accepted update swaps %0d clocks after the disturbance, bound %0d",
+    $display("%s: recovered bank from input clock %0d, %0d clocks after the last disturbed one",
+             name, recovery_stamp, recovery_clocks);
+    tb_check(recovery_clocks <= RECOVERY_BOUND, $sformatf(
+             "%s: first beat of the recovered bank %0d clocks after the disturbance, bound %0d",
              name,
              recovery_clocks,
-             bound
+             RECOVERY_BOUND
              ));
     tb_check(hold_seen, $sformatf("%s: the state never went to hold", name));
   endtask
 
-  // The bank that the disturbance left in force, the recovered bank and the next six give the
-  // state after the disturbance, whose mean spectrum may have its worst spur at most
-  // INTERF_DEGRADE_DB above the converged state's.
+  // SPURS AFTER THE DISTURBANCE
   task automatic check_spurs();
-    real limit = reference_worst + INTERF_DEGRADE_DB;
-    real worst;
-    int unsigned stamp;
+    string paths = "";
     int epoch;
     if (recovery_stamp == 0) return;
-    window_after(recovery_stamp + 16, "recovered", SPUR_LIMIT_DBC, worst, epoch, after_windows);
+    window_after(recovery_stamp + 16, "recovered", SPUR_LIMIT_DBC, worst_recovered, epoch, paths);
     tb_check(epoch == recovery_epoch, $sformatf(
              "%s: recovered window in epoch %0d, expected %0d", name, epoch, recovery_epoch));
-    scan_cycle = recovery_stamp + LATENCY + 1;
-    for (int k = 1; k < INTERF_STATE_BANKS - 1; k++) begin
-      next_epoch(2 * INTERF_PERIOD, stamp, epoch, "update after the recovery");
-      if (epoch < 0) return;
-      window_after(stamp + 16, $sformatf("next%0d", k), SPUR_LIMIT_DBC, worst, epoch,
-                   after_windows);
-      scan_cycle = stamp + LATENCY + 1;
-    end
-    average(after_windows, "disturbed", limit, worst_after);
-    $display(
-        "%s: worst spur of the mean spectrum %0.1f dBc after the disturbance, %0.1f dBc converged",
-        name, worst_after, reference_worst);
-    tb_check(worst_after <= limit, $sformatf(
-             "%s: worst spur %0.1f dBc after the disturbance, more than %0.1f dB above %0.1f dBc",
+    compare_spur("left in force", worst_left);
+    compare_spur("recovered", worst_recovered);
+  endtask
+
+  function void compare_spur(string bank, real worst);
+    real rise = worst - reference_worst;
+    $display("%s: %s bank %0.1f dBc, %s%0.1f dB against the converged state %0.1f dBc", name,
+             bank, worst, (rise < 0.0) ? "-" : "+", (rise < 0.0) ? -rise : rise, reference_worst);
+    tb_check(worst <= reference_worst + INTERF_DEGRADE_DB, $sformatf(
+             "%s: worst spur of the %s bank %0.1f dBc, more than %0.1f dB above %0.1f dBc",
              name,
-             worst_after,
+             bank,
+             worst,
              INTERF_DEGRADE_DB,
              reference_worst
              ));
-  endtask
+  endfunction
 
   // the abort counter of the scenario's cause, and the interrupt bits
   task automatic check_events();

@@ -1,10 +1,11 @@
 // IMPULSES UNDER A DUTY CYCLE
 // With BATCH.DUTY = 3 the estimators idle in part of the time, but the impulse detector must
-// not. Impulses at random clocks over eight batch periods cover every phase of the duty cycle,
-// and the qualified bits around each one must clear while all others stay set.
+// not. Impulses at random clocks over four batch periods cover every phase of the duty cycle,
+// and the qualified bits around each one must clear while all others stay set. The span holds
+// the whole of one active batch, whose bank is in force when the impulses end.
 localparam int DUTY_SETTING = 3;
-localparam int DUTY_IMPULSES = 64;
-localparam int DUTY_SPAN_CLOCKS = 8 * INTERF_PERIOD;
+localparam int DUTY_IMPULSES = 128;
+localparam int DUTY_SPAN_CLOCKS = (DUTY_SETTING + 1) * INTERF_PERIOD;
 localparam int DUTY_THRESH = 6000;  // the sky's |h| stays below 4,500
 localparam real DUTY_SKY_AMPLITUDE = 0.3;
 localparam real DUTY_IMPULSE_HEIGHT = 0.68;
@@ -37,11 +38,13 @@ class tic_interf_duty_run extends tic_interf_run;
     int unsigned cleared = 0;
     int unsigned set = 0;
     int epoch;
+    bit ok;
+    string paths = "";
     logic [31:0] irq;
     cal_state_e state;
 
     // small errors, so the loop reaches track after a few batches
-    tb_watchdog_cycles = 120000;
+    tb_watchdog_cycles = 500000;
     tone_bin = tic_src_tone::window_bin(INTERF_SKY_FRACTION);
     freq = tic_src_tone::coherent_freq(tone_bin, WINDOW_POINTS);
     sky = new(DUTY_SKY_AMPLITUDE, freq, 0.7);
@@ -51,21 +54,15 @@ class tic_interf_duty_run extends tic_interf_run;
     env.drv.kind = tic_adc_driver::SRC_MODEL;
     env.drv.set_source(pulses);
     env.start();
-    env.write_reg(ADDR_BATCH, 32'(INTERF_DEPTH_LOG2));
     env.write_reg(ADDR_QUAL_IMPULSE, 32'(DUTY_THRESH));
     start_loop();
-    for (int k = 0; k < 12; k++) begin
-      next_epoch(2 * INTERF_PERIOD, stamp, epoch, "update before the duty cycle");
-      if (epoch < 0) return;
-      scan_cycle = stamp + LATENCY + 1;
-      read_state(state);
-      if (state == CAL_TRACK) break;
-    end
-    tb_check(state == CAL_TRACK, $sformatf("%s: state %s, not track", name, state.name()));
+    reach_track(stamp, epoch, ok);
+    if (!ok) return;
+    measure_converged(stamp, epoch);
 
     // DUTY CYCLE AND IMPULSES
     env.wait_quiet(64);
-    env.write_reg(ADDR_BATCH, {20'h0, 4'(DUTY_SETTING), 3'h0, 5'(INTERF_DEPTH_LOG2)});
+    env.write_reg(ADDR_BATCH, {20'h0, 4'(DUTY_SETTING), 3'h0, 5'(DEPTH_LOG2_DEFAULT)});
     first = env.vif.cycle + 2 * INTERF_PERIOD;
     for (int i = 0; i < DUTY_IMPULSES; i++) begin
       int unsigned at;
@@ -93,6 +90,24 @@ class tic_interf_duty_run extends tic_interf_run;
     end
     $display("%s: %0d beats cleared around %0d impulses, %0d set", name, cleared, DUTY_IMPULSES,
              set);
+
+    // SPURS AFTER THE IMPULSES
+    // The batch in progress at the DUTY write gives one update, and the active batch of the
+    // span the next.
+    window_after(first + DUTY_SPAN_CLOCKS + 64, "left", SPUR_LIMIT_DBC, worst_left,
+                 epoch_in_force, paths);
+    tb_check(epoch_in_force >= last_converged_epoch + 2, $sformatf(
+             "%s: epoch %0d in force after the impulses, no update learned under them", name,
+             epoch_in_force));
+    scan_cycle = first + DUTY_SPAN_CLOCKS + LATENCY;
+    next_epoch((DUTY_SETTING + 2) * INTERF_PERIOD, recovery_stamp, recovery_epoch,
+               "update after the impulses");
+    if (recovery_epoch < 0) return;
+    window_after(recovery_stamp + 16, "recovered", SPUR_LIMIT_DBC, worst_recovered, epoch, paths);
+    tb_check(epoch == recovery_epoch, $sformatf(
+             "%s: recovered window in epoch %0d, expected %0d", name, epoch, recovery_epoch));
+    compare_spur("left in force", worst_left);
+    compare_spur("recovered", worst_recovered);
 
     // the impulses must neither abort nor move the state
     env.apb.read(ADDR_IRQ_STATUS, irq);

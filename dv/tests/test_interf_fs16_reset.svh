@@ -2,7 +2,7 @@
 // The input is a tone at exactly fs/16 from the core reset for two default batch periods, so
 // every channel sees a constant. Nothing may be learned from it, the state never reaches track,
 // and once the sky tone arrives the spur target is met after seven updates and track follows.
-localparam int FS16_TONE_CLOCKS = 2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT));
+localparam int FS16_TONE_CLOCKS = 2 * INTERF_PERIOD;
 
 class tic_interf_reset_run extends tic_interf_run;
 
@@ -13,7 +13,6 @@ class tic_interf_reset_run extends tic_interf_run;
   task automatic run_from_reset();
     int unsigned arrival;
     int unsigned stamp;
-    int unsigned bound = (1 << DEPTH_LOG2_DEFAULT) + RECOVERY_FIXED_CLOCKS + GOCORR_LATENCY + 1;
     int epoch;
     int first_epoch;
     logic [31:0] status;
@@ -46,17 +45,17 @@ class tic_interf_reset_run extends tic_interf_run;
     // FIRST UPDATE AFTER THE SKY ARRIVES
     last_disturbed = arrival;
     scan_cycle = arrival + LATENCY;
-    next_epoch(2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp, epoch, "first update");
+    next_epoch(2 * INTERF_PERIOD, stamp, epoch, "first update");
     if (epoch < 0) return;
     read_state(state);
     recovery_clocks = stamp - last_disturbed;
-    $display("%s: first update swaps %0d clocks after the tone, bound %0d, state %s", name,
-             recovery_clocks, bound, state.name());
-    tb_check(recovery_clocks <= bound, $sformatf(
-             "%s: the first update swaps %0d clocks after the tone, bound %0d",
+    $display("%s: first beat of the first update's bank %0d clocks after the tone, state %s", name,
+             recovery_clocks, state.name());
+    tb_check(recovery_clocks <= RECOVERY_BOUND, $sformatf(
+             "%s: first beat of the first update's bank %0d clocks after the tone, bound %0d",
              name,
              recovery_clocks,
-             bound
+             RECOVERY_BOUND
              ));
     tb_check(state == CAL_ACQUIRE, $sformatf(
              "%s: state %s after the first update, expected acquire", name, state.name()));
@@ -65,8 +64,7 @@ class tic_interf_reset_run extends tic_interf_run;
     // counted from the first update after the tone, so that updates learned from the tone do
     // not count
     first_epoch = epoch;
-    wait_epoch(first_epoch + 6, 8 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp,
-               "seventh update after the tone");
+    wait_epoch(first_epoch + 6, 8 * INTERF_PERIOD, stamp, "seventh update after the tone");
     window_after(stamp + 16, "converged", SPUR_LIMIT_DBC, worst, epoch, paths);
     tb_check(epoch == first_epoch + 6, $sformatf(
              "%s: converged window in epoch %0d, expected %0d", name, epoch, first_epoch + 6));
@@ -75,8 +73,7 @@ class tic_interf_reset_run extends tic_interf_run;
     scan_cycle = stamp + LATENCY + 1;
     read_state(state);
     for (int k = 0; k < 3 && state != CAL_TRACK; k++) begin
-      next_epoch(2 * (GUARD_CLOCKS + (1 << DEPTH_LOG2_DEFAULT)), stamp, epoch,
-                 "update after seven");
+      next_epoch(2 * INTERF_PERIOD, stamp, epoch, "update after seven");
       if (epoch < 0) return;
       scan_cycle = stamp + LATENCY + 1;
       read_state(state);
