@@ -102,7 +102,7 @@ noted. Their checks run in every `make test`, which ran on d3f4374.
 | SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 159fd86 (sweep) |
 | Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 159fd86 (sweep) |
 | Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset | -53.6 dBc (float model -53.4 dBc) | none, printed only | `make test` (skew_limit) | |
-| Interference in track: rise of the worst spur, and clocks from the last disturbed clock to the swap of the next accepted update at depth 2^12 | 1.5 dB (input off), 4,960 clocks (phase slip) | at most 3 dB, at most `N + 962` = 5,058 | `make test` (interf_*) | |
+| Interference in track at the default depth (six scenarios, and impulses under `BATCH.DUTY = 3`), worst spur of one window in the bank left in force and one in the recovered bank, each against the converged state (the worst of eight windows in track), and input clocks from the last disturbed clock to the first beat of the recovered bank | +1.7 dB at most in the six scenarios (clip bursts, bank left in force) and +6.9 dB under the duty cycle (bank left in force, a known issue), 17,248 clocks (phase slip) | at most 3 dB, at most `N + 962` = 17,346 | `make test` (interf_*) | |
 | Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) | |
 | Mode switches while tracking, worst spur after reconvergence | -83.2 dBc (8-way), -90.9 dBc (16-way) | below -60 dBc | `make test` (mode_switch) | |
 | Latency, both modes, after either reset and across mode drains | 53 clocks | at most 64, the same in both modes | `make test` (latency, mode_switch) | |
