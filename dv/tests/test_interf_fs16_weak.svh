@@ -10,7 +10,7 @@ localparam int WEAK_OFFSET_NOISE = 32;  // 1/16 LSB, a converged update's offset
 
 // The batch that holds the last tone clock is rejected, the next one is clean, its update swaps
 // at most 178 clocks after its last beat, and the bank is in force from the next beat.
-localparam int WEAK_RECOVERY_CLOCKS = INTERF_PERIOD + (1 << INTERF_DEPTH_LOG2) + 178 + 1;
+localparam int WEAK_RECOVERY_CLOCKS = INTERF_PERIOD + (1 << DEPTH_LOG2_DEFAULT) + 178 + 1;
 
 class tic_interf_weak_run extends tic_interf_run;
 
