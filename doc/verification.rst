@@ -367,6 +367,14 @@ Test                           Seed        What it checks
                                            nothing in flight (P one clock after the write) and in a drain (P = C + 129)
 ``commit_behind_ovr``          1061        ``OVR_*`` writes in P - 1, P and P + 1 of an ``APPLY`` behind another swap
 ``commit_held_ovr``            1063        both cases while held. A write before P must be taken, a later one not
+``commit_chain_apply``         1213        calibration off, in both modes: ``APPLY`` in W and W + 2 and a third 1 to
+                                           4 clocks after the first swap, each swap (from the epoch in ``TUSER``)
+                                           within 128 clocks of its write or of the swap that it waits for
+``commit_chain_rollback``      1217        the same with the second and third request a ``ROLLBACK``
+``commit_chain_auto``          1223        under ``ROLLBACK_AUTO`` an abort gives a waiting ``APPLY`` its P, the
+                                           abort's rollback follows that swap and a host ``APPLY`` 1 to 4 clocks
+                                           after it takes the next P, each within 128 clocks of its own start
+``commit_chain_auto_8way``     1229        the same in 8-way mode
 ``held_update_rollback``       1031        a host rollback 20 clocks after a P while the update runs, and an abort 80,
                                            95 or 110 clocks after P or around the update's swap: the update swaps on
                                            its own and the rollback within 128 clocks ("Commits while held" in

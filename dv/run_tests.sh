@@ -173,6 +173,10 @@ TESTS=(
   "cal_slip_run_clear 1171"
   "cal_slip_run_8way 1181"
   "drain_ovr_reset 1187"
+  "commit_chain_apply 1213"
+  "commit_chain_rollback 1217"
+  "commit_chain_auto 1223"
+  "commit_chain_auto_8way 1229"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

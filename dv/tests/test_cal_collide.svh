@@ -135,12 +135,12 @@ class tic_collide_steps;
   endfunction
 
   // calibration at depth 2^12 from reset to track, every update converged
-  task automatic start(bit rollback_auto);
+  task automatic start(bit rollback_auto, mode_e mode = MODE_16WAY);
     cal.setup(12, 0.6, 0.01, 0.002, 0.03);
     env.drv.conv.noise_rms = 0.5;
     env.drv.conv.osc.jitter_rms = 2.0;
     env.write_reg(ADDR_CONV, 32'hFFFF);
-    env.set_ctrl(1'b1, MODE_16WAY, rollback_auto);
+    env.set_ctrl(1'b1, mode, rollback_auto);
     note();
     env.release_core("core release with calibration");
     cal.wait_updates(2);

@@ -169,6 +169,7 @@ package tic_tests_pkg;
   `include "test_mode_enable_switch.svh"
   `include "test_cal_slip_run.svh"
   `include "test_drain_ovr_reset.svh"
+  `include "test_commit_chain.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -300,6 +301,10 @@ package tic_tests_pkg;
       "mode_enable_switch": test_mode_enable_switch(env);
       "cal_slip_run", "cal_slip_run_clear", "cal_slip_run_8way": test_cal_slip_run(env, name);
       "drain_ovr_reset": test_drain_ovr_reset(env);
+      "commit_chain_apply": test_commit_chain_off(env, 1'b0);
+      "commit_chain_rollback": test_commit_chain_off(env, 1'b1);
+      "commit_chain_auto": test_commit_chain_auto(env, MODE_16WAY);
+      "commit_chain_auto_8way": test_commit_chain_auto(env, MODE_8WAY);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
