@@ -169,7 +169,7 @@ package tic_tests_pkg;
   `include "test_mode_enable_switch.svh"
   `include "test_cal_slip_run.svh"
   `include "test_drain_ovr_reset.svh"
-  `include "test_commit_chain.svh"
+  `include "test_commit_chain_gap.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
