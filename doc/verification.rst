@@ -540,6 +540,12 @@ Test                           Seed        What it checks
 ``interf_impulse``             811         an impulse train in track
 ``interf_off``                 821         the input switched off in track
 ``interf_slip``                823         an oscillator phase slip in track
+``interf_tone1_8way``          841         a tone at fs/8 in track in 8-way mode
+``interf_tone3_8way``          845         a tone at 3 fs/8 in track in 8-way mode
+``interf_clip_8way``           847         clip bursts in track in 8-way mode
+``interf_impulse_8way``        853         an impulse train in track in 8-way mode
+``interf_off_8way``            859         the input switched off in track in 8-way mode
+``interf_slip_8way``           855         an oscillator phase slip in track in 8-way mode
 ``interf_fs16_reset``          827         a tone at exactly fs/16 from reset learns nothing and never tracks, then
                                            with a sky tone the first update's bank starts within the recovery
                                            bound, spurs are below -60 dBc after seven updates, and track follows
@@ -650,6 +656,22 @@ The recovery bound is the ``956 + N`` of "Aborts and holds" in the
 calibration document, which runs from the clock in which the last disturbed
 beat leaves gocorr to the swap, plus the gocorr latency and the clock from the
 swap to the first beat.
+
+The ``_8way`` tests run the same steps against the same recovery bound in
+8-way mode, written before the core leaves reset, with these differences:
+
+* the even channels take the mismatch of ``converge_8way``, and the odd ones
+  are scrambled,
+* the sky keeps its frequency (0.79 of the 8-way Nyquist), so every channel
+  sees it at 0.15 of its own rate as in 16-way mode. At 0.39 of the 8-way
+  Nyquist its highpass would exceed the impulse threshold,
+* the tone is at fs/8 or 3 fs/8 of the 8-way rate, the frequencies of the
+  16-way tests,
+* impulses come every 997 samples of the 8-way stream, the slip steps by
+  three quarters of the 8-way interval, and clips are counted over the even
+  channels,
+* a window spans 2,048 input clocks, and the last disturbed clock is the
+  second clock of its pair.
 
 ``interf_duty`` takes its converged state in the same way, with a sky tone of
 0.3 of full scale and a small mismatch draw. It then sets ``BATCH.DUTY = 3``

@@ -30,6 +30,7 @@ class tic_adc_driver;
   // clipped samples counted in a span of cycles
   int unsigned count_from;
   int unsigned count_until;
+  int count_step = 1;  // every channel, or every other one in 8-way mode
   longint clipped_counted;
   longint samples_counted;
 
@@ -93,9 +94,10 @@ class tic_adc_driver;
     conv.osc.add_slip(longint'(at) - longint'(first_cycle), channel, step);
   endfunction
 
-  function void count_clips(int unsigned first, int unsigned last);
+  function void count_clips(int unsigned first, int unsigned last, int step = 1);
     count_from = first;
     count_until = last;
+    count_step = step;
     clipped_counted = 0;
     samples_counted = 0;
   endfunction
@@ -141,7 +143,7 @@ class tic_adc_driver;
       if (phase_step_at.exists(k))
         phases[phase_channel_at[k]] = phases[phase_channel_at[k]] + 16'(phase_step_at[k]);
       if (k >= count_from && k <= count_until)
-        for (int m = 0; m < 16; m++) begin
+        for (int m = 0; m < 16; m += count_step) begin
           clipped_counted += longint'(ovr[m] || codes[m] == 12'd0 || codes[m] == 12'd4095);
           samples_counted++;
         end

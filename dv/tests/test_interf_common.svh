@@ -9,7 +9,6 @@ localparam int INTERF_START_OFFSET = 1200;  // disturbance start after the swap 
 localparam real INTERF_AMPLITUDE = 0.5;  // sky tone and interferer, of full scale
 localparam real INTERF_SKY_FRACTION = 0.394;  // of Nyquist, 0.15 of a channel's own rate
 localparam real INTERF_DEGRADE_DB = 3.0;
-localparam int WINDOW_CLOCKS = WINDOW_POINTS / NUM_CHANNELS;
 
 // hold release, guard, batch and update swap after the last disturbed beat leaves gocorr
 localparam int RECOVERY_FIXED_CLOCKS = 778 + 178;
@@ -65,6 +64,12 @@ class tic_interf_run;
   string pattern;
   int tone_bin;
 
+  // MODE
+  mode_e mode;
+  int channels;  // active channels
+  int beat_clocks;  // input clocks per beat
+  int window_clocks;
+
   // SOURCES
   tic_src_tone sky;
   tic_src_burst burst;  // the sky, overdriven in clip bursts
@@ -92,11 +97,16 @@ class tic_interf_run;
   bit hold_seen;
   store_t store_before;
 
-  function new(tic_env env, string name, interf_kind_e kind, int multiple = 0);
+  function new(tic_env env, string name, interf_kind_e kind, int multiple = 0,
+               mode_e mode = MODE_16WAY);
     this.env = env;
     this.name = name;
     this.kind = kind;
     this.multiple = multiple;
+    this.mode = mode;
+    channels = (mode == MODE_8WAY) ? NUM_CHANNELS / 2 : NUM_CHANNELS;
+    beat_clocks = NUM_CHANNELS / channels;
+    window_clocks = WINDOW_POINTS / channels;
     seed = test_seed();
     pattern = converge_pattern(int'(seed % CONVERGE_PATTERNS));
   endfunction
@@ -104,11 +114,14 @@ class tic_interf_run;
   // SETUP
   // Converter with the float model's noise and oscillator and a mismatch draw, a sky tone on
   // an odd window bin, every disturbance source in place but idle, and the QUAL_* fields.
+  // The 8-way sky keeps the 16-way frequency, so every active channel sees it at 0.15 of its
+  // rate again. At 0.394 of the 8-way Nyquist its highpass would reach 0.49 of full scale, above
+  // the impulse threshold.
   task automatic setup();
     real freq;
     tb_watchdog_cycles = 450000;
-    tone_bin = tic_src_tone::window_bin(INTERF_SKY_FRACTION);
-    freq = tic_src_tone::coherent_freq(tone_bin, WINDOW_POINTS);
+    tone_bin = tic_src_tone::window_bin(beat_clocks * INTERF_SKY_FRACTION, WINDOW_POINTS, channels);
+    freq = tic_src_tone::coherent_freq(tone_bin, beat_clocks * WINDOW_POINTS);
     sky = new(INTERF_AMPLITUDE, freq, env.drv.conv.generator().uniform_range(0.0, 2.0 * PI));
     tone = new(
         INTERF_AMPLITUDE,
@@ -129,14 +142,29 @@ class tic_interf_run;
     mix.add(pulses);
     env.drv.conv.use_reference_setup();
     if (!env.drv.conv.draw_mismatch(pattern)) $fatal(1, "%s: unknown pattern %s", name, pattern);
+    if (mode == MODE_8WAY) draw_even_channels(env, even_draw());
     env.drv.kind = tic_adc_driver::SRC_MODEL;
     env.drv.set_source(mix);
-    $display("%s: seed %0d, %s skews, sky tone bin %0d, interferer %0d fs/16", name, seed, pattern,
-             tone_bin, multiple);
+    $display("%s: seed %0d, %s skews, %0d channels, sky tone bin %0d, interferer %0d fs/%0d", name,
+             seed, pattern, channels, tone_bin, multiple, channels);
 
     env.start();
     write_qual();
+    if (mode == MODE_8WAY) begin
+      env.set_ctrl(1'b1, MODE_8WAY);
+      env.drv.scramble_odd = 1'b1;
+    end
   endtask
+
+  // the mismatch of converge_8way, odd channels far outside the skew window
+  function converge_case_t even_draw();
+    converge_case_t run;
+    run.name = name;
+    run.pattern = pattern;
+    run.skew_max = REF_SKEW_MAX;
+    run.channels = channels;
+    return run;
+  endfunction
 
   task automatic write_qual();
     env.write_reg(ADDR_QUAL_CLIP, 32'(QUAL_CLIP_LIMIT));
@@ -201,8 +229,8 @@ class tic_interf_run;
   endtask
 
   // SPUR WINDOWS
-  // The first span of WINDOW_CLOCKS input clocks from a clock on whose beats are all valid and
-  // carry one epoch.
+  // The first span of window_clocks input clocks from a beat's clock on whose beats are all
+  // valid and carry one epoch.
   task automatic find_window(int unsigned from, output int unsigned start, output int epoch,
                              output bit ok);
     start = from;
@@ -210,8 +238,8 @@ class tic_interf_run;
     epoch = -1;
     while (start < from + 4 * INTERF_PERIOD) begin
       bit whole = 1'b1;
-      while (env.vif.cycle <= start + WINDOW_CLOCKS + LATENCY + 1) env.vif.wait_cycles(16);
-      for (int unsigned k = start; k < start + WINDOW_CLOCKS; k++) begin
+      while (env.vif.cycle <= start + window_clocks + LATENCY + 1) env.vif.wait_cycles(16);
+      for (int unsigned k = start; k < start + window_clocks; k += beat_clocks) begin
         int unsigned at = k + LATENCY;
         if (!env.mon.tvalid_at.exists(at) || !env.mon.tvalid_at[at]) begin
           tb_fail($sformatf("%s: no valid output beat for input clock %0d", name, k));
@@ -253,8 +281,8 @@ class tic_interf_run;
       return;
     end
     $fwrite(fd, "# points %0d\n# channels %0d\n# bin %0d\n# first_clock %0d\n", WINDOW_POINTS,
-            NUM_CHANNELS, tone_bin, start);
-    for (int unsigned k = start; k < start + WINDOW_CLOCKS; k++)
+            channels, tone_bin, start);
+    for (int unsigned k = start; k < start + window_clocks; k += beat_clocks)
       for (int lane = 0; lane < NUM_LANES; lane++)
         $fwrite(fd, "%0d\n", int'($signed(env.mon.tdata_at[k+LATENCY][lane*SAMPLE_W+:SAMPLE_W])));
     $fclose(fd);
@@ -453,24 +481,30 @@ class tic_interf_run;
         last_disturbed = first_disturbed + (CLIP_BURSTS - 1) * CLIP_PERIOD + CLIP_BURST_CLOCKS - 1;
         burst.add_bursts(t0, real'(NUM_CHANNELS * CLIP_PERIOD), CLIP_BURSTS,
                          real'(NUM_CHANNELS * CLIP_BURST_CLOCKS));
-        env.drv.count_clips(first_disturbed, last_disturbed);
+        env.drv.count_clips(first_disturbed, last_disturbed, beat_clocks);
       end
       INTERF_IMPULSE: begin
-        int  count = int'($floor(real'(NUM_CHANNELS * INTERF_DISTURB_CLOCKS) / IMPULSE_PERIOD));
-        real last_pulse = t0 + 3.0 + real'(count - 1) * IMPULSE_PERIOD;
-        pulses.add_train(t0 + 3.0, IMPULSE_PERIOD, count, IMPULSE_HEIGHT);
+        // counted in samples of the stream, so 8-way pulses land on even channels only
+        real period = beat_clocks * IMPULSE_PERIOD;
+        real first_pulse = t0 + 3.0 * beat_clocks;
+        int  count = int'($floor(real'(NUM_CHANNELS * INTERF_DISTURB_CLOCKS) / period));
+        real last_pulse = first_pulse + real'(count - 1) * period;
+        pulses.add_train(first_pulse, period, count, IMPULSE_HEIGHT);
         last_disturbed = first_disturbed + int'($floor((last_pulse - t0) / NUM_CHANNELS));
       end
       INTERF_SLIP: begin
         last_disturbed = first_disturbed;
-        // three quarters of an interval, because a step of half an interval lands on the edge
-        // of the slip window and passes
-        env.drv.osc_slip(first_disturbed, 0, 0.75 * env.drv.conv.osc.nominal);
+        // three quarters of the mode's interval, because a step of half an interval lands on
+        // the edge of the slip window and passes
+        env.drv.osc_slip(first_disturbed, 0, 0.75 * beat_clocks * env.drv.conv.osc.nominal);
       end
       default: ;
     endcase
     // the highpass of the next clock still reads the disturbed samples
     if (kind != INTERF_SLIP) last_disturbed++;
+    // An 8-way beat leaves with the second clock of its pair. first_disturbed is such a clock,
+    // as the swap stamp is and the start offset is even.
+    last_disturbed += (last_disturbed - first_disturbed) % beat_clocks;
     $display("%s: disturbed from input clock %0d to %0d", name, first_disturbed, last_disturbed);
 
     // The slip's abort holds for at least a sub-block after its beat.
@@ -620,8 +654,9 @@ class tic_interf_run;
 
 endclass
 
-task automatic test_interf(tic_env env, string name, interf_kind_e kind, int multiple = 0);
-  tic_interf_run run = new(env, name, kind, multiple);
+task automatic test_interf(tic_env env, string name, interf_kind_e kind, int multiple = 0,
+                           mode_e mode = MODE_16WAY);
+  tic_interf_run run = new(env, name, kind, multiple, mode);
   run.run();
   env.vif.wait_cycles(200);
 endtask
