@@ -1585,6 +1585,18 @@ class tic_scoreboard;
     end
   endfunction
 
+  // The skew estimator compares the differences of clock c with the NOMINAL of clock c + 3, so
+  // it takes writes up to access clock c + 2, ahead of the other settings.
+  protected function void nominal_until(int unsigned c);
+    settings_t s = live;
+    foreach (settings[i]) begin
+      if (settings[i].cycle >= c + 3) break;
+      s = settings[i];
+    end
+    skew_est.nominal_min = longint'(s.nominal_min);
+    skew_est.nominal_max = longint'(s.nominal_max);
+  endfunction
+
   // CALIBRATION MODEL
   // One input clock, in order. The gocorr output is given for the clock that completes a beat.
   protected function lane_mask_t cal_clock(int unsigned c, bit beat_done, lanes_t g,
@@ -1602,8 +1614,7 @@ class tic_scoreboard;
 
     if (!inputs.exists(c) || !phases.exists(c)) return '0;
     settings_until(c);
-    skew_est.nominal_min = longint'(live.nominal_min);
-    skew_est.nominal_max = longint'(live.nominal_max);
+    nominal_until(c);
 
     // ABORTS AND HOLDS
     qual_timing(c);
