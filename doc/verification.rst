@@ -274,6 +274,11 @@ Test                           Seed        What it checks
 ``cal_slip_run_clear``         1171        the same without the interference batch: the second slip clears the
                                            reference and the batch with glitches closes without a slip
 ``cal_slip_run_8way``          1181        ``cal_slip_run`` in 8-way mode, the glitches on channel 6
+``nominal_edge``               1223        no reference held, a glitch in clock a that one ``NOMINAL`` range passes
+                                           and the other not, ``NOMINAL`` switched in a + 1 to a + 4, both ways
+                                           and in both modes (either clock of an 8-way pair): a slips by the range
+                                           written up to a + 2, ``CNT_SLIP`` and ``SLIP`` set up from x - 1 to
+                                           x + 2 of x = a + 7
 ``cal_track_rule``             367         track only after two converged updates in a row, from reset, after a hold
                                            from acquire and after each mode switch
 ``cal_offset_track``           383         a tone at fs/16 of 0.5 % of full scale in track is rejected by

@@ -173,6 +173,7 @@ TESTS=(
   "cal_slip_run_clear 1171"
   "cal_slip_run_8way 1181"
   "drain_ovr_reset 1187"
+  "nominal_edge 1223"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -169,6 +169,7 @@ package tic_tests_pkg;
   `include "test_mode_enable_switch.svh"
   `include "test_cal_slip_run.svh"
   `include "test_drain_ovr_reset.svh"
+  `include "test_nominal_edge.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -300,6 +301,7 @@ package tic_tests_pkg;
       "mode_enable_switch": test_mode_enable_switch(env);
       "cal_slip_run", "cal_slip_run_clear", "cal_slip_run_8way": test_cal_slip_run(env, name);
       "drain_ovr_reset": test_drain_ovr_reset(env);
+      "nominal_edge": test_nominal_edge(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
