@@ -187,6 +187,7 @@ TESTS=(
   "commit_chain_auto_8way 1229"
   "commit_chain 1259"
   "held_rollback_chain 1277"
+  "nominal_edge 901"
 )
 
 # LIST names a file of "name seed" lines that replaces the list above, and an optional ONLY

@@ -172,6 +172,7 @@ package tic_tests_pkg;
   `include "test_cal_slip_run.svh"
   `include "test_drain_ovr_reset.svh"
   `include "test_commit_chain_gap.svh"
+  `include "test_nominal_edge.svh"
 
   task automatic run_test(string name, tic_env env);
     case (name)
@@ -317,6 +318,7 @@ package tic_tests_pkg;
       "commit_chain_rollback": test_commit_chain_off(env, 1'b1);
       "commit_chain_auto": test_commit_chain_auto(env, MODE_16WAY);
       "commit_chain_auto_8way": test_commit_chain_auto(env, MODE_8WAY);
+      "nominal_edge": test_nominal_edge(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
