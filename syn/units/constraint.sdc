@@ -86,9 +86,11 @@ port_budget tic_reg_file input {events_i[29]} 1400
 port_budget tic_reg_file input {events_i[22] events_i[23] events_i[24] events_i[25] events_i[26] events_i[27] events_i[28]} 1350
 
 # Batch settings, which tic_core_cfg passes from the register file until the isolation flag
-# of its reset synchronizer rises
-port_budget tic_reg_file output batch_cfg_o 1903
-port_budget tic_core_cfg input {regs_iso_i batch_cfg_i} 500
+# of its reset synchronizer rises. The register file drives them and req_o from flops with an
+# asynchronous set or reset, which take 94 ps from clock to output at WC, so it keeps 210 ps.
+port_budget tic_reg_file output batch_cfg_o 1873
+port_budget tic_core_cfg input regs_iso_i 500
+port_budget tic_core_cfg input batch_cfg_i 530
 port_budget tic_core_cfg output batch_cfg_o 1340
 port_budget tic_ingest input batch_cfg_i 1060
 
@@ -96,10 +98,10 @@ port_budget tic_ingest input batch_cfg_i 1060
 # flag, which reads the applied settings, and the status, which carries the bank and epoch of
 # tic_coef. The isolation flag comes from its synchronizer flop in tic_top. tic_coef reads the
 # flop behind the select (coef_applied_o), whose budget leaves it 383 ps.
-port_budget tic_reg_file output req_o 1903
+port_budget tic_reg_file output req_o 1873
 port_budget tic_coef output {bank_sel_o epoch_o} 1783
 port_budget tic_core_ctrl input regs_iso_i 420
-port_budget tic_core_ctrl input req_i 500
+port_budget tic_core_ctrl input req_i 530
 port_budget tic_core_ctrl input {bank_sel_i epoch_i} 620
 port_budget tic_core_ctrl output run_cfg_o 1283
 port_budget tic_core_ctrl output coef_ok_o 1340
