@@ -547,7 +547,7 @@ package tic_ref_cal_pkg;
 
   // bit 0 gain, 1 offset, 2 skew
   function automatic bit [2:0] ref_spread_reject(mode_e mode, qual_cfg_t cfg, int depth_log2,
-                                                 cal_state_e state, chan_sums_t highpass,
+                                                 bit track_limit, chan_sums_t highpass,
                                                  chan_sums_t offset, chan_sums_t interval);
     bit [2:0] rejected = '0;
     longint count = ref_active_count(mode);
@@ -561,7 +561,7 @@ package tic_ref_cal_pkg;
     spread = ref_spread(mode, offset, total);
     if (cfg.spread_offset != 0 && spread > (longint'(cfg.spread_offset) * 16) <<< depth_log2)
       rejected[PART_OFFSET] = 1;
-    if (state == CAL_TRACK && cfg.spread_offset_track != 0 &&
+    if (track_limit && cfg.spread_offset_track != 0 &&
         spread * 16 > longint'(cfg.spread_offset_track) <<< depth_log2)
       rejected[PART_OFFSET] = 1;
 
@@ -904,6 +904,12 @@ package tic_ref_cal_pkg;
       end
       run = 0;
       return events;
+    endfunction
+
+    // OFFSET_TRACK applies in track and in a hold entered from track, so a batch that the limit
+    // rejected cannot be learned by the next one, which is judged in hold.
+    function bit track_limit();
+      return state == CAL_TRACK || (state == CAL_HOLD && resume == CAL_TRACK);
     endfunction
 
     function ref_cal_events_t update(bit converged, bit rejected);

@@ -138,6 +138,8 @@ class tic_scoreboard;
     bit host;  // a host commit was merged in the same guard
     cal_state_e state;  // after the update
     bit [2:0] qual_rejected;  // parts rejected by qualification
+    qual_cfg_t qual;  // settings of the batch-end rejects
+    bit track_limit;  // OFFSET_TRACK applied at the batch end
     bit rolled_back;  // automatic rollback instead of the update
     store_t last_good;  // after the update
   } update_record_t;
@@ -245,6 +247,8 @@ class tic_scoreboard;
   bit guard_first_due;  // the next beat is the first of a guard and restarts the sub-block
   bit update_rejected_ready;
   bit [2:0] update_rejected;
+  qual_cfg_t update_qual;
+  bit update_track_limit;
   bit abort_probe[int unsigned];  // u_ingest.abort_i, by cycle
   bit hold_probe[int unsigned];  // u_ingest.hold_i
   bit last_probe[int unsigned];  // batch_last on u_ingest.beat_o
@@ -1813,11 +1817,13 @@ class tic_scoreboard;
           seg_mode,
           qual_spread,
           int'(batch_cfg.depth_log2),
-          fsm.state,
+          fsm.track_limit(),
           batch_stats.highpass,
           batch_stats.offset,
           skew_result.interval
       );
+      update_qual = qual_spread;
+      update_track_limit = fsm.track_limit();
       if (batch_hit) update_rejected = 3'b111;
       if (!qual_connected) update_rejected = 3'b000;
       batch_hit = 1'b0;
@@ -2657,6 +2663,8 @@ class tic_scoreboard;
     record.skew = update_skew;
     record.host = entry.host;
     record.qual_rejected = update_rejected;
+    record.qual = update_qual;
+    record.track_limit = update_track_limit;
     update = tic_ref_cal_pkg::ref_cal_update(store, applied, update_cfg, update_stats, update_skew,
                                              update_rejected);
     clamps = tic_ref_cal_pkg::ref_cal_clamp_count(store, update, applied);

@@ -557,23 +557,30 @@ module tic_ref_cal_selftest;
     check(fsm.state == CAL_TRACK && events.entered_track, "two converged updates reach track");
     events = fsm.update(0, 0);
     check(fsm.state == CAL_TRACK && events == '0, "track keeps an unconverged update");
+    check(fsm.track_limit(), "track limit in track");
     events = fsm.update(1, 1);
     check(fsm.state == CAL_HOLD && events.entered_hold, "a rejected batch holds");
+    check(fsm.track_limit(), "track limit in a hold entered from track");
     events = fsm.update(1, 1);
     check(fsm.state == CAL_HOLD && events == '0, "hold entered once");
+    events = fsm.abort();
+    check(fsm.track_limit(), "track limit kept through an abort in hold");
     events = fsm.update(0, 0);
     check(fsm.state == CAL_TRACK && events.entered_track, "hold returns to track");
 
     // a short cut through hold from acquire must not reach track
     fsm.restart();
     events = fsm.update(1, 0);
+    check(!fsm.track_limit(), "no track limit in acquire");
     events = fsm.update(1, 1);
     check(fsm.state == CAL_HOLD, "hold from acquire");
+    check(!fsm.track_limit(), "no track limit in a hold entered from acquire");
     events = fsm.update(1, 0);
     check(fsm.state == CAL_ACQUIRE && fsm.run == 1, "back to acquire with a run of one");
     events = fsm.update(1, 0);
     check(fsm.state == CAL_TRACK && events.entered_track, "track after one more");
     fsm.disable_cal();
+    check(!fsm.track_limit(), "no track limit while off");
     events = fsm.update(1, 0);
     check(fsm.state == CAL_OFF && events == '0, "off ignores updates");
   endtask
@@ -595,6 +602,12 @@ module tic_ref_cal_selftest;
     check(fsm.state == CAL_ACQUIRE && !events.entered_track, "abort hold returns to acquire");
     events = fsm.update(1, 0);
     check(fsm.state == CAL_TRACK && events.entered_track, "two converged updates after the hold");
+    events = fsm.abort();
+    check(fsm.track_limit(), "track limit in an abort hold entered from track");
+    fsm.restart();
+    check(fsm.state == CAL_ACQUIRE && !fsm.track_limit(), "a mode change ends the track limit");
+    events = fsm.update(1, 0);
+    events = fsm.update(1, 0);
     events = fsm.abort();
     events = fsm.update(0, 0);
     check(fsm.state == CAL_TRACK && events.entered_track, "abort hold returns to track");
@@ -643,56 +656,56 @@ module tic_ref_cal_selftest;
       offset[m]   = 0;
       interval[m] = 5000;
     end
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b1, highpass, offset, interval) == 0,
           "every limit off");
 
     // gain: (max - min) 256 C > GAIN sum, at the edge of GAIN = 1
     cfg.spread_gain = 8'd1;
     highpass[3] = 1000000 + 3907;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b1, highpass, offset, interval) == 0,
           "gain spread below the limit");
     highpass[3] = 1000000 + 3908;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 3'b001,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b1, highpass, offset, interval) == 3'b001,
           "gain spread above the limit");
     highpass[3] = 1000000;
 
     // offset: max - min > OFFSET 16 2^k
     cfg.spread_offset = 8'd2;
     offset[0] = 2 * 16 * 4096;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b0, highpass, offset, interval) == 0,
           "offset spread at the limit");
     offset[0] = 2 * 16 * 4096 + 1;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_ACQUIRE, highpass, offset, interval) == 3'b010,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b0, highpass, offset, interval) == 3'b010,
           "offset spread above the limit");
 
     // offset in track: (max - min) 16 > OFFSET_TRACK 2^k, only in track
     cfg.spread_offset = 8'd0;
     cfg.spread_offset_track = 8'd64;
     offset[0] = 4 * 4096;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b1, highpass, offset, interval) == 0,
           "offset track spread at the limit");
     offset[0] = 4 * 4096 + 1;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 3'b010,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b1, highpass, offset, interval) == 3'b010,
           "offset track spread above the limit");
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_HOLD, highpass, offset, interval) == 0,
-          "offset track limit off outside track");
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b0, highpass, offset, interval) == 0,
+          "offset track limit off");
 
     // 8-way mode looks only at the even channels
     offset[0] = 0;
     offset[5] = 1000000;
-    check(ref_spread_reject(MODE_8WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
+    check(ref_spread_reject(MODE_8WAY, cfg, 12, 1'b1, highpass, offset, interval) == 0,
           "odd channel ignored in 8-way mode");
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 3'b010,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b1, highpass, offset, interval) == 3'b010,
           "odd channel counted in 16-way mode");
     offset[5] = 0;
 
     // skew
     cfg.spread_skew = 8'd4;
     interval[15] = 5000 + 78;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 0,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b1, highpass, offset, interval) == 0,
           "skew spread below the limit");
     interval[15] = 5000 + 79;
-    check(ref_spread_reject(MODE_16WAY, cfg, 12, CAL_TRACK, highpass, offset, interval) == 3'b100,
+    check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b1, highpass, offset, interval) == 3'b100,
           "skew spread above the limit");
   endtask
 
