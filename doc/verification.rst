@@ -532,6 +532,12 @@ Test                           Seed        What it checks
 ``interf_fs16_reset``          827         a tone at exactly fs/16 from reset learns nothing and never tracks, then
                                            with a sky tone the first update swaps within the recovery bound, spurs
                                            are below -60 dBc after seven updates, and track follows within three
+``interf_weak``                835         a tone of 1 to 2 % of full scale at k fs/16 in track is rejected by
+                                           ``OFFSET_TRACK`` in every batch, also in the hold that its first reject
+                                           causes, see "Weak tone in track"
+``interf_weak_auto``           853         the same with ``ROLLBACK_AUTO``
+``interf_weak_8way``           857         the same in 8-way mode, k from 1 to 3
+``interf_weak_8way_auto``      859         the same in 8-way mode with ``ROLLBACK_AUTO``
 ``soak``                       127, 227    a random mix of host commits, bounds, stage controls, mode switches,
                                            invalid, clip and interference events, core resets and input changes
 ``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak". 1130 and
@@ -558,7 +564,7 @@ is also proved or checked in a unit testbench, the last column names it.
    :header: "Case", "Top-level tests", "Elsewhere"
    :widths: 30 45 25
 
-   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``cal_offset_track``", ``dv/unit/qual``
+   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``cal_offset_track``, ``interf_weak``, ``interf_weak_8way``", ``dv/unit/qual``
    "a phase wrap between two channels in one clock", "``cal_phase_wrap``, ``cal_phase_wrap_8way``", ``dv/unit/skew_est``
    "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``, ``mode_first_abort``, ``drain_core_reset``",
    "skew at its limit near 0.9 of Nyquist", "``skew_limit`` (-60 dBc not met), ``skew_limit_8way``", ``make spur``
@@ -628,6 +634,47 @@ Each scenario checks that:
 * the worst spur of the mean spectrum of eight windows after the disturbance
   (the bank it left, the recovered bank and the next six) is at most 3 dB
   above the converged state's.
+
+Weak tone in track
+~~~~~~~~~~~~~~~~~~
+
+A tone at exactly k fs/16 that is too weak to fail the tone test next to the
+sky is constant on each channel and spreads the channel means instead. Only
+``QUAL_SPREAD.OFFSET_TRACK`` keeps it out of the offsets, and it must do so
+in the hold that its own first reject causes as well ("Batch-end rejects" in
+the calibration document).
+
+The ``interf_weak`` tests use the converter and sky of the scenarios above,
+with the mismatch drawn over the even channels in 8-way mode. The core leaves
+reset with calibration off, and the host writes ``BATCH.DEPTH`` 12, ``CONV``
+400 and ``QUAL_TONE`` 0x0401, sets ``CAL_EN`` together with the mode and
+``ROLLBACK_AUTO`` of the test, and writes ``COMMIT.APPLY``. Five updates
+after the state reaches track, ``QUAL_SPREAD`` is written to 0x30000000
+(``OFFSET_TRACK`` 48, 3 LSB). At the guard start four batch periods later a
+tone of 0.01 to 0.02 of full scale at k fs/16 begins (k from the seed, 1 to 7,
+or 1 to 3 in 8-way mode) and lasts eight batch periods.
+
+Each test checks that:
+
+* the model's batch two periods after the write has taken ``OFFSET_TRACK``
+  48, and ``STATUS`` shows track,
+* the model rejects the offset part of every batch with the tone under the
+  track limit and accepts the first batch after it,
+* ``STATUS`` reads hold every 512 clocks from the guard after the first
+  reject until the first batch without the tone ends,
+* no ``LIVE_OFFSET`` moves from its value at the start of the tone by more
+  than ``rnd(OFFSET_TRACK 2^k / 16, k + MU.offset - 4)``, which is 24 (1.5
+  LSB) with the default ``MU``. Without ``ROLLBACK_AUTO`` no offset may move,
+  and with it each reject restores last-good, which takes back the last
+  update before the tone. That update passed the track limit, so none of its
+  offset steps is larger than the bound,
+* the stores of all swaps, the live store at the end of the tone, the
+  counters and the interrupts match the model,
+* the first update after the tone returns the state to track, and the worst
+  interleaving spur of its bank is below -60 dBc and at most 3 dB above the
+  converged level. The converged level is the worst single-window figure
+  of the banks of the last four updates before the tone, since the
+  recovered bank is measured in one window too.
 
 Calibration soak
 ----------------

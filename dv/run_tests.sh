@@ -80,6 +80,10 @@ TESTS=(
   "interf_off 821"
   "interf_slip 823"
   "interf_fs16_reset 827"
+  "interf_weak 835"
+  "interf_weak_auto 853"
+  "interf_weak_8way 857"
+  "interf_weak_8way_auto 859"
   "interf_duty 829"
   "cal_clip 463"
   "mode_switch 401"
@@ -290,7 +294,8 @@ export BUILD LOGS TIMEOUT WALL_TIMEOUT TEST_TAG TEST_PLUSARGS
 # duty take as long as a convergence run, with the spur checks they run in Python.
 LONG_TESTS=" cal_depth converge converge_8way skew_limit skew_limit_8way skew_error cal_states"
 LONG_TESTS+=" interf_tone1 interf_tone3 interf_clip interf_impulse interf_off interf_slip"
-LONG_TESTS+=" interf_fs16_reset duty cal_collide cal_collide_abort cal_collide_merge_point mode_switch"
+LONG_TESTS+=" interf_fs16_reset interf_weak interf_weak_auto interf_weak_8way interf_weak_8way_auto"
+LONG_TESTS+=" duty cal_collide cal_collide_abort cal_collide_merge_point mode_switch"
 LONG_TESTS+=" converge_8way_reset "
 for entry in "${TESTS[@]}"; do
   read -r name _ <<< "${entry}"

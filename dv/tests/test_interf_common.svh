@@ -11,7 +11,6 @@ localparam int INTERF_START_OFFSET = 1200;  // disturbance start after the swap 
 localparam real INTERF_AMPLITUDE = 0.5;  // sky tone and interferer, of full scale
 localparam real INTERF_SKY_FRACTION = 0.394;  // of Nyquist, 0.15 of a channel's own rate
 localparam real INTERF_DEGRADE_DB = 3.0;
-localparam int WINDOW_CLOCKS = WINDOW_POINTS / NUM_CHANNELS;
 
 // hold release, guard, batch and update swap after the last disturbed beat leaves gocorr
 localparam int RECOVERY_FIXED_CLOCKS = 778 + 178;
@@ -60,6 +59,7 @@ class tic_interf_run;
   int unsigned seed;
   interf_kind_e kind;
   int multiple;  // k of the interferer at k fs/16
+  int channels;  // active channels, 16 or 8
   string pattern;
   int tone_bin;
 
@@ -88,11 +88,13 @@ class tic_interf_run;
   bit hold_seen;
   store_t store_before;
 
-  function new(tic_env env, string name, interf_kind_e kind, int multiple = 0);
+  function new(tic_env env, string name, interf_kind_e kind, int multiple = 0,
+               int channels = NUM_CHANNELS);
     this.env = env;
     this.name = name;
     this.kind = kind;
     this.multiple = multiple;
+    this.channels = channels;
     seed = test_seed();
     pattern = converge_pattern(int'(seed % CONVERGE_PATTERNS));
   endfunction
@@ -101,10 +103,18 @@ class tic_interf_run;
   // Converter with the float model's noise and oscillator and a mismatch draw, a sky tone on
   // an odd window bin, every disturbance source in place but idle, and the QUAL_* fields.
   task automatic setup();
-    real freq;
     tb_watchdog_cycles = 300000;
-    tone_bin = tic_src_tone::window_bin(INTERF_SKY_FRACTION);
-    freq = tic_src_tone::coherent_freq(tone_bin, WINDOW_POINTS);
+    setup_sources();
+    env.start();
+    write_qual();
+  endtask
+
+  // In 8-way mode the sky sits on a bin of the 8-way window, and the mismatch is drawn over the
+  // even channels as in the 8-way convergence runs.
+  function void setup_sources();
+    real freq;
+    tone_bin = tic_src_tone::window_bin(INTERF_SKY_FRACTION, WINDOW_POINTS, channels);
+    freq = tic_src_tone::coherent_freq(tone_bin, WINDOW_POINTS * NUM_CHANNELS / channels);
     sky = new(INTERF_AMPLITUDE, freq, env.drv.conv.generator().uniform_range(0.0, 2.0 * PI));
     tone = new(
         INTERF_AMPLITUDE,
@@ -125,14 +135,18 @@ class tic_interf_run;
     mix.add(pulses);
     env.drv.conv.use_reference_setup();
     if (!env.drv.conv.draw_mismatch(pattern)) $fatal(1, "%s: unknown pattern %s", name, pattern);
+    if (channels != NUM_CHANNELS) begin
+      converge_case_t draw;
+      draw.name = name;
+      draw.pattern = pattern;
+      draw.skew_max = REF_SKEW_MAX;
+      draw_even_channels(env, draw);
+    end
     env.drv.kind = tic_adc_driver::SRC_MODEL;
     env.drv.set_source(mix);
     $display("%s: seed %0d, %s skews, sky tone bin %0d, interferer %0d fs/16", name, seed, pattern,
              tone_bin, multiple);
-
-    env.start();
-    write_qual();
-  endtask
+  endfunction
 
   task automatic write_qual();
     env.write_reg(ADDR_QUAL_CLIP, 32'(QUAL_CLIP_LIMIT));
@@ -197,17 +211,23 @@ class tic_interf_run;
   endtask
 
   // SPUR WINDOWS
-  // The first span of WINDOW_CLOCKS input clocks from a clock on whose beats are all valid and
-  // carry one epoch.
+  // The first span of WINDOW_POINTS / channels input clocks from a clock on whose beats are all
+  // valid and carry one epoch. In 8-way mode a beat leaves with the second clock of its pair, so
+  // the span starts on such a clock and steps by two.
   task automatic find_window(int unsigned from, output int unsigned start, output int epoch,
                              output bit ok);
+    int unsigned step = NUM_CHANNELS / channels;
+    int unsigned clocks = WINDOW_POINTS / channels;
     start = from;
     ok = 1'b0;
     epoch = -1;
     while (start < from + 4 * INTERF_PERIOD) begin
       bit whole = 1'b1;
-      while (env.vif.cycle <= start + WINDOW_CLOCKS + LATENCY + 1) env.vif.wait_cycles(16);
-      for (int unsigned k = start; k < start + WINDOW_CLOCKS; k++) begin
+      while (env.vif.cycle <= start + clocks + LATENCY + 1) env.vif.wait_cycles(16);
+      if (step > 1 && !(env.mon.tvalid_at.exists(start + LATENCY) &&
+                        env.mon.tvalid_at[start+LATENCY]))
+        start++;
+      for (int unsigned k = start; k < start + clocks; k += step) begin
         int unsigned at = k + LATENCY;
         if (!env.mon.tvalid_at.exists(at) || !env.mon.tvalid_at[at]) begin
           tb_fail($sformatf("%s: no valid output beat for input clock %0d", name, k));
@@ -249,8 +269,8 @@ class tic_interf_run;
       return;
     end
     $fwrite(fd, "# points %0d\n# channels %0d\n# bin %0d\n# first_clock %0d\n", WINDOW_POINTS,
-            NUM_CHANNELS, tone_bin, start);
-    for (int unsigned k = start; k < start + WINDOW_CLOCKS; k++)
+            channels, tone_bin, start);
+    for (int unsigned k = start; k < start + WINDOW_POINTS / channels; k += NUM_CHANNELS / channels)
       for (int lane = 0; lane < NUM_LANES; lane++)
         $fwrite(fd, "%0d\n", int'($signed(env.mon.tdata_at[k+LATENCY][lane*SAMPLE_W+:SAMPLE_W])));
     $fclose(fd);

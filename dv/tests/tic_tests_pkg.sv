@@ -113,6 +113,7 @@ package tic_tests_pkg;
   `include "test_skew_limit.svh"
   `include "test_interf_common.svh"
   `include "test_interf_fs16_reset.svh"
+  `include "test_interf_weak.svh"
   `include "test_interf_duty.svh"
   `include "test_cal_clip.svh"
   `include "test_mode_switch.svh"
@@ -227,6 +228,10 @@ package tic_tests_pkg;
       "interf_off": test_interf(env, name, INTERF_OFF);
       "interf_slip": test_interf(env, name, INTERF_SLIP);
       "interf_fs16_reset": test_interf_fs16_reset(env);
+      "interf_weak": test_interf_weak(env, name, NUM_CHANNELS, 1'b0);
+      "interf_weak_auto": test_interf_weak(env, name, NUM_CHANNELS, 1'b1);
+      "interf_weak_8way": test_interf_weak(env, name, NUM_CHANNELS / 2, 1'b0);
+      "interf_weak_8way_auto": test_interf_weak(env, name, NUM_CHANNELS / 2, 1'b1);
       "interf_duty": test_interf_duty(env);
       "cal_clip": test_cal_clip(env);
       "mode_switch": test_mode_switch(env);
