@@ -79,7 +79,8 @@ Qualification and rollback in the scoreboard
 
 The scoreboard's model forms the impulse flags, abort causes, clip and
 impulse counts and tone and power tests from the gocorr output that it
-predicts, and the batch-end rejects from its own statistics. The first slip
+predicts, and the batch-end rejects from its own statistics, with the offset
+track limit in track and in a hold entered from track. The first slip
 of an accumulated batch is a sample cause of the beat of that clock. It
 predicts ``abort_i`` and ``hold_i`` of the framer in every clock, compares
 them with the design, and frames the batches from its own prediction. The timing follows "Aborts and holds" in ``doc/calibration.rst``
@@ -406,6 +407,15 @@ Test                           Seed        What it checks
 ``abort_rollback_reject``      1187        the same behind an update whose gain divisions overflow: its rollback
                                            serves the abort, ``ROLLBACK`` set between the swaps, ``CNT_ROLLBACK``
                                            up by 2 and ``CNT_REJECT`` by 1, last-good unchanged
+``commit_chain``               1259        calibration off, every stage in override: three ``APPLY`` and then three
+                                           ``ROLLBACK``, the second two clocks after the first and the third three
+                                           clocks after the first swap. Each swap comes within 128 clocks of its
+                                           write or of the swap before it, and the chain lasts longer than 128
+                                           clocks from its first commit point
+``held_rollback_chain``        1277        under ``ROLLBACK_AUTO`` an ``APPLY`` waiting for its guard takes its
+                                           commit point at an abort, the abort's rollback follows at its swap, and
+                                           an ``APPLY`` three clocks after that swap waits for the rollback's: each
+                                           swap within 128 clocks of the abort or of the swap before it
 =============================  ==========  ===================================================================
 
 Resets
@@ -532,12 +542,15 @@ Test                           Seed        What it checks
 ``interf_fs16_reset``          827         a tone at exactly fs/16 from reset learns nothing and never tracks, then
                                            with a sky tone the first update swaps within the recovery bound, spurs
                                            are below -60 dBc after seven updates, and track follows within three
-``interf_weak``                835         a tone of 1 to 2 % of full scale at k fs/16 in track is rejected by
-                                           ``OFFSET_TRACK`` in every batch, also in the hold that its first reject
-                                           causes, see "Weak tone in track"
-``interf_weak_auto``           853         the same with ``ROLLBACK_AUTO``
-``interf_weak_8way``           857         the same in 8-way mode, k from 1 to 3
-``interf_weak_8way_auto``      859         the same in 8-way mode with ``ROLLBACK_AUTO``
+``interf_fs16_weak``           831         a weak tone at k fs/16 added to the sky in track for eight batch periods,
+                                           see "Interference scenarios"
+``interf_fs16_weak_auto``      833         the same under ``ROLLBACK_AUTO``
+``interf_spread``              835         a tone of 1 to 2 % of full scale at k fs/16 after ``OFFSET_TRACK`` 48 is
+                                           written in track, rejected in every batch, also in the hold that its
+                                           first reject causes, see "Track limit written in track"
+``interf_spread_auto``         853         the same with ``ROLLBACK_AUTO``
+``interf_spread_8way``         857         the same in 8-way mode, k from 1 to 3
+``interf_spread_8way_auto``    859         the same in 8-way mode with ``ROLLBACK_AUTO``
 ``soak``                       127, 227    a random mix of host commits, bounds, stage controls, mode switches,
                                            invalid, clip and interference events, core resets and input changes
 ``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak". 1130 and
@@ -564,7 +577,7 @@ is also proved or checked in a unit testbench, the last column names it.
    :header: "Case", "Top-level tests", "Elsewhere"
    :widths: 30 45 25
 
-   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``cal_offset_track``, ``interf_weak``, ``interf_weak_8way``", ``dv/unit/qual``
+   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``interf_fs16_weak``, ``interf_spread``, ``interf_spread_8way``, ``cal_offset_track``", ``dv/unit/qual``
    "a phase wrap between two channels in one clock", "``cal_phase_wrap``, ``cal_phase_wrap_8way``", ``dv/unit/skew_est``
    "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``, ``mode_first_abort``, ``drain_core_reset``",
    "skew at its limit near 0.9 of Nyquist", "``skew_limit`` (-60 dBc not met), ``skew_limit_8way``", ``make spur``
@@ -635,17 +648,30 @@ Each scenario checks that:
   (the bank it left, the recovered bank and the next six) is at most 3 dB
   above the converged state's.
 
-Weak tone in track
-~~~~~~~~~~~~~~~~~~
+``interf_fs16_weak`` and ``interf_fs16_weak_auto`` add a tone at k fs/16
+(k is 1 + seed mod 7) of 1 to 2 % of full scale to the sky for eight batch
+periods instead. The tone test passes, so only ``OFFSET_TRACK`` can see it.
+They check the spur rule above, and that:
 
-A tone at exactly k fs/16 that is too weak to fail the tone test next to the
-sky is constant on each channel and spreads the channel means instead. Only
-``QUAL_SPREAD.OFFSET_TRACK`` keeps it out of the offsets, and it must do so
-in the hold that its own first reject causes as well ("Batch-end rejects" in
-the calibration document).
+* the state goes to hold with the first batch of the tone and stays there
+  until the tone ends,
+* no ``LIVE_OFFSET`` moves by more than 32 (2 LSB) from the store before the
+  tone,
+* the first beat of the bank that returns the state to track comes at most
+  ``2N + 435`` input clocks (8,627 at 2^12) after the last clock of the tone,
+  which covers the batch that holds that clock, the next batch and the swap
+  of its update.
 
-The ``interf_weak`` tests use the converter and sky of the scenarios above,
-with the mismatch drawn over the even channels in 8-way mode. The core leaves
+Track limit written in track
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``interf_spread`` tests run such a tone in both modes with the settings
+of a host that turns the track limit on once the loop tracks.
+``OFFSET_TRACK`` must reject the tone in the hold that its own first reject
+causes as well ("Batch-end rejects" in the calibration document).
+
+They use the converter and sky of the scenarios above, with the mismatch
+drawn over the even channels in 8-way mode. The core leaves
 reset with calibration off, and the host writes ``BATCH.DEPTH`` 12, ``CONV``
 400 and ``QUAL_TONE`` 0x0401, sets ``CAL_EN`` together with the mode and
 ``ROLLBACK_AUTO`` of the test, and writes ``COMMIT.APPLY``. Five updates
@@ -660,8 +686,8 @@ Each test checks that:
   48, and ``STATUS`` shows track,
 * the model rejects the offset part of every batch with the tone under the
   track limit and accepts the first batch after it,
-* ``STATUS`` reads hold every 512 clocks from the guard after the first
-  reject until the first batch without the tone ends,
+* ``STATUS`` reads hold every 512 clocks from the end of the guard in which
+  the first reject swaps until the first batch without the tone ends,
 * no ``LIVE_OFFSET`` moves from its value at the start of the tone by more
   than ``rnd(OFFSET_TRACK 2^k / 16, k + MU.offset - 4)``, which is 24 (1.5
   LSB) with the default ``MU``. Without ``ROLLBACK_AUTO`` no offset may move,

@@ -906,12 +906,6 @@ package tic_ref_cal_pkg;
       return events;
     endfunction
 
-    // OFFSET_TRACK applies in track and in a hold entered from track, so a batch that the limit
-    // rejected cannot be learned by the next one, which is judged in hold.
-    function bit track_limit();
-      return state == CAL_TRACK || (state == CAL_HOLD && resume == CAL_TRACK);
-    endfunction
-
     function ref_cal_events_t update(bit converged, bit rejected);
       ref_cal_events_t events = '0;
       if (state == CAL_OFF) return events;
@@ -936,6 +930,11 @@ package tic_ref_cal_pkg;
         events.entered_track = 1;
       end
       return events;
+    endfunction
+
+    // the offset track limit, in track and in a hold entered from track
+    function bit track_limit();
+      return state == CAL_TRACK || (state == CAL_HOLD && resume == CAL_TRACK);
     endfunction
 
   endclass

@@ -113,7 +113,8 @@ package tic_tests_pkg;
   `include "test_skew_limit.svh"
   `include "test_interf_common.svh"
   `include "test_interf_fs16_reset.svh"
-  `include "test_interf_weak.svh"
+  `include "test_interf_fs16_weak.svh"
+  `include "test_interf_spread.svh"
   `include "test_interf_duty.svh"
   `include "test_cal_clip.svh"
   `include "test_mode_switch.svh"
@@ -151,6 +152,7 @@ package tic_tests_pkg;
   `include "test_held_mode_write.svh"
   `include "test_capture_reset_edge.svh"
   `include "test_commit_idle_ovr.svh"
+  `include "test_commit_chain.svh"
   `include "test_status_swap_read.svh"
   `include "test_capture_trigger_apb_reset.svh"
   `include "test_reset_first_access.svh"
@@ -228,10 +230,12 @@ package tic_tests_pkg;
       "interf_off": test_interf(env, name, INTERF_OFF);
       "interf_slip": test_interf(env, name, INTERF_SLIP);
       "interf_fs16_reset": test_interf_fs16_reset(env);
-      "interf_weak": test_interf_weak(env, name, NUM_CHANNELS, 1'b0);
-      "interf_weak_auto": test_interf_weak(env, name, NUM_CHANNELS, 1'b1);
-      "interf_weak_8way": test_interf_weak(env, name, NUM_CHANNELS / 2, 1'b0);
-      "interf_weak_8way_auto": test_interf_weak(env, name, NUM_CHANNELS / 2, 1'b1);
+      "interf_fs16_weak": test_interf_fs16_weak(env, name, 1'b0);
+      "interf_fs16_weak_auto": test_interf_fs16_weak(env, name, 1'b1);
+      "interf_spread": test_interf_spread(env, name, NUM_CHANNELS, 1'b0);
+      "interf_spread_auto": test_interf_spread(env, name, NUM_CHANNELS, 1'b1);
+      "interf_spread_8way": test_interf_spread(env, name, NUM_CHANNELS / 2, 1'b0);
+      "interf_spread_8way_auto": test_interf_spread(env, name, NUM_CHANNELS / 2, 1'b1);
       "interf_duty": test_interf_duty(env);
       "cal_clip": test_cal_clip(env);
       "mode_switch": test_mode_switch(env);
@@ -281,6 +285,8 @@ package tic_tests_pkg;
       "commit_off_ovr": test_commit_off_ovr(env);
       "commit_behind_ovr": test_commit_behind_ovr(env);
       "commit_held_ovr": test_commit_held_ovr(env);
+      "commit_chain": test_commit_chain(env);
+      "held_rollback_chain": test_held_rollback_chain(env);
       "status_swap_read": test_status_swap_read(env);
       "capture_trigger_apb_reset": test_capture_trigger_apb_reset(env);
       "reset_first_access": test_reset_first_access(env);

@@ -560,9 +560,10 @@ module tic_ref_cal_selftest;
     check(fsm.track_limit(), "track limit in track");
     events = fsm.update(1, 1);
     check(fsm.state == CAL_HOLD && events.entered_hold, "a rejected batch holds");
-    check(fsm.track_limit(), "track limit in a hold entered from track");
+    check(fsm.track_limit(), "track limit in a hold from track");
     events = fsm.update(1, 1);
     check(fsm.state == CAL_HOLD && events == '0, "hold entered once");
+    check(fsm.track_limit(), "track limit after a second rejected batch");
     events = fsm.abort();
     check(fsm.track_limit(), "track limit kept through an abort in hold");
     events = fsm.update(0, 0);
@@ -570,11 +571,11 @@ module tic_ref_cal_selftest;
 
     // a short cut through hold from acquire must not reach track
     fsm.restart();
-    events = fsm.update(1, 0);
     check(!fsm.track_limit(), "no track limit in acquire");
+    events = fsm.update(1, 0);
     events = fsm.update(1, 1);
     check(fsm.state == CAL_HOLD, "hold from acquire");
-    check(!fsm.track_limit(), "no track limit in a hold entered from acquire");
+    check(!fsm.track_limit(), "no track limit in a hold from acquire");
     events = fsm.update(1, 0);
     check(fsm.state == CAL_ACQUIRE && fsm.run == 1, "back to acquire with a run of one");
     events = fsm.update(1, 0);
@@ -603,7 +604,7 @@ module tic_ref_cal_selftest;
     events = fsm.update(1, 0);
     check(fsm.state == CAL_TRACK && events.entered_track, "two converged updates after the hold");
     events = fsm.abort();
-    check(fsm.track_limit(), "track limit in an abort hold entered from track");
+    check(fsm.track_limit(), "track limit in an abort hold from track");
     fsm.restart();
     check(fsm.state == CAL_ACQUIRE && !fsm.track_limit(), "a mode change ends the track limit");
     events = fsm.update(1, 0);
@@ -678,7 +679,7 @@ module tic_ref_cal_selftest;
     check(ref_spread_reject(MODE_16WAY, cfg, 12, 1'b0, highpass, offset, interval) == 3'b010,
           "offset spread above the limit");
 
-    // offset in track: (max - min) 16 > OFFSET_TRACK 2^k, only in track
+    // offset in track: (max - min) 16 > OFFSET_TRACK 2^k, only with the track limit
     cfg.spread_offset = 8'd0;
     cfg.spread_offset_track = 8'd64;
     offset[0] = 4 * 4096;

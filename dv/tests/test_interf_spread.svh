@@ -1,19 +1,19 @@
-// WEAK TONE AT K FS/16 IN TRACK
+// WEAK TONE AT K FS/16 UNDER A TRACK LIMIT WRITTEN IN TRACK
 // A tone of 1 to 2 % of full scale at exactly k fs/16 is constant on every channel, and the sky
 // keeps the tone test passing, so only the offset track limit keeps it out of the offsets. The
 // limit must also hold in the hold that its own reject causes, so every batch with the tone is
 // rejected in its offset part and the state stays in hold until the tone is gone.
-localparam int WEAK_CONV = 400;
-localparam logic [31:0] WEAK_QUAL_TONE = 32'h0000_0401;  // F = 1, S = 4
-localparam logic [31:0] WEAK_QUAL_SPREAD = 32'h3000_0000;  // OFFSET_TRACK 48, 3 LSB
-localparam int WEAK_UPDATES_MAX = 30;  // from the enabling commit to track
-localparam int WEAK_SETTLE_UPDATES = 5;
-localparam int WEAK_REFERENCE_BANKS = 4;
-localparam int WEAK_TONE_PERIODS = 8;
-localparam real WEAK_TONE_MIN = 0.01;  // of full scale
-localparam real WEAK_TONE_MAX = 0.02;
+localparam int SPREAD_CONV = 400;
+localparam logic [31:0] SPREAD_TONE_SETTING = 32'h0000_0401;  // F = 1, S = 4
+localparam logic [31:0] SPREAD_SETTING = 32'h3000_0000;  // OFFSET_TRACK 48, 3 LSB
+localparam int SPREAD_UPDATES_MAX = 30;  // from the enabling commit to track
+localparam int SPREAD_SETTLE_UPDATES = 5;
+localparam int SPREAD_REFERENCE_BANKS = 4;
+localparam int SPREAD_TONE_PERIODS = 8;
+localparam real SPREAD_TONE_MIN = 0.01;  // of full scale
+localparam real SPREAD_TONE_MAX = 0.02;
 
-class tic_interf_weak_run extends tic_interf_run;
+class tic_interf_spread_run extends tic_interf_run;
 
   bit rollback_auto;
   mode_e mode;
@@ -42,10 +42,10 @@ class tic_interf_weak_run extends tic_interf_run;
   // SETUP
   // The core leaves reset with calibration off, then the host writes the settings and enables
   // calibration with one commit.
-  task automatic start_weak();
+  task automatic start_spread();
     tb_watchdog_cycles = 400000;
     setup_sources();
-    level = env.drv.conv.generator().uniform_range(WEAK_TONE_MIN, WEAK_TONE_MAX);
+    level = env.drv.conv.generator().uniform_range(SPREAD_TONE_MIN, SPREAD_TONE_MAX);
     tone.amplitude = level;
     interferer.ramp = 0.0;
     $display("%s: %0d-way, ROLLBACK_AUTO %0d, tone of %0.4f of full scale at %0d fs/16", name,
@@ -57,8 +57,8 @@ class tic_interf_weak_run extends tic_interf_run;
     start_loop();
     env.wait_swaps_seen(1000);
     env.write_reg(ADDR_BATCH, 32'(INTERF_DEPTH_LOG2));
-    env.write_reg(ADDR_CONV, 32'(WEAK_CONV));
-    env.write_reg(ADDR_QUAL_TONE, WEAK_QUAL_TONE);
+    env.write_reg(ADDR_CONV, 32'(SPREAD_CONV));
+    env.write_reg(ADDR_QUAL_TONE, SPREAD_TONE_SETTING);
     env.set_ctrl(1'b1, mode, rollback_auto);
     env.commit("calibration on");
   endtask
@@ -71,16 +71,16 @@ class tic_interf_weak_run extends tic_interf_run;
     cal_record_t record;
     real worst;
     int epoch;
-    for (int n = 0; n < WEAK_UPDATES_MAX && env.sb.state() != CAL_TRACK; n++) cal.wait_updates(1);
+    for (int n = 0; n < SPREAD_UPDATES_MAX && env.sb.state() != CAL_TRACK; n++) cal.wait_updates(1);
     tb_check(env.sb.state() == CAL_TRACK, $sformatf(
-             "%s: model not in track after %0d updates, stimulus is wrong", name, WEAK_UPDATES_MAX));
+             "%s: model not in track after %0d updates, stimulus is wrong", name, SPREAD_UPDATES_MAX));
     cal.check_state("track reached");
-    cal.wait_updates(WEAK_SETTLE_UPDATES);
-    env.write_reg(ADDR_QUAL_SPREAD, WEAK_QUAL_SPREAD);
+    cal.wait_updates(SPREAD_SETTLE_UPDATES);
+    env.write_reg(ADDR_QUAL_SPREAD, SPREAD_SETTING);
 
     converged_windows = "";
     reference_worst = -200.0;
-    for (int k = 0; k < WEAK_REFERENCE_BANKS; k++) begin
+    for (int k = 0; k < SPREAD_REFERENCE_BANKS; k++) begin
       if (k > 0) cal.wait_updates(1);
       record = cal.last();
       if (k == 2) check_latched(record);
@@ -93,7 +93,7 @@ class tic_interf_weak_run extends tic_interf_run;
       if (worst > reference_worst) reference_worst = worst;
     end
     $display("%s: converged, worst spur %0.1f dBc in the worst of %0d windows", name,
-             reference_worst, WEAK_REFERENCE_BANKS);
+             reference_worst, SPREAD_REFERENCE_BANKS);
   endtask
 
   // The batch after the write has taken the new limit with its guard, and the state is track.
@@ -101,8 +101,8 @@ class tic_interf_weak_run extends tic_interf_run;
     logic [31:0] value;
     cal_state_e state;
     env.apb.read(ADDR_QUAL_SPREAD, value);
-    tb_check(value == WEAK_QUAL_SPREAD, $sformatf("%s: QUAL_SPREAD reads 0x%08h", name, value));
-    tb_check(int'(record.qual.spread_offset_track) == int'(WEAK_QUAL_SPREAD[31:24]) &&
+    tb_check(value == SPREAD_SETTING, $sformatf("%s: QUAL_SPREAD reads 0x%08h", name, value));
+    tb_check(int'(record.qual.spread_offset_track) == int'(SPREAD_SETTING[31:24]) &&
              record.track_limit, $sformatf(
              "%s: model batch %0d has OFFSET_TRACK %0d, track limit %0d, two batches after the write",
              name, record.batch, record.qual.spread_offset_track, record.track_limit));
@@ -134,7 +134,7 @@ class tic_interf_weak_run extends tic_interf_run;
       tb_fail($sformatf("%s: no guard ahead for the tone", name));
       return;
     end
-    tone_end = tone_first + WEAK_TONE_PERIODS * INTERF_PERIOD;
+    tone_end = tone_first + SPREAD_TONE_PERIODS * INTERF_PERIOD;
     first_disturbed = tone_first;
     last_disturbed = tone_end;
     interferer.add_window(env.drv.time_of_cycle(tone_first), env.drv.time_of_cycle(tone_end));
@@ -148,7 +148,7 @@ class tic_interf_weak_run extends tic_interf_run;
 
     // The first reject swaps in the next guard. From then on every read must see hold, up to
     // the guard whose update is the first without the tone.
-    for (int j = 1; j <= WEAK_TONE_PERIODS; j++) begin
+    for (int j = 1; j <= SPREAD_TONE_PERIODS; j++) begin
       poll_hold(tone_first + j * INTERF_PERIOD + GUARD_CLOCKS + 64);
       check_offsets();
     end
@@ -254,19 +254,19 @@ class tic_interf_weak_run extends tic_interf_run;
                "%s: model batch %0d with the tone rejects %b, track limit %0d, stimulus is wrong",
                name, record.batch, record.qual_rejected, record.track_limit));
     end
-    tb_check(tone_batches == WEAK_TONE_PERIODS, $sformatf(
+    tb_check(tone_batches == SPREAD_TONE_PERIODS, $sformatf(
              "%s: %0d model batches with the tone, expected %0d", name, tone_batches,
-             WEAK_TONE_PERIODS));
+             SPREAD_TONE_PERIODS));
     tb_check(after_seen, $sformatf("%s: model has no update after the tone", name));
-    tb_check(env.sb.store_checks > store_checks_before + WEAK_TONE_PERIODS, $sformatf(
+    tb_check(env.sb.store_checks > store_checks_before + SPREAD_TONE_PERIODS, $sformatf(
              "%s: %0d swaps compared with the model since the tone began", name,
              env.sb.store_checks - store_checks_before));
     tb_check(env.sb.store_mismatches == 0, $sformatf(
              "%s: %0d swaps differ from the model", name, env.sb.store_mismatches));
   endfunction
 
-  task automatic run_weak();
-    start_weak();
+  task automatic run_spread();
+    start_spread();
     settle();
     run_tone();
     recover_track();
@@ -276,8 +276,8 @@ class tic_interf_weak_run extends tic_interf_run;
 
 endclass
 
-task automatic test_interf_weak(tic_env env, string name, int channels, bit rollback_auto);
-  tic_interf_weak_run run = new(env, name, channels, rollback_auto);
-  run.run_weak();
+task automatic test_interf_spread(tic_env env, string name, int channels, bit rollback_auto);
+  tic_interf_spread_run run = new(env, name, channels, rollback_auto);
+  run.run_spread();
   env.vif.wait_cycles(200);
 endtask
