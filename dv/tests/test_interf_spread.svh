@@ -126,7 +126,7 @@ class tic_interf_spread_run extends tic_interf_run;
         depth + int'(record.cfg.mu_offset) - 4
     ));
     offset_moved = 0;
-    moved_channel = -1;
+    moved_channel = 0;
     hold_misses = 0;
 
     tone_first = env.sb.next_guard(env.vif.cycle + 16);
