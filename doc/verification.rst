@@ -561,6 +561,12 @@ Test                           Seed        What it checks
 ``interf_fs16_weak``           831         a weak tone at k fs/16 added to the sky in track for eight batch periods,
                                            see "Interference scenarios"
 ``interf_fs16_weak_auto``      833         the same under ``ROLLBACK_AUTO``
+``interf_spread``              835         a tone of 1 to 2 % of full scale at k fs/16 after ``OFFSET_TRACK`` 48 is
+                                           written in track, rejected in every batch, also in the hold that its
+                                           first reject causes, see "Track limit written in track"
+``interf_spread_auto``         831         the same with ``ROLLBACK_AUTO``
+``interf_spread_8way``         857         the same in 8-way mode, k from 1 to 3
+``interf_spread_8way_auto``    861         the same in 8-way mode with ``ROLLBACK_AUTO``
 ``soak``                       127, 227    a random mix of host commits, bounds, stage controls, mode switches,
                                            invalid, clip and interference events, core resets and input changes
 ``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak". 1130 and
@@ -587,7 +593,7 @@ is also proved or checked in a unit testbench, the last column names it.
    :header: "Case", "Top-level tests", "Elsewhere"
    :widths: 30 45 25
 
-   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``interf_fs16_weak``, ``cal_offset_track``", ``dv/unit/qual``
+   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``interf_fs16_weak``, ``interf_spread``, ``interf_spread_8way``, ``cal_offset_track``", ``dv/unit/qual``
    "a phase wrap between two channels in one clock", "``cal_phase_wrap``, ``cal_phase_wrap_8way``", ``dv/unit/skew_est``
    "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``, ``mode_first_abort``, ``drain_core_reset``",
    "skew at its limit near 0.9 of Nyquist", "``skew_limit`` (-60 dBc not met), ``skew_limit_8way``", ``make spur``
@@ -702,6 +708,55 @@ They check the spur rule above, and that:
   ``2N + 435`` input clocks (8,627 at 2^12) after the last clock of the tone,
   which covers the batch that holds that clock, the next batch and the swap
   of its update.
+
+Track limit written in track
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``interf_spread`` tests add a tone at k fs/16 of 0.01 to 0.02 of full
+scale to the sky for eight batch periods, after the host has turned the
+track limit on in track. k is 1 + seed mod 7, or 1 + seed mod 3 in 8-way
+mode. The tone passes the tone test, so only ``OFFSET_TRACK`` can see it, and
+the limit must also reject it in the hold that its own first reject causes
+("Batch-end rejects" in the calibration document). The tests run at the
+default depth, not at 2^12, because the banks after the tone are judged one
+at a time against the converged state and a single 2^12 bank moves by
+several dB.
+
+The core leaves reset with calibration off. The host writes ``CONV`` 400 and
+``QUAL_TONE`` 0x0401, sets ``CAL_EN`` together with the mode and
+``ROLLBACK_AUTO`` of the test, and writes ``COMMIT.APPLY``. The converged
+state is taken as in the scenarios above. ``QUAL_SPREAD`` is then written to
+0x30000000 (``OFFSET_TRACK`` 48, 3 LSB, the other limits off), and the tone
+starts 1,200 clocks after the swap of the third update after the write. It
+starts and ends inside a batch, so nine batches hold part of it.
+
+Each test checks that:
+
+* the model's batch two updates after the write has taken ``OFFSET_TRACK``
+  48 and the track limit, ``STATUS`` shows track, and the model rejects no
+  batch from there to the tone,
+* the model rejects the offset part of each of the nine batches with the
+  tone under the track limit, and accepts the first batch after it with the
+  state in track,
+* ``STATUS`` reads hold every 512 clocks from the end of the guard after the
+  first batch with the tone until 64 clocks before the end of the first
+  batch without it,
+* no ``LIVE_OFFSET`` moves from its value at the start of the tone by more
+  than ``rnd(OFFSET_TRACK 2^k / 16, k + MU.offset - 4)``, which is 24 (1.5
+  LSB) with the default ``MU``. Without ``ROLLBACK_AUTO`` no offset may move.
+  With it each reject restores last-good, which takes back the last update
+  before the tone, and that update passed the track limit,
+* the stores of all swaps, the live store at the end of the tone, the
+  counters and the interrupts match the model,
+* the first beat of the bank that returns the state to track comes at most
+  ``2N + 440`` clocks (33,208 at the default depth) after the last disturbed
+  clock. The batch that holds it is rejected at its end, so the bound covers
+  that batch, the next batch period, the 178 clocks to the swap, the gocorr
+  latency and the clock to the first beat,
+* the bank left in force and the recovered bank each have a worst spur at
+  most 3 dB above the converged state. Every batch with the tone swaps an
+  update, or a rollback under ``ROLLBACK_AUTO``, so the bank left in force
+  is the one on the output at the last disturbed clock.
 
 Calibration soak
 ----------------

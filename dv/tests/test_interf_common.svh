@@ -112,12 +112,22 @@ class tic_interf_run;
   endfunction
 
   // SETUP
+  task automatic setup();
+    setup_sources();
+    env.start();
+    write_qual();
+    if (mode == MODE_8WAY) begin
+      env.set_ctrl(1'b1, MODE_8WAY);
+      env.drv.scramble_odd = 1'b1;
+    end
+  endtask
+
   // Converter with the float model's noise and oscillator and a mismatch draw, a sky tone on
-  // an odd window bin, every disturbance source in place but idle, and the QUAL_* fields.
+  // an odd window bin, and every disturbance source in place but idle.
   // The 8-way sky keeps the 16-way frequency, so every active channel sees it at 0.15 of its
   // rate again. At 0.394 of the 8-way Nyquist its highpass would reach 0.49 of full scale, above
   // the impulse threshold.
-  task automatic setup();
+  function void setup_sources();
     real freq;
     tb_watchdog_cycles = 450000;
     tone_bin = tic_src_tone::window_bin(beat_clocks * INTERF_SKY_FRACTION, WINDOW_POINTS, channels);
@@ -147,14 +157,7 @@ class tic_interf_run;
     env.drv.set_source(mix);
     $display("%s: seed %0d, %s skews, %0d channels, sky tone bin %0d, interferer %0d fs/%0d", name,
              seed, pattern, channels, tone_bin, multiple, channels);
-
-    env.start();
-    write_qual();
-    if (mode == MODE_8WAY) begin
-      env.set_ctrl(1'b1, MODE_8WAY);
-      env.drv.scramble_odd = 1'b1;
-    end
-  endtask
+  endfunction
 
   // the mismatch of converge_8way, odd channels far outside the skew window
   function converge_case_t even_draw();
@@ -531,21 +534,29 @@ class tic_interf_run;
   endtask
 
   // RECOVERY
-  // Follows the swaps after the disturbance until the state is back in track, and measures the
-  // clocks from the last disturbed clock to the first beat of that bank.
   task automatic recover(int unsigned bound);
-    cal_state_e state;
-    int unsigned stamp;
-    int epoch;
-    int swaps = 0;
-    string paths = "";
+    measure_left();
+    scan_cycle = last_disturbed + LATENCY;
+    follow_swaps(bound);
+  endtask
 
-    // the bank that the disturbance left in force, before the output history moves on
+  // the bank that the disturbance left in force, before the output history moves on
+  task automatic measure_left();
+    int epoch;
+    string paths = "";
     window_after(last_disturbed + 64, "left", SPUR_LIMIT_DBC, worst_left, epoch, paths);
     tb_check(epoch == epoch_in_force, $sformatf(
              "%s: window after the disturbance in epoch %0d, expected %0d", name, epoch,
              epoch_in_force));
-    scan_cycle = last_disturbed + LATENCY;
+  endtask
+
+  // Follows the swaps from scan_cycle until the state is back in track, and measures the clocks
+  // from the last disturbed clock to the first beat of that bank.
+  task automatic follow_swaps(int unsigned bound);
+    cal_state_e state;
+    int unsigned stamp;
+    int epoch;
+    int swaps = 0;
     recovery_stamp = 0;
     while (swaps < 4) begin
       next_epoch(2 * INTERF_PERIOD, stamp, epoch, "recovery");

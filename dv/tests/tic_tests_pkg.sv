@@ -114,6 +114,7 @@ package tic_tests_pkg;
   `include "test_interf_common.svh"
   `include "test_interf_fs16_reset.svh"
   `include "test_interf_fs16_weak.svh"
+  `include "test_interf_spread.svh"
   `include "test_interf_duty.svh"
   `include "test_cal_clip.svh"
   `include "test_mode_switch.svh"
@@ -238,6 +239,10 @@ package tic_tests_pkg;
       "interf_fs16_reset": test_interf_fs16_reset(env);
       "interf_fs16_weak": test_interf_fs16_weak(env, name, 1'b0);
       "interf_fs16_weak_auto": test_interf_fs16_weak(env, name, 1'b1);
+      "interf_spread": test_interf_spread(env, name, MODE_16WAY, 1'b0);
+      "interf_spread_auto": test_interf_spread(env, name, MODE_16WAY, 1'b1);
+      "interf_spread_8way": test_interf_spread(env, name, MODE_8WAY, 1'b0);
+      "interf_spread_8way_auto": test_interf_spread(env, name, MODE_8WAY, 1'b1);
       "interf_duty": test_interf_duty(env);
       "cal_clip": test_cal_clip(env);
       "mode_switch": test_mode_switch(env);

@@ -557,12 +557,15 @@ module tic_ref_cal_selftest;
     check(fsm.state == CAL_TRACK && events.entered_track, "two converged updates reach track");
     events = fsm.update(0, 0);
     check(fsm.state == CAL_TRACK && events == '0, "track keeps an unconverged update");
+    check(fsm.track_limit(), "track limit in track");
     events = fsm.update(1, 1);
     check(fsm.state == CAL_HOLD && events.entered_hold, "a rejected batch holds");
     check(fsm.track_limit(), "track limit in a hold from track");
     events = fsm.update(1, 1);
     check(fsm.state == CAL_HOLD && events == '0, "hold entered once");
     check(fsm.track_limit(), "track limit after a second rejected batch");
+    events = fsm.abort();
+    check(fsm.track_limit(), "track limit kept through an abort in hold");
     events = fsm.update(0, 0);
     check(fsm.state == CAL_TRACK && events.entered_track, "hold returns to track");
 
@@ -578,6 +581,7 @@ module tic_ref_cal_selftest;
     events = fsm.update(1, 0);
     check(fsm.state == CAL_TRACK && events.entered_track, "track after one more");
     fsm.disable_cal();
+    check(!fsm.track_limit(), "no track limit while off");
     events = fsm.update(1, 0);
     check(fsm.state == CAL_OFF && events == '0, "off ignores updates");
   endtask
@@ -601,6 +605,11 @@ module tic_ref_cal_selftest;
     check(fsm.state == CAL_TRACK && events.entered_track, "two converged updates after the hold");
     events = fsm.abort();
     check(fsm.track_limit(), "track limit in an abort hold from track");
+    fsm.restart();
+    check(fsm.state == CAL_ACQUIRE && !fsm.track_limit(), "a mode change ends the track limit");
+    events = fsm.update(1, 0);
+    events = fsm.update(1, 0);
+    events = fsm.abort();
     events = fsm.update(0, 0);
     check(fsm.state == CAL_TRACK && events.entered_track, "abort hold returns to track");
   endtask
