@@ -223,9 +223,9 @@ only by one of these, the row says so.
      - A tight spread limit on the corrected channel means rejects the offset
        update in track and in a hold entered from track.
      - ``test_cal_offset_track`` (fs/16 tone at 0.5 % of full scale during
-       track), ``test_interf_fs16_weak`` (a tone at k fs/16 of 1 to 2 % of
-       full scale for eight batch periods, with and without
-       ``ROLLBACK_AUTO``)
+       track), ``test_interf_spread`` (a tone at k fs/16 of 1 to 2 % of
+       full scale for eight batch periods after the limit is written in
+       track, in both modes, with and without ``ROLLBACK_AUTO``)
    * - 20
      - Rollback overwrites host override values and frozen coefficients.
      - serious

@@ -558,9 +558,6 @@ Test                           Seed        What it checks
                                            with a sky tone the first update's bank starts within the recovery
                                            bound, spurs are below -60 dBc after seven updates, and track follows
                                            within three
-``interf_fs16_weak``           831         a weak tone at k fs/16 added to the sky in track for eight batch periods,
-                                           see "Interference scenarios"
-``interf_fs16_weak_auto``      833         the same under ``ROLLBACK_AUTO``
 ``interf_spread``              835         a tone of 1 to 2 % of full scale at k fs/16 after ``OFFSET_TRACK`` 48 is
                                            written in track, rejected in every batch, also in the hold that its
                                            first reject causes, see "Track limit written in track"
@@ -593,7 +590,7 @@ is also proved or checked in a unit testbench, the last column names it.
    :header: "Case", "Top-level tests", "Elsewhere"
    :widths: 30 45 25
 
-   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``interf_fs16_weak``, ``interf_spread``, ``interf_spread_8way``, ``cal_offset_track``", ``dv/unit/qual``
+   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``interf_spread``, ``interf_spread_8way``, ``cal_offset_track``", ``dv/unit/qual``
    "a phase wrap between two channels in one clock", "``cal_phase_wrap``, ``cal_phase_wrap_8way``", ``dv/unit/skew_est``
    "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``, ``mode_first_abort``, ``drain_core_reset``",
    "skew at its limit near 0.9 of Nyquist", "``skew_limit`` (-60 dBc not met), ``skew_limit_8way``", ``make spur``
@@ -694,20 +691,6 @@ batch periods, which hold one whole active batch. ``QUAL_IMPULSE.THRESH`` is
 6000 and ``LIMIT`` is 0, so the impulses abort nothing. The bank in force when
 the impulses end is the one learned from that batch, and the recovered bank is
 that of the next update. Both are held to 3 dB above the converged state.
-
-``interf_fs16_weak`` and ``interf_fs16_weak_auto`` add a tone at k fs/16
-(k is 1 + seed mod 7) of 1 to 2 % of full scale to the sky for eight batch
-periods instead. The tone test passes, so only ``OFFSET_TRACK`` can see it.
-They check the spur rule above, and that:
-
-* the state goes to hold with the first batch of the tone and stays there
-  until the tone ends,
-* no ``LIVE_OFFSET`` moves by more than 32 (2 LSB) from the store before the
-  tone,
-* the first beat of the bank that returns the state to track comes at most
-  ``2N + 435`` input clocks (8,627 at 2^12) after the last clock of the tone,
-  which covers the batch that holds that clock, the next batch and the swap
-  of its update.
 
 Track limit written in track
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

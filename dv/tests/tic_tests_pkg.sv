@@ -113,7 +113,6 @@ package tic_tests_pkg;
   `include "test_skew_limit.svh"
   `include "test_interf_common.svh"
   `include "test_interf_fs16_reset.svh"
-  `include "test_interf_fs16_weak.svh"
   `include "test_interf_spread.svh"
   `include "test_interf_duty.svh"
   `include "test_cal_clip.svh"
@@ -237,8 +236,6 @@ package tic_tests_pkg;
       "interf_off_8way": test_interf(env, name, INTERF_OFF, 0, MODE_8WAY);
       "interf_slip_8way": test_interf(env, name, INTERF_SLIP, 0, MODE_8WAY);
       "interf_fs16_reset": test_interf_fs16_reset(env);
-      "interf_fs16_weak": test_interf_fs16_weak(env, name, 1'b0);
-      "interf_fs16_weak_auto": test_interf_fs16_weak(env, name, 1'b1);
       "interf_spread": test_interf_spread(env, name, MODE_16WAY, 1'b0);
       "interf_spread_auto": test_interf_spread(env, name, MODE_16WAY, 1'b1);
       "interf_spread_8way": test_interf_spread(env, name, MODE_8WAY, 1'b0);
