@@ -437,8 +437,9 @@ clocks and a build takes at most 64.
 
 * The swap comes at most 128 clocks after the write of ``COMMIT.APPLY`` or
   ``COMMIT.ROLLBACK``, or after the abort that requests a rollback. When an
-  update is still running at that time, the 128 clocks count from that
-  update's swap. A request written before the hold counts in the same way
+  update or an earlier commit is still in flight at that time, the 128 clocks
+  count from its swap or the end of its drain, so each commit of a chain has a
+  bound of its own. A request written before the hold counts in the same way
   from the abort that raised the hold. The RTL asserts this bound together
   with the one of a disabled loop.
 * A commit point while held drops no update, because none is running. A

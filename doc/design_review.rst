@@ -79,9 +79,10 @@ only by one of these, the row says so.
        clears.
      - ``dv/unit/ingest`` (abort and hold restart the framer),
        ``test_interf_tone1``, ``test_interf_tone3``, ``test_interf_clip``,
-       ``test_interf_impulse``, ``test_interf_off`` and ``test_interf_slip``
-       (clocks from the end of each disturbance to the swap that returns the
-       state to track, against ``N + 962``), ``test_interf_fs16_reset``,
+       ``test_interf_impulse``, ``test_interf_off``, ``test_interf_slip``
+       and their ``_8way`` forms (input clocks from the last disturbed clock
+       to the first beat of the bank that returns the state to track, against
+       ``N + 962``), ``test_interf_fs16_reset``,
        ``test_cal_hold`` (the scoreboard predicts every abort, hold end and
        following guard start to the clock, in this and every other test)
    * - 6
@@ -223,9 +224,11 @@ only by one of these, the row says so.
      - A tight spread limit on the corrected channel means rejects the offset
        update in track and in a hold entered from track.
      - ``test_cal_offset_track`` (fs/16 tone at 0.5 % of full scale during
-       track), ``test_interf_spread`` (a tone at k fs/16 of 1 to 2 % of
-       full scale for eight batch periods after the limit is written in
-       track, in both modes, with and without ``ROLLBACK_AUTO``)
+       track), ``test_interf_spread``, ``test_interf_spread_auto``,
+       ``test_interf_spread_8way`` and ``test_interf_spread_8way_auto`` (a
+       tone at k fs/16 of 1 to 2 % of full scale for eight batch periods
+       after the limit is written in track, rejected in every batch and in
+       the hold that the first reject causes)
    * - 20
      - Rollback overwrites host override values and frozen coefficients.
      - serious
@@ -263,13 +266,18 @@ only by one of these, the row says so.
        ``test_held_rollback_apply``, ``test_held_rollback_mode`` and
        ``test_held_rollback_disable`` (an abort's automatic rollback behind a
        held commit, also one that drains), ``test_held_mode_write`` (mode
-       changes written while held)
+       changes written while held), ``test_commit_chain``,
+       ``test_commit_chain_apply``, ``test_commit_chain_rollback``,
+       ``test_commit_chain_auto``, ``test_commit_chain_auto_8way`` and
+       ``test_held_rollback_chain`` (chains of three commits, each swap
+       within 128 clocks of its write, its abort or the swap that it waits
+       for)
    * - 23
      - Duty cycling gates the impulse detector, so impulses in idle periods
        leave as qualified.
      - serious
      - Highpass, impulse detector and power checks are never gated.
-     - ``test_interf_duty`` (64 impulses over eight batch periods with a
+     - ``test_interf_duty`` (128 impulses over four batch periods with a
        duty cycle of 3, the qualified bits around each one checked),
        ``test_duty`` (a clipped sample in an idle period with a duty cycle
        of 3 clears the qualified bits around it)

@@ -437,11 +437,12 @@ The target sets ``UNIT_LAYOUT``, which changes two things in the SDC:
 - ``rst_ni`` is timed as a data input, which adds the recovery and removal
   checks at every flop with an asynchronous reset.
 
-In a layout as in synthesis, inputs have 625 ps maximum and 0 ps minimum
-delay and outputs 625 ps and 0 ps, unless a ``port_budget`` line or
-``flops_<unit>`` gives the port a maximum of its own. ``flops_<unit>`` covers the registered inputs of
-the skew stages and windows and the squares that tic_gain_est takes from
-tic_qual. ``ext_interf_i`` stays a false path.
+In a layout as in a unit synthesis, every port has 625 ps maximum delay
+unless a ``port_budget`` line or ``flops_<unit>`` gives it a maximum of its
+own, and the minimum delays are those of "Corners, hold and resets" below.
+``flops_<unit>`` covers the registered inputs of the skew stages and windows
+and the squares that tic_gain_est takes from tic_qual. ``ext_interf_i``
+stays a false path.
 
 Corners, hold and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~

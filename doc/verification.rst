@@ -595,7 +595,7 @@ is also proved or checked in a unit testbench, the last column names it.
    :header: "Case", "Top-level tests", "Elsewhere"
    :widths: 30 45 25
 
-   "a tone at exactly fs/16", "``interf_fs16_reset``, ``interf_tone1``, ``interf_spread``, ``interf_spread_8way``, ``cal_offset_track``", ``dv/unit/qual``
+   "a tone at exactly fs/16 or a multiple of it", "``interf_fs16_reset``, ``interf_tone1``, ``interf_tone3``, ``interf_spread``, ``interf_spread_8way``, ``cal_offset_track``", ``dv/unit/qual``
    "a phase wrap between two channels in one clock", "``cal_phase_wrap``, ``cal_phase_wrap_8way``", ``dv/unit/skew_est``
    "a 16-to-8 mode switch while tracking", "``mode_switch``, ``cal_track_rule``, ``cal_rollback``, ``mode_first_abort``, ``drain_core_reset``",
    "skew at its limit near 0.9 of Nyquist", "``skew_limit`` (-60 dBc not met), ``skew_limit_8way``", ``make spur``
@@ -705,10 +705,7 @@ scale to the sky for eight batch periods, after the host has turned the
 track limit on in track. k is 1 + seed mod 7, or 1 + seed mod 3 in 8-way
 mode. The tone passes the tone test, so only ``OFFSET_TRACK`` can see it, and
 the limit must also reject it in the hold that its own first reject causes
-("Batch-end rejects" in the calibration document). The tests run at the
-default depth, not at 2^12, because the banks after the tone are judged one
-at a time against the converged state and a single 2^12 bank moves by
-several dB.
+("Batch-end rejects" in the calibration document).
 
 The core leaves reset with calibration off. The host writes ``CONV`` 400 and
 ``QUAL_TONE`` 0x0401, sets ``CAL_EN`` together with the mode and

@@ -67,14 +67,15 @@ The test command is `.ci/run`. It installs the Python packages and ccache,
 runs lint, elab, test, mutants and formal side by side and then coverage,
 prints the wall-clock and CPU time of each and ends with one
 `N passed, N failed` line. The tools are Verilator 5.052, slang, Verible,
-Yosys with `read_slang`, SymbiYosys, and Python 3.11 with NumPy and SciPy.
+Yosys with `read_slang`, SymbiYosys, OpenSTA, and Python 3.11 with NumPy and
+SciPy.
 Flops without a reset and uninitialized variables start from random values
 drawn from the seed of each test.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design (waivers in `syn/verilator_waivers.vlt`), and the Verible layout of every RTL file (`syn/verible.flags`) |
-| `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net |
+| `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net. It then fails on a synchronous input of tic_top (`test_mode_i` included) without a setup or a hold check, and on unit hold checks that do not compose with 50 ps of skew between unit clocks |
 | `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model, a short run of the bandwidth loop model and the top-level tests |
 | `make coverage` | line, branch and cover point counts of the top-level tests of the last `make test` (see "Coverage" in `doc/verification.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
@@ -102,7 +103,7 @@ noted. Their checks run in every `make test`, which ran on d3f4374.
 | SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 159fd86 (sweep) |
 | Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 159fd86 (sweep) |
 | Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset, over 12 draws of tone phase, noise and mismatch in each mode | -53.8 to -53.3 dBc (16-way), -78.1 to -73.7 dBc (8-way), float model on the same draws -53.4 to -53.2 dBc and -78.3 to -73.4 dBc | none, printed only | `make test-top` (skew_limit, skew_limit_8way, 12 seeds each in `LIST`) | a31aecd |
-| Interference in track at the default depth (six scenarios, and impulses under `BATCH.DUTY = 3`), worst spur of one window in the bank left in force and one in the recovered bank, each against the converged state (the worst of eight windows in track), and input clocks from the last disturbed clock to the first beat of the recovered bank | +1.7 dB at most in the six scenarios (clip bursts, bank left in force) and +6.9 dB under the duty cycle (bank left in force, a known issue), 17,248 clocks (phase slip) | at most 3 dB, at most `N + 962` = 17,346 | `make test` (interf_*) | |
+| Interference in track at the default depth (the six scenarios in 16-way mode, and impulses under `BATCH.DUTY = 3`), worst spur of one window in the bank left in force and one in the recovered bank, each against the converged state (the worst of eight windows in track), and input clocks from the last disturbed clock to the first beat of the recovered bank | +1.7 dB at most in the six scenarios (clip bursts, bank left in force) and +6.9 dB under the duty cycle (bank left in force, a known issue), 17,248 clocks (phase slip) | at most 3 dB, at most `N + 962` = 17,346 | `make test` (interf_tone1 to interf_slip, interf_duty) | |
 | Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) | |
 | Mode switches while tracking, worst spur after reconvergence | -83.2 dBc (8-way), -90.9 dBc (16-way) | below -60 dBc | `make test` (mode_switch) | |
 | Latency, both modes, after either reset and across mode drains | 53 clocks | at most 64, the same in both modes | `make test` (latency, mode_switch) | |
