@@ -31,8 +31,8 @@ lint-format:
 	verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify --inplace $(RTL_SOURCES)
 
 # ELABORATION
-# Front end only, under a minute. Fails on latches outside the clock gate, logic loops, and
-# undriven or multiply driven nets. Two constraint checks follow, which need no synthesis:
+# The Yosys front end fails on latches outside the clock gate, logic loops, and undriven or
+# multiply driven nets. Two constraint checks follow, which need no synthesis:
 # every synchronous input of tic_top must reach a setup and a hold check in the logic of tic_top
 # with its units as shells, timed with syn/constraint.sdc, and the hold checks of the unit SDC
 # must compose across every connection between units with the skew allowance.
