@@ -116,3 +116,5 @@ export PLACE_DENSITY    = 0.55
 # Hold is repaired on global route parasitics, and the extracted wires after detailed routing
 # moved a flop-to-flop path of tic_ingest by a few ps at BC, so repairs keep 20 ps of hold margin.
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL          = $(TIC_ROOT)/syn/units/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TIC_ROOT)/syn/units/repair_limit.tcl
