@@ -495,68 +495,77 @@ violation, or a slew or capacitance violation.
 .. csv-table:: Layout of the blocks of ``PNR_UNITS``
    :header: "Block", "Cells, synthesis", "Cells, layout", "Util.", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Peak memory", "Result", "Commit"
 
-   tic_core_ctrl, "1,053", "1,659", 53 %, 23.3, 72.7, 128.7, 19.8, 1.3 GB, PASS, 86c963c
-   tic_ingest, "4,115", "8,103", 55 %, 80.3, 62.0, 336.7, 14.8, 2.6 GB, PASS, 86c963c
-   tic_gocorr, "36,471", "38,704", 42 %, 414.6, 57.1, 949.6, 15.1, 11.1 GB, PASS, 7890f79
-   ``skew_filter_d1``, "6,608", "6,645", 42 %, 595.4, 65.4, 1041.8, 17.6, 3.3 GB, PASS, 86c963c
-   ``skew_filter_d2``, "10,663", "10,807", 42 %, 460.4, 64.4, 980.2, 18.6, 4.1 GB, PASS, 159fd86
-   ``skew_filter_e2_s1``, "7,030", "7,089", 42 %, 467.4, 62.1, 983.5, 17.5, 3.2 GB, PASS, 86c963c
-   ``skew_filter_d3``, , , , , , , , , not run,
-   ``skew_filter_e2``, "6,948", "7,022", 42 %, 446.1, 62.8, 973.6, 18.3, 2.7 GB, PASS, not recorded
-   ``skew_filter_d``, "23,380", "23,915", 42 %, 403.0, 64.8, 949.2, 18.5, 7.6 GB, PASS, cf182ff
-   ``skew_filter_e3``, "10,462", "10,745", 42 %, 358.8, 61.8, 927.2, 17.0, 4.0 GB, PASS, 159fd86
-   ``skew_stage_1``, "2,512", "2,527", 41 %, 714.0, 73.5, 1282.4, 20.6, 1.6 GB, PASS, 4b6425f
-   ``skew_stage_2``, "5,187", "5,179", 41 %, 559.9, 64.1, 1261.1, 26.1, 2.1 GB, PASS, 88f771e
-   ``skew_stage_4``, "7,624", "7,567", 41 %, 578.7, 74.2, 1281.5, 23.0, 2.7 GB, PASS, 86c963c
-   ``skew_window_x``, "1,409", "2,647", 5 %, 959.4, 85.7, 1209.0, 67.9, 3.1 GB, PASS, 88f771e
-   ``skew_window_s``, "1,681", "3,138", 5 %, 933.8, 93.2, 1199.1, 65.3, 3.6 GB, PASS, e8af83f
-   ``skew_window_s3``, "3,025", "5,595", 4 %, 803.5, 95.2, 1085.9, 66.7, 7.9 GB, PASS, cf182ff
-   tic_core_cfg, "1,280", "1,986", 51 %, 14.9, 69.0, 127.8, 18.2, 1.4 GB, PASS, 86c963c
-   tic_qual_flags, 181, 385, 61 %, 1109.1, 64.2, 1286.3, 18.2, 1.0 GB, PASS, 4b6425f
-   tic_qual_power, "32,031", "33,101", 42 %, 33.3, 59.5, 746.5, 16.5, 10.4 GB, PASS, 159fd86
-   tic_qual_reject, , , , , , , , , not run,
-   tic_batch_align, 767, "1,777", 61 %, 472.7, 71.7, 518.8, 21.5, 1.3 GB, PASS, 86c963c
-   tic_gain_est, "15,591", "17,163", 44 %, 891.3, 68.5, 1149.6, 17.7, 5.2 GB, PASS, e8af83f
-   tic_off_est, "13,178", "13,667", 42 %, 695.2, 64.8, 1099.2, 18.4, 4.8 GB, PASS, 1b0a045
-   tic_skew_est, , , , , , , , , not run,
-   tic_div, "21,015", "20,652", 41 %, 618.7, 66.3, 1238.7, 16.7, 6.4 GB, "PASS, earlier SDC", ff966ae
-   tic_lms, "15,433", "17,579", 45 %, 412.5, 62.9, 844.8, 17.7, 6.0 GB, PASS, 7890f79
-   tic_coef_builder, , , , , , , , , not run,
+   tic_core_ctrl, "1,053", "2,162", 63 %, 3.7, 58.4, 102.1, 14.8, 1.5 GB, PASS, 34410cb
+   tic_ingest, "4,115", "10,643", 65 %, 41.1, 67.1, 324.6, 15.1, 3.0 GB, PASS, 34410cb
+   tic_gocorr, "36,471", "38,704", 42 %, 414.6, 57.1, 949.6, 15.1, 11.1 GB, "PASS, earlier SDC", 7890f79
+   ``skew_filter_d1``, "6,608", "6,645", 42 %, 595.4, 65.4, 1041.8, 17.6, 3.3 GB, "PASS, earlier SDC", 86c963c
+   ``skew_filter_d2``, "10,663", "10,807", 42 %, 460.4, 64.4, 980.2, 18.6, 4.1 GB, "PASS, earlier SDC", 159fd86
+   ``skew_filter_e2_s1``, "7,030", "7,089", 42 %, 467.4, 62.1, 983.5, 17.5, 3.2 GB, "PASS, earlier SDC", 86c963c
+   ``skew_filter_d3``, "14,310", "15,547", 43 %, 365.6, 62.6, 935.2, 16.6, 5.0 GB, PASS, cd4ba0c
+   ``skew_filter_e2``, "6,948", "7,022", 42 %, 446.1, 62.8, 973.6, 18.3, 2.7 GB, "PASS, earlier SDC", not recorded
+   ``skew_filter_d``, "23,380", "23,915", 42 %, 403.0, 64.8, 949.2, 18.5, 7.6 GB, "PASS, earlier SDC", cf182ff
+   ``skew_filter_e3``, "10,462", "10,745", 42 %, 358.8, 61.8, 927.2, 17.0, 4.0 GB, "PASS, earlier SDC", 159fd86
+   ``skew_stage_1``, "2,512", "2,527", 41 %, 714.0, 73.5, 1282.4, 20.6, 1.6 GB, "PASS, earlier SDC", 4b6425f
+   ``skew_stage_2``, "5,187", "5,364", 42 %, 561.7, 61.2, 1249.1, 18.4, 2.4 GB, PASS, 34410cb
+   ``skew_stage_4``, "7,624", "7,811", 42 %, 571.5, 72.6, 1269.4, 19.4, 2.9 GB, PASS, 34410cb
+   ``skew_window_x``, "1,409", "2,647", 5 %, 959.4, 85.7, 1209.0, 67.9, 3.1 GB, "PASS, earlier SDC", 88f771e
+   ``skew_window_s``, "1,681", "3,138", 5 %, 933.8, 93.2, 1199.1, 65.3, 3.6 GB, "PASS, earlier SDC", e8af83f
+   ``skew_window_s3``, "3,025", "5,595", 4 %, 803.5, 95.2, 1085.9, 66.7, 7.9 GB, "PASS, earlier SDC", cf182ff
+   tic_core_cfg, "1,280", "2,580", 60 %, 5.0, 72.8, 107.8, 15.6, 1.6 GB, PASS, 34410cb
+   tic_qual_flags, 181, 409, 63 %, 1083.7, 64.2, 1274.4, 18.0, 1.1 GB, PASS, 34410cb
+   tic_qual_power, "32,031", "33,101", 42 %, 33.3, 59.5, 746.5, 16.5, 10.4 GB, "PASS, earlier SDC", 159fd86
+   tic_qual_reject, "15,057", "16,667", 44 %, 314.3, 70.1, 926.1, 17.8, 5.1 GB, PASS, d7f81da
+   tic_batch_align, 767, "3,100", 87 %, 337.9, 68.5, 457.9, 16.4, 3.2 GB, PASS, 34410cb
+   tic_gain_est, "15,591", "17,163", 44 %, 891.3, 68.5, 1149.6, 17.7, 5.2 GB, "PASS, earlier SDC", e8af83f
+   tic_off_est, "13,178", "13,667", 42 %, 695.2, 64.8, 1099.2, 18.4, 4.8 GB, "PASS, earlier SDC", 1b0a045
+   tic_skew_est, "18,190", "23,755", 47 %, 593.2, 69.0, 1114.3, 15.5, 7.1 GB, PASS, a31aecd
+   tic_div, "21,015", "20,987", 42 %, 616.6, 66.2, 1213.6, 17.0, 6.7 GB, PASS, 34410cb
+   tic_lms, "15,433", "17,579", 45 %, 412.5, 62.9, 844.8, 17.7, 6.0 GB, "PASS, earlier SDC", 7890f79
+   tic_coef_builder, "10,733", "13,145", 46 %, 84.5, 63.8, 813.5, 14.7, 4.6 GB, PASS, d7f81da
    tic_capture, , , , , , , , , miss, e8af83f
-   tic_reg_file, , , , , , , , , not run,
+   tic_reg_file, "18,045", "21,872", 46 %, 8.3, 69.5, 106.6, 17.0, 6.4 GB, PASS, cd4ba0c
 
-Of the 29 blocks, 23 pass, tic_div among them on an earlier RTL and SDC.
-Six have no finished run: tic_capture in its third attempt, the D3 filter,
-tic_reg_file, tic_qual_reject, tic_coef_builder and tic_skew_est. ``make pnr`` has not been run as a whole, and it fails while
-any block has no passing summary.
+A result of PASS is a run with the present unit SDC. ``PASS, earlier SDC``
+is a run with the SDC before the hold rules of "Corners, hold and resets",
+when inputs had a minimum delay of 104 ps. Their registered inputs were
+checked for hold against a change 104 ps after the clock, not against the
+present rule.
 
-The commit column names the commit whose RTL a layout read. Since then the
-files of the blocks that pass have changed only in assertions, comments, line
-breaks and the names of widths, with the same values. tic_skew_est (the run
-of slipped batches) and the glue of tic_coef (the held overrides) have
-changed in logic and have no layout yet.
+Of the 29 blocks, 13 pass with the present SDC and 15 only with the
+earlier one. The rest have no finished run or are a miss. ``make pnr`` has
+not been run as a whole, and it fails while any block has no passing
+summary.
 
-The worst setup paths of the blocks that pass run through ports with small
-shares. In tic_core_ctrl the path from ``regs_iso_i`` (420 ps outside) to
-``coef_ok_o`` (1,340 ps outside) keeps 298 ps after the clock uncertainty
-and takes 275 ps at WC, and at BC the path from ``req_i`` (500 ps outside)
-to the same output keeps 218 ps. In tic_core_cfg the select of the held
-batch settings, from ``regs_iso_i`` to ``batch_cfg_o``, takes 203 ps of its
-218 ps. tic_ingest and tic_batch_align run from ``hold_i`` (1,500 ps
-outside), tic_gain_est into the recovery check of its highpass sums, tic_div
-from its request register through the negation, the filters from ``taps_i``
-into ``pair_q`` after the 625 ps input budget, the stages from ``filt_i``
-into the product register, and the windows from their mode select flops and
-``line_i`` straight to ``window_o``. tic_qual_power has the smallest margin,
-33 ps at WC, on the path from ``tone_fraction_i`` after the 625 ps input
-budget into its product register.
+With the present SDC a registered input needs about two hold buffers at BC,
+which raised the cell count of the small control blocks by half or more
+(tic_batch_align to 87 % utilization). The first attempts of tic_core_ctrl
+and tic_core_cfg stopped in clock tree synthesis at the repair's buffer
+limit (``RSZ-0060``, 20 % of the cells), so the repair may now add as many
+buffers as the block has cells (``syn/units/repair_limit.tcl``). Both passed
+on their second attempt.
+
+tic_reg_file failed its first attempt by 10.7 ps at WC, on ``req_o[33]``.
+Its port flops have an asynchronous set or reset, which takes 94 ps from
+clock to output at WC, and with the inverter and output buffer the path took
+162 ps of the 155 ps that a 1,903 ps budget outside left it. The register
+file now keeps 210 ps of the connections from ``req_o`` and ``batch_cfg_o``,
+and tic_core_ctrl and tic_core_cfg have 30 ps less (``req_i`` and
+``batch_cfg_i`` 530 ps outside). The second attempt passed with 8.3 ps.
+
+The worst setup paths run through ports with small shares. In tic_core_ctrl
+the path from ``req_i`` (530 ps outside) to ``coef_ok_o`` (1,340 ps
+outside) keeps 3.7 ps at WC, and in tic_core_cfg the select of the held
+batch settings, from ``regs_iso_i`` to ``batch_cfg_o``, keeps 5.0 ps. The
+register file runs from its port flops to ``req_o``, tic_ingest and
+tic_batch_align from ``hold_i`` (1,500 ps outside), tic_coef_builder from
+``bounds_i`` into the bank register, tic_qual_reject from ``depth_i``, and
+the filters from ``taps_i`` into ``pair_q`` after the 625 ps input budget.
+Of the blocks with the earlier SDC, tic_qual_power has the smallest margin,
+33 ps at WC, from ``tone_fraction_i`` into its product register.
 
 Misses
 ~~~~~~
 
-- tic_div passed with 625 ps outside its request inputs, the default that
-  the present SDC also charges there, on the RTL before tic_lms drove its
-  divider request from flops, and runs again on the present RTL.
 - tic_capture stopped in clock tree synthesis in its second attempt. The
   macro placer put two RAMs at the bottom left and the third at the right
   edge, and the register tree runs around them with 209 ps of hold skew. At

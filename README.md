@@ -94,7 +94,7 @@ drawn from the seed of each test.
 ## Results
 
 The rows without a commit were recorded on an earlier commit that was not
-noted. Their checks run in every `make test`, which ran on d3f4374.
+noted. Their checks run in every `make test`, which ran on 34410cb.
 
 | Figure | Value | Target | Run by | Commit |
 |---|---|---|---|---|
@@ -103,7 +103,8 @@ noted. Their checks run in every `make test`, which ran on d3f4374.
 | SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 159fd86 (sweep) |
 | Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 159fd86 (sweep) |
 | Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset, over 12 draws of tone phase, noise and mismatch in each mode | -53.8 to -53.3 dBc (16-way), -78.1 to -73.7 dBc (8-way), float model on the same draws -53.4 to -53.2 dBc and -78.3 to -73.4 dBc | none, printed only | `make test-top` (skew_limit, skew_limit_8way, 12 seeds each in `LIST`) | a31aecd |
-| Interference in track at the default depth (the six scenarios in 16-way mode, and impulses under `BATCH.DUTY = 3`), worst spur of one window in the bank left in force and one in the recovered bank, each against the converged state (the worst of eight windows in track), and input clocks from the last disturbed clock to the first beat of the recovered bank | +1.7 dB at most in the six scenarios (clip bursts, bank left in force) and +6.9 dB under the duty cycle (bank left in force, a known issue), 17,248 clocks (phase slip) | at most 3 dB, at most `N + 962` = 17,346 | `make test` (interf_tone1 to interf_slip, interf_duty) | |
+| Interference in track at the default depth, the six scenarios in both modes and impulses under `BATCH.DUTY = 3`: worst spur of one window in the bank left in force and one in the recovered bank, each against the converged state (the worst of eight windows in track), and input clocks from the last disturbed clock to the first beat of the recovered bank | +1.7 dB at most in the twelve runs (clip bursts, 16-way, bank left in force), +6.9 dB under the duty cycle with the impulse limit off (a known issue), 17,248 clocks at most (phase slip) | at most 3 dB, at most `N + 962` = 17,346 | `make test` (interf_tone1 to interf_slip_8way, interf_duty) | 34410cb |
+| Weak tone of 1 to 2 % of full scale at k fs/16 for eight batch periods in track, `OFFSET_TRACK` 48, both modes, with and without `ROLLBACK_AUTO` | largest `LIVE_OFFSET` change 2 (1/16 LSB), hold through the tone, both banks after it 1.8 dB or more below the converged state, 32,080 clocks to the recovered bank | no `LIVE_OFFSET` change over 24, at most 3 dB, at most `2N + 440` = 33,208 | `make test` (interf_spread*) | 34410cb |
 | Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) | |
 | Mode switches while tracking, worst spur after reconvergence | -83.2 dBc (8-way), -90.9 dBc (16-way) | below -60 dBc | `make test` (mode_switch) | |
 | Latency, both modes, after either reset and across mode drains | 53 clocks | at most 64, the same in both modes | `make test` (latency, mode_switch) | |
@@ -116,37 +117,52 @@ noted. Their checks run in every `make test`, which ran on d3f4374.
 | Budget check | 187 connections within one period (worst 1,682 ps with the wire allowance), 244 ports within their budget, 61 budgeted connections (tightest 2,076 ps) | every connection at most 2083 ps, every port within its budget | `make synth` | e8af83f |
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
-| Coverage of `rtl/` by the top-level tests | 2,519 of 2,521 lines, 814 of 814 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | d3f4374 |
-| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 23 of 29 (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
-| CI on 8 cores, 263 checks | 260 passed and 3 failed, 1693 s, 5715 s CPU. The three were the runs of `cal_slip_run`, whose check of the model looked for a slip in its accumulation clock instead of its event clock; with that mended (d2adac4) the three pass | about half an hour | `.ci/run` | d3f4374 |
-| CI pinned to 2 cores, 224 checks | 224 passed, 3071 s, 5636 s CPU, not repeated since, and the run of d3f4374 needs 5715 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | e28ae13 |
+| Coverage of `rtl/` by the top-level tests | 2,524 of 2,526 lines, 816 of 816 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 34410cb |
+| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 13 of 29 with the present unit SDC, 15 more with the earlier SDC only (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
+| CI pinned to 2 cores, 279 checks | 279 passed, 0 failed, 1779 s, 3508 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | 34410cb |
 
 ## Release 1.0
 
 Release 1.0 holds every feature listed above, in 16-way and 8-way mode. It
-has passed lint, elaboration, the unit and top-level tests, 76 mutants
-killed or proved equivalent with none waived, the proofs and coverage on
-d3f4374 and d2adac4 (see the CI row above), the convergence sweep (74 of 74
-runs) on 159fd86, and the synthesis and budget checks, the gate-level runs
-and the bounded equivalence of tic_ingest on e8af83f. The RTL has changed
-since e8af83f in tic_lms, tic_skew_est, tic_qual, tic_coef and
-tic_core_ctrl, and since 159fd86 in tic_skew_est and tic_coef, so
-`make synth` and the sweep have to be run again on the release commit.
+has passed lint, elaboration with the constraint checks, the unit and
+top-level tests, 76 mutants killed or proved equivalent with none waived,
+the proofs and coverage on 34410cb (see the CI row above), the convergence
+sweep (74 of 74 runs) on 159fd86, and the synthesis and budget checks, the
+gate-level runs and the bounded equivalence of tic_ingest on e8af83f. The
+RTL has changed since e8af83f in tic_lms, tic_skew_est, tic_qual, tic_coef
+and tic_core_ctrl, and since 159fd86 in tic_skew_est, tic_coef and tic_qual,
+so `make synth` and the sweep have to be run again on the release commit.
 
 The release is not signed off while the layout misses below stand. No known
 issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
-- Layout is incomplete: 23 of the 29 blocks pass. tic_capture is a miss
-  after two attempts, and its third, with a macro placement of our own, has
-  no finished run. tic_div passed on the RTL before its requesters were
-  registered, and five blocks have no finished run. The glue logic of
-  tic_qual, tic_coef and tic_skewcorr outside their parts is not laid out
-  ("Layout" in `doc/timing.rst`).
+- Layout is incomplete. 13 of the 29 blocks pass with the present unit SDC and
+  15 only with the earlier one, whose 104 ps minimum input delay did not
+  compose with the drivers, so their input hold is unchecked against the
+  present rule. tic_capture is a miss after two attempts, and its third,
+  with a macro placement of our own, has no finished run. The glue logic of
+  tic_qual, tic_coef and tic_skewcorr outside their parts, the reset
+  synchronizers, the clock gate and the flops of tic_top are not laid out,
+  so the 50 ps skew allowance between the clocks of two blocks is a rule for
+  an assembly that has not been built ("Layout" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
-  fit in memory. `make synth` last ran on e8af83f. tic_lms, tic_skew_est,
-  tic_qual, tic_coef and tic_core_ctrl have changed since.
+  fit in memory. `make synth` last ran on e8af83f. Since then tic_lms,
+  tic_skew_est, tic_qual, tic_coef and tic_core_ctrl have changed, the
+  register file's port budgets have moved by 30 ps and `test_mode_i` is
+  timed, so the synthesis and budget figures above are those of e8af83f.
+  `make elab` times `test_mode_i` in the logic of tic_top with its units as
+  shells only.
+- With `QUAL_IMPULSE.LIMIT` at 0 the impulse count aborts nothing, so a batch
+  that takes impulses is learned. Under `BATCH.DUTY = 3` with 128 impulses of
+  +-0.68 of full scale, the bank left in force has its worst spur 6.9 dB
+  above the converged state (`interf_duty`, in `dv/tests/known_issues.txt`).
+  With the limit set, the impulse scenarios stay within 3 dB
+  (`interf_impulse`, `interf_impulse_8way`).
+- A step in the converter's own offsets beyond `OFFSET_TRACK` in track keeps
+  the state in hold until the host raises or clears the limit or restarts
+  calibration ("Batch-end rejects" in `doc/calibration.rst`).
 - The path from `side_i` to `skew_accum_o` crosses tic_batch_align without a
   flop, and the unit SDC gives that output no budget of its own. The budget
   check of `make synth` misses it, because it takes the start of the worst
