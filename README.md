@@ -184,5 +184,3 @@ issue is a data corruption or a hang that a test shows.
   because a 32-bit counter needs at least 2^28 clocks to saturate. The swap
   clock is found from the output stream in `status_swap_read`, not predicted
   by the model.
-- CI on two cores keeps little margin to its 60 minutes. Its CPU time alone
-  needs at least 48 minutes of two idle cores (5,715 s on d3f4374).
