@@ -13,31 +13,6 @@ set report_file $::env(REPORT)
 # shells, which keep the ports and drive every output bit from a flop of their own. Paths into
 # a shell are not timed here, and paths out of it start at a clock edge, as from a registered
 # output. The port figures of the module's own run stand in for both in the budget check.
-proc shell_module {header body} {
-  set lines [list $header]
-  set bit 0
-  lappend lines "  wire shell_low;" "  TIELOx1_ASAP7_75t_R shell_tie (.L(shell_low));"
-  foreach {match direction range high low name} [regexp -all -inline \
-    {\n  (input|output) (\[(\d+):(\d+)\] )?([^ ;]+);} $body] {
-    lappend lines "  $direction $range$name;"
-    if {$direction ne "output"} {
-      continue
-    }
-    set indices [expr {$range eq "" ? [list ""] : {}}]
-    if {$range ne ""} {
-      for {set index $low} {$index <= $high} {incr index} {
-        lappend indices "\[$index\]"
-      }
-    }
-    foreach index $indices {
-      lappend lines "  DFFHQNx1_ASAP7_75t_R shell_q_$bit (.CLK(clk_i), .D(shell_low), .QN($name$index));"
-      incr bit
-    }
-  }
-  lappend lines "endmodule"
-  return [join $lines "\n"]
-}
-
 if {[llength $black_boxes] > 0} {
   set in [open $netlist r]
   set text [read $in]

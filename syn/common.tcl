@@ -57,3 +57,38 @@ proc worst_path {args} {
   }
   return [path_line [lindex $paths 0]]
 }
+
+# UNIT SHELLS
+# A module reduced to its ports, whose output bits are driven from flops. With capture_inputs
+# set, every input bit but those named in untimed is also captured in a flop, so that a path
+# into the module ends at a timing check.
+proc shell_module {header body {capture_inputs 0} {untimed {}}} {
+  set lines [list $header "  wire shell_low;" "  TIELOx1_ASAP7_75t_R shell_tie (.L(shell_low));"]
+  set bit 0
+  foreach {match direction range high low port} [regexp -all -inline \
+    {\n  (input|output) (\[(\d+):(\d+)\] )?([^ ;]+);} $body] {
+    lappend lines "  $direction $range$port;"
+    if {$direction eq "input" && (!$capture_inputs || [lsearch -exact $untimed $port] >= 0)} {
+      continue
+    }
+    set indices [expr {$range eq "" ? [list ""] : {}}]
+    if {$range ne ""} {
+      for {set index $low} {$index <= $high} {incr index} {
+        lappend indices "\[$index\]"
+      }
+    }
+    foreach index $indices {
+      set pins ".D($port$index), .QN()"
+      if {$direction eq "output"} {
+        set pins ".D(shell_low), .QN($port$index)"
+      }
+      lappend lines "  DFFHQNx1_ASAP7_75t_R shell_q_$bit (.CLK(clk_i), $pins);"
+      incr bit
+    }
+  }
+  if {$bit == 0} {
+    error "shell of [lindex $header 1] has no flop"
+  }
+  lappend lines "endmodule"
+  return [join $lines "\n"]
+}

@@ -1,3 +1,4 @@
+source [file join [file dirname [info script]] common.tcl]
 set out $::env(GLUE_DIR)
 set units $::env(GLUE_UNITS)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -7,37 +8,6 @@ set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 # from one. A unit input counts as checked, because the unit SDC times every unit input but
 # these, which the shell leaves open.
 set unit_untimed {clk_i rst_ni ext_interf_i}
-
-proc shell_module {name header body untimed} {
-  set lines [list $header "  wire shell_low;" "  TIELOx1_ASAP7_75t_R shell_tie (.L(shell_low));"]
-  set bit 0
-  foreach {match direction range high low port} [regexp -all -inline \
-    {\n  (input|output) (\[(\d+):(\d+)\] )?([^ ;]+);} $body] {
-    lappend lines "  $direction $range$port;"
-    if {$direction eq "input" && [lsearch -exact $untimed $port] >= 0} {
-      continue
-    }
-    set indices [expr {$range eq "" ? [list ""] : {}}]
-    if {$range ne ""} {
-      for {set index $low} {$index <= $high} {incr index} {
-        lappend indices "\[$index\]"
-      }
-    }
-    foreach index $indices {
-      set pins ".D($port$index), .QN()"
-      if {$direction eq "output"} {
-        set pins ".D(shell_low), .QN($port$index)"
-      }
-      lappend lines "  DFFHQNx1_ASAP7_75t_R shell_$bit (.CLK(clk_i), $pins);"
-      incr bit
-    }
-  }
-  if {$bit == 0} {
-    error "shell of $name has no port"
-  }
-  lappend lines "endmodule"
-  return [join $lines "\n"]
-}
 
 set in [open $out/boxes.v r]
 set text [read $in]
@@ -50,8 +20,8 @@ foreach unit $units {
   }
   set header_end [expr {[string first ");\n" $text $start] + 2}]
   set end [string first "endmodule" $text $start]
-  lappend shells [shell_module $unit [string range $text [expr {$start + 1}] \
-    [expr {$header_end - 1}]] [string range $text $header_end [expr {$end - 1}]] $unit_untimed]
+  lappend shells [shell_module [string range $text [expr {$start + 1}] \
+    [expr {$header_end - 1}]] [string range $text $header_end [expr {$end - 1}]] 1 $unit_untimed]
 }
 set file [open $out/shells.v w]
 puts $file [join $shells "\n\n"]
