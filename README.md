@@ -99,9 +99,9 @@ noted. Their checks run in every `make test`, which ran on 34410cb.
 | Figure | Value | Target | Run by | Commit |
 |---|---|---|---|---|
 | Worst interleaving spur from reset, default registers, window ending at sample 131,072 per channel, 6 tone and pattern pairs, 16-way | -73.0 dBc | below -60 dBc | `make test` (converge) | |
-| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (16-way), -76.4 dBc (8-way) | below -60 dBc | `make converge` | 159fd86 |
-| SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 159fd86 (sweep) |
-| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 159fd86 (sweep) |
+| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (16-way), -76.4 dBc (8-way) | below -60 dBc | `make converge` | 69f6309 |
+| SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 69f6309 (sweep) |
+| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 69f6309 (sweep) |
 | Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset, over 12 draws of tone phase, noise and mismatch in each mode | -53.8 to -53.3 dBc (16-way), -78.1 to -73.7 dBc (8-way), float model on the same draws -53.4 to -53.2 dBc and -78.3 to -73.4 dBc | none, printed only | `make test-top` (skew_limit, skew_limit_8way, 12 seeds each in `LIST`) | a31aecd |
 | Interference in track at the default depth, the six scenarios in both modes and impulses under `BATCH.DUTY = 3`: worst spur of one window in the bank left in force and one in the recovered bank, each against the converged state (the worst of eight windows in track), and input clocks from the last disturbed clock to the first beat of the recovered bank | +1.7 dB at most in the twelve runs (clip bursts, 16-way, bank left in force), +6.9 dB under the duty cycle with the impulse limit off (a known issue), 17,248 clocks at most (phase slip) | at most 3 dB, at most `N + 962` = 17,346 | `make test` (interf_tone1 to interf_slip_8way, interf_duty) | 34410cb |
 | Weak tone of 1 to 2 % of full scale at k fs/16 for eight batch periods in track, `OFFSET_TRACK` 48, both modes, with and without `ROLLBACK_AUTO` | largest `LIVE_OFFSET` change 2 (1/16 LSB), hold through the tone, both banks after it 1.8 dB or more below the converged state, 32,080 clocks to the recovered bank | no `LIVE_OFFSET` change over 24, at most 3 dB, at most `2N + 440` = 33,208 | `make test` (interf_spread*) | 34410cb |
@@ -127,11 +127,11 @@ Release 1.0 holds every feature listed above, in 16-way and 8-way mode. It
 has passed lint, elaboration with the constraint checks, the unit and
 top-level tests, 76 mutants killed or proved equivalent with none waived,
 the proofs and coverage on 34410cb (see the CI row above), the convergence
-sweep (74 of 74 runs) on 159fd86, and the synthesis and budget checks, the
+sweep (74 of 74 runs) on 69f6309, and the synthesis and budget checks, the
 gate-level runs and the bounded equivalence of tic_ingest on e8af83f. The
 RTL has changed since e8af83f in tic_lms, tic_skew_est, tic_qual, tic_coef
-and tic_core_ctrl, and since 159fd86 in tic_skew_est, tic_coef and tic_qual,
-so `make synth` and the sweep have to be run again on the release commit.
+and tic_core_ctrl, so `make synth` and the gate-level runs have to be run
+again on the release commit.
 
 The release is not signed off while the layout misses below stand. No known
 issue is a data corruption or a hang that a test shows.
