@@ -115,6 +115,9 @@ export PLACE_DENSITY    = 0.55
 # LAYOUT
 # Hold is repaired on global route parasitics, and the extracted wires after detailed routing
 # moved a flop-to-flop path of tic_ingest by a few ps at BC, so repairs keep 20 ps of hold margin.
-export HOLD_SLACK_MARGIN = 20
+# At the data pins of the RAMs of tic_capture the routed clock and wires took 30 ps more of hold
+# at BC than the estimate, so that block keeps 50 ps.
+hold_margin_tic_capture  := 50
+export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(UNIT)),20)
 export PRE_CTS_TCL          = $(TIC_ROOT)/syn/units/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(TIC_ROOT)/syn/units/repair_limit.tcl
