@@ -498,9 +498,9 @@ violation, or a slew or capacitance violation.
    tic_core_ctrl, "1,053", "2,162", 63 %, 3.7, 58.4, 102.1, 14.8, 1.5 GB, PASS, 34410cb
    tic_ingest, "4,115", "10,643", 65 %, 41.1, 67.1, 324.6, 15.1, 3.0 GB, PASS, 34410cb
    tic_gocorr, "36,471", "38,704", 42 %, 414.6, 57.1, 949.6, 15.1, 11.1 GB, "PASS, earlier SDC", 7890f79
-   ``skew_filter_d1``, "6,608", "6,645", 42 %, 595.4, 65.4, 1041.8, 17.6, 3.3 GB, "PASS, earlier SDC", 86c963c
+   ``skew_filter_d1``, "6,608", "7,080", 43 %, 546.2, 63.8, 1017.6, 15.7, 3.5 GB, PASS, 34410cb
    ``skew_filter_d2``, "10,663", "10,807", 42 %, 460.4, 64.4, 980.2, 18.6, 4.1 GB, "PASS, earlier SDC", 159fd86
-   ``skew_filter_e2_s1``, "7,030", "7,089", 42 %, 467.4, 62.1, 983.5, 17.5, 3.2 GB, "PASS, earlier SDC", 86c963c
+   ``skew_filter_e2_s1``, "7,030", "7,591", 43 %, 415.0, 62.1, 960.4, 16.6, 3.5 GB, PASS, 34410cb
    ``skew_filter_d3``, "14,310", "15,547", 43 %, 365.6, 62.6, 935.2, 16.6, 5.0 GB, PASS, cd4ba0c
    ``skew_filter_e2``, "6,948", "7,022", 42 %, 446.1, 62.8, 973.6, 18.3, 2.7 GB, "PASS, earlier SDC", not recorded
    ``skew_filter_d``, "23,380", "23,915", 42 %, 403.0, 64.8, 949.2, 18.5, 7.6 GB, "PASS, earlier SDC", cf182ff
@@ -508,8 +508,8 @@ violation, or a slew or capacitance violation.
    ``skew_stage_1``, "2,512", "2,527", 41 %, 714.0, 73.5, 1282.4, 20.6, 1.6 GB, "PASS, earlier SDC", 4b6425f
    ``skew_stage_2``, "5,187", "5,364", 42 %, 561.7, 61.2, 1249.1, 18.4, 2.4 GB, PASS, 34410cb
    ``skew_stage_4``, "7,624", "7,811", 42 %, 571.5, 72.6, 1269.4, 19.4, 2.9 GB, PASS, 34410cb
-   ``skew_window_x``, "1,409", "2,647", 5 %, 959.4, 85.7, 1209.0, 67.9, 3.1 GB, "PASS, earlier SDC", 88f771e
-   ``skew_window_s``, "1,681", "3,138", 5 %, 933.8, 93.2, 1199.1, 65.3, 3.6 GB, "PASS, earlier SDC", e8af83f
+   ``skew_window_x``, "1,409", "3,567", 7 %, 961.1, 43.5, 1216.6, 6.6, 3.1 GB, PASS, 34410cb
+   ``skew_window_s``, "1,681", "4,131", 7 %, 929.8, 55.7, 1198.3, 13.3, 3.8 GB, PASS, 34410cb
    ``skew_window_s3``, "3,025", "5,595", 4 %, 803.5, 95.2, 1085.9, 66.7, 7.9 GB, "PASS, earlier SDC", cf182ff
    tic_core_cfg, "1,280", "2,580", 60 %, 5.0, 72.8, 107.8, 15.6, 1.6 GB, PASS, 34410cb
    tic_qual_flags, 181, 409, 63 %, 1083.7, 64.2, 1274.4, 18.0, 1.1 GB, PASS, 34410cb
@@ -522,7 +522,7 @@ violation, or a slew or capacitance violation.
    tic_div, "21,015", "20,987", 42 %, 616.6, 66.2, 1213.6, 17.0, 6.7 GB, PASS, 34410cb
    tic_lms, "15,433", "17,579", 45 %, 412.5, 62.9, 844.8, 17.7, 6.0 GB, "PASS, earlier SDC", 7890f79
    tic_coef_builder, "10,733", "13,145", 46 %, 84.5, 63.8, 813.5, 14.7, 4.6 GB, PASS, d7f81da
-   tic_capture, , , , , , , , , miss, e8af83f
+   tic_capture, "7,584", "14,626", 35 %, 64.2, 14.6, 347.9, -9.7, 11.3 GB, miss, 34410cb
    tic_reg_file, "18,045", "21,872", 46 %, 8.3, 69.5, 106.6, 17.0, 6.4 GB, PASS, cd4ba0c
 
 A result of PASS is a run with the present unit SDC. ``PASS, earlier SDC``
@@ -531,7 +531,7 @@ when inputs had a minimum delay of 104 ps. Their registered inputs were
 checked for hold against a change 104 ps after the clock, not against the
 present rule.
 
-Of the 29 blocks, 13 pass with the present SDC and 15 only with the
+Of the 29 blocks, 17 pass with the present SDC and 11 only with the
 earlier one. The rest have no finished run or are a miss. ``make pnr`` has
 not been run as a whole, and it fails while any block has no passing
 summary.
@@ -575,6 +575,9 @@ Misses
   at an address pin. The third attempt uses a macro placement of our own
   (``syn/units/capture_macros.tcl``): the three RAMs stand in one column on
   the west edge of a die of 104.76 by 285.12 um, turned (MY) so that their
-  pins face the cells, and no port pin is placed on that edge. With it the
-  hold repair of clock tree synthesis stays within its limit (1,031
-  buffers), but the third attempt has no finished run yet.
+  pins face the cells, and no port pin is placed on that edge. It routed
+  with no violation and met setup at both corners (64.2 ps at WC), but
+  missed hold at BC by 9.7 ps, from ``g_ram[2].wdata_q[42]`` into the data
+  pin of its RAM, whose routed clock arrives 17 ps after the flop's. The
+  repair had added 3,730 hold buffers to 20 ps of margin on the global
+  route estimate, so the block now keeps 50 ps of margin.
