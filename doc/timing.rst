@@ -499,7 +499,7 @@ violation, or a slew or capacitance violation.
    tic_ingest, "4,115", "10,643", 65 %, 41.1, 67.1, 324.6, 15.1, 3.0 GB, PASS, 34410cb
    tic_gocorr, "36,471", "38,704", 42 %, 414.6, 57.1, 949.6, 15.1, 11.1 GB, "PASS, earlier SDC", 7890f79
    ``skew_filter_d1``, "6,608", "7,080", 43 %, 546.2, 63.8, 1017.6, 15.7, 3.5 GB, PASS, 34410cb
-   ``skew_filter_d2``, "10,663", "10,807", 42 %, 460.4, 64.4, 980.2, 18.6, 4.1 GB, "PASS, earlier SDC", 159fd86
+   ``skew_filter_d2``, "10,663", "11,678", 44 %, 384.7, 63.8, 946.9, 18.7, 4.0 GB, PASS, 3cfa13d
    ``skew_filter_e2_s1``, "7,030", "7,591", 43 %, 415.0, 62.1, 960.4, 16.6, 3.5 GB, PASS, 34410cb
    ``skew_filter_d3``, "14,310", "15,547", 43 %, 365.6, 62.6, 935.2, 16.6, 5.0 GB, PASS, cd4ba0c
    ``skew_filter_e2``, "6,948", "7,616", 44 %, 367.4, 62.7, 938.8, 18.3, 3.0 GB, PASS, 34410cb
@@ -531,7 +531,7 @@ when inputs had a minimum delay of 104 ps. Their registered inputs were
 checked for hold against a change 104 ps after the clock, not against the
 present rule.
 
-Of the 29 blocks, 19 pass with the present SDC and 9 only with the
+Of the 29 blocks, 20 pass with the present SDC and 8 only with the
 earlier one. The rest have no finished run or are a miss. ``make pnr`` has
 not been run as a whole, and it fails while any block has no passing
 summary.
