@@ -504,7 +504,7 @@ violation, or a slew or capacitance violation.
    ``skew_filter_d3``, "14,310", "15,547", 43 %, 365.6, 62.6, 935.2, 16.6, 5.0 GB, PASS, cd4ba0c
    ``skew_filter_e2``, "6,948", "7,616", 44 %, 367.4, 62.7, 938.8, 18.3, 3.0 GB, PASS, 34410cb
    ``skew_filter_d``, "23,380", "23,915", 42 %, 403.0, 64.8, 949.2, 18.5, 7.6 GB, "PASS, earlier SDC", cf182ff
-   ``skew_filter_e3``, "10,462", "10,745", 42 %, 358.8, 61.8, 927.2, 17.0, 4.0 GB, "PASS, earlier SDC", 159fd86
+   ``skew_filter_e3``, "10,462", "11,500", 44 %, 317.1, 60.6, 908.7, 14.8, 4.0 GB, PASS, 3cfa13d
    ``skew_stage_1``, "2,512", "2,629", 42 %, 699.9, 71.3, 1259.5, 19.3, 1.8 GB, PASS, 34410cb
    ``skew_stage_2``, "5,187", "5,364", 42 %, 561.7, 61.2, 1249.1, 18.4, 2.4 GB, PASS, 34410cb
    ``skew_stage_4``, "7,624", "7,811", 42 %, 571.5, 72.6, 1269.4, 19.4, 2.9 GB, PASS, 34410cb
@@ -531,7 +531,7 @@ when inputs had a minimum delay of 104 ps. Their registered inputs were
 checked for hold against a change 104 ps after the clock, not against the
 present rule.
 
-Of the 29 blocks, 20 pass with the present SDC and 8 only with the
+Of the 29 blocks, 21 pass with the present SDC and 7 only with the
 earlier one. The rest have no finished run or are a miss. ``make pnr`` has
 not been run as a whole, and it fails while any block has no passing
 summary.
