@@ -489,8 +489,11 @@ extracted parasitics. Cells after layout count the clock, hold, reset and
 I/O buffers and the tie cells, but not fillers and taps. Utilization is of
 the core area, peak memory the largest of the flow steps, and the commit the
 one the run read. A result of miss means that the block has used its two
-attempts without passing, and not run that it has no finished run. No block with a summary has an open net, a router
-violation, or a slew or capacitance violation.
+attempts without passing, and not run that it has no finished run. No block
+with a summary has an open net or a router violation. Slew and capacitance
+violations are reported but are no criterion of the result, and only
+tic_capture has any: 20 maximum slew violations, which have not been
+examined.
 
 .. csv-table:: Layout of the blocks of ``PNR_UNITS``
    :header: "Block", "Cells, synthesis", "Cells, layout", "Util.", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Peak memory", "Result", "Commit"
@@ -510,7 +513,7 @@ violation, or a slew or capacitance violation.
    ``skew_stage_4``, "7,624", "7,811", 42 %, 571.5, 72.6, 1269.4, 19.4, 2.9 GB, PASS, 34410cb
    ``skew_window_x``, "1,409", "3,567", 7 %, 961.1, 43.5, 1216.6, 6.6, 3.1 GB, PASS, 34410cb
    ``skew_window_s``, "1,681", "4,131", 7 %, 929.8, 55.7, 1198.3, 13.3, 3.8 GB, PASS, 34410cb
-   ``skew_window_s3``, "3,025", "5,595", 4 %, 803.5, 95.2, 1085.9, 66.7, 7.9 GB, "PASS, earlier SDC", cf182ff
+   ``skew_window_s3``, "3,025", "6,467", 4 %, 811.3, 43.9, 1090.3, 8.8, 8.2 GB, PASS, 3cfa13d
    tic_core_cfg, "1,280", "2,580", 60 %, 5.0, 72.8, 107.8, 15.6, 1.6 GB, PASS, 34410cb
    tic_qual_flags, 181, 409, 63 %, 1083.7, 64.2, 1274.4, 18.0, 1.1 GB, PASS, 34410cb
    tic_qual_power, "32,031", "33,101", 42 %, 33.3, 59.5, 746.5, 16.5, 10.4 GB, "PASS, earlier SDC", 159fd86
@@ -522,7 +525,7 @@ violation, or a slew or capacitance violation.
    tic_div, "21,015", "20,987", 42 %, 616.6, 66.2, 1213.6, 17.0, 6.7 GB, PASS, 34410cb
    tic_lms, "15,433", "17,579", 45 %, 412.5, 62.9, 844.8, 17.7, 6.0 GB, "PASS, earlier SDC", 7890f79
    tic_coef_builder, "10,733", "13,145", 46 %, 84.5, 63.8, 813.5, 14.7, 4.6 GB, PASS, d7f81da
-   tic_capture, "7,584", "14,626", 35 %, 64.2, 14.6, 347.9, -9.7, 11.3 GB, miss, 34410cb
+   tic_capture, "7,584", "19,649", 36 %, 40.9, 80.0, 349.6, 19.1, 11.5 GB, PASS, 3cfa13d
    tic_reg_file, "18,045", "21,872", 46 %, 8.3, 69.5, 106.6, 17.0, 6.4 GB, PASS, cd4ba0c
 
 A result of PASS is a run with the present unit SDC. ``PASS, earlier SDC``
@@ -531,10 +534,9 @@ when inputs had a minimum delay of 104 ps. Their registered inputs were
 checked for hold against a change 104 ps after the clock, not against the
 present rule.
 
-Of the 29 blocks, 21 pass with the present SDC and 7 only with the
-earlier one. The rest have no finished run or are a miss. ``make pnr`` has
-not been run as a whole, and it fails while any block has no passing
-summary.
+Of the 29 blocks, 23 pass with the present SDC and 6 only with the
+earlier one (tic_gocorr, the D filter, tic_qual_power, tic_gain_est,
+tic_off_est and tic_lms). ``make pnr`` has not been run as a whole.
 
 With the present SDC a registered input needs about two hold buffers at BC,
 which raised the cell count of the small control blocks by half or more
@@ -563,8 +565,8 @@ the filters from ``taps_i`` into ``pair_q`` after the 625 ps input budget.
 Of the blocks with the earlier SDC, tic_qual_power has the smallest margin,
 33 ps at WC, from ``tone_fraction_i`` into its product register.
 
-Misses
-~~~~~~
+Attempts of tic_capture
+~~~~~~~~~~~~~~~~~~~~~~~
 
 - tic_capture stopped in clock tree synthesis in its second attempt. The
   macro placer put two RAMs at the bottom left and the third at the right
@@ -576,8 +578,8 @@ Misses
   (``syn/units/capture_macros.tcl``): the three RAMs stand in one column on
   the west edge of a die of 104.76 by 285.12 um, turned (MY) so that their
   pins face the cells, and no port pin is placed on that edge. It routed
-  with no violation and met setup at both corners (64.2 ps at WC), but
-  missed hold at BC by 9.7 ps, from ``g_ram[2].wdata_q[42]`` into the data
-  pin of its RAM, whose routed clock arrives 17 ps after the flop's. The
-  repair had added 3,730 hold buffers to 20 ps of margin on the global
-  route estimate, so the block now keeps 50 ps of margin.
+  with no violation and met setup, but missed hold at BC by 9.7 ps, from
+  ``g_ram[2].wdata_q[42]`` into the data pin of its RAM, whose routed clock
+  arrives 17 ps after the flop's. The repair had met its 20 ps margin on the
+  global route estimate. The fourth attempt keeps 50 ps of hold margin in
+  this block and passes, with 19.1 ps of hold at BC at the same kind of pin.

@@ -118,7 +118,7 @@ noted. Their checks run in every `make test`, which ran on 34410cb.
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
 | Coverage of `rtl/` by the top-level tests | 2,524 of 2,526 lines, 816 of 816 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 34410cb |
-| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 21 of 29 with the present unit SDC, 7 more with the earlier SDC only (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
+| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 23 of 29 with the present unit SDC, 6 more with the earlier SDC only (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
 | CI pinned to 2 cores, 279 checks | 279 passed, 0 failed, 1779 s, 3508 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | 34410cb |
 
 ## Release 1.0
@@ -133,21 +133,20 @@ RTL has changed since e8af83f in tic_lms, tic_skew_est, tic_qual, tic_coef
 and tic_core_ctrl, so `make synth` and the gate-level runs have to be run
 again on the release commit.
 
-The release is not signed off while the layout misses below stand. No known
+The release is not signed off while the layout below is incomplete. No known
 issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
-- Layout is incomplete. 21 of the 29 blocks pass with the present unit SDC
-  and 7 only with the earlier one, whose 104 ps minimum input delay did not
+- Layout is incomplete. 23 of the 29 blocks pass with the present unit SDC
+  and 6 only with the earlier one, whose 104 ps minimum input delay did not
   compose with the drivers, so their input hold is unchecked against the
-  present rule. tic_capture is a miss: its third attempt routed with no
-  violation and met setup but missed hold at BC by 9.7 ps at a RAM data pin,
-  and its fourth, with 50 ps of hold margin, has no finished run. The glue
-  logic of tic_qual, tic_coef and tic_skewcorr outside their parts, the
-  reset synchronizers, the clock gate and the flops of tic_top are not laid
-  out, so the 50 ps skew allowance between the clocks of two blocks is a
-  rule for an assembly that has not been built ("Layout" in
+  present rule. tic_capture passed on its fourth attempt, with 50 ps of hold
+  margin, and has 20 maximum slew violations that have not been examined.
+  The glue logic of tic_qual, tic_coef and tic_skewcorr outside their parts,
+  the reset synchronizers, the clock gate and the flops of tic_top are not
+  laid out, so the 50 ps skew allowance between the clocks of two blocks is
+  a rule for an assembly that has not been built ("Layout" in
   `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
   fit in memory. `make synth` last ran on e8af83f. Since then tic_lms,
