@@ -119,5 +119,11 @@ export PLACE_DENSITY    = 0.55
 # at BC than the estimate, so that block keeps 50 ps.
 hold_margin_tic_capture  := 50
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(UNIT)),20)
+# Global route estimated every slew of tic_capture within the 320 ps limit, but the routed tree
+# of bank_sel_i (77 loads) came out 9 ps over it, so that block's repairs aim 20 % under the limit.
+slew_margin_tic_capture := 20
+ifneq ($(slew_margin_$(UNIT)),)
+export SLEW_MARGIN = $(slew_margin_$(UNIT))
+endif
 export PRE_CTS_TCL          = $(TIC_ROOT)/syn/units/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(TIC_ROOT)/syn/units/repair_limit.tcl
