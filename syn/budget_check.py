@@ -45,9 +45,13 @@ def read_budgets(sdc):
 
 
 # HOLD
-# Every line that can change a hold check must be one of these, or the check fails.
+# Every line that can change a hold check must be one of these, or the check fails. A port
+# delay without -max sets the minimum as well, and a false path or a disabled arc drops the
+# hold check of a port.
 HOLD_TOUCH = re.compile(r"-min\b|-hold\b|set_min_delay|set_clock_uncertainty|set_clock_latency|"
-                        r"set_multicycle_path|^set \w+_min |^set clk_period ")
+                        r"set_multicycle_path|^set \w+_min |^set clk_period |"
+                        r"^set_(input|output)_delay\b(?!.*\s-max\b)|set_false_path|"
+                        r"set_disable_timing|set_case_analysis|^(set|lappend) untimed\b")
 HOLD_LINES = {
     "period": re.compile(r"set clk_period (\d+)"),
     "uncertainty": re.compile(r"set_clock_uncertainty (\d+) \[get_clocks \$clk_name\]"),
@@ -59,13 +63,21 @@ HOLD_LINES = {
                           r"\{\*\}\$port_reference \[all_outputs\]"),
 }
 
+# The interference pad of tic_top enters tic_ingest through a synchronizer, and the unit reset
+# is left untimed in synthesis only, so neither false path is a connection between units.
+UNTIMED_LINES = {
+    "set untimed [get_ports -quiet ext_interf_i]",
+    "lappend untimed {*}[get_ports -quiet rst_ni]",
+    "set_false_path -from $untimed",
+}
+
 
 def check_hold(sdc, allowance):
     """Composes the hold checks of the two sides of every connection between units"""
     found = {}
     for line in pathlib.Path(sdc).read_text().splitlines():
         line = line.strip()
-        if line.startswith("#") or not HOLD_TOUCH.search(line):
+        if line.startswith("#") or not HOLD_TOUCH.search(line) or line in UNTIMED_LINES:
             continue
         names = [name for name, pattern in HOLD_LINES.items() if pattern.fullmatch(line)]
         if len(names) != 1 or names[0] in found:
