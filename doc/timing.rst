@@ -475,8 +475,8 @@ unit port has the same minimum delays, so one line covers every connection
 and no netlist is needed. A line of the SDC that can change a hold check
 and is not one of those the check reads makes it fail. This includes a
 port delay given without ``-max``, which sets the minimum too, and a false
-path or disabled arc at a port. The one false path it accepts is that of
-``ext_interf_i`` and, in synthesis only, ``rst_ni``. Neither is a
+path, a disabled arc or a timing derate. The one false path it accepts is
+that of ``ext_interf_i`` and, in synthesis only, ``rst_ni``. Neither is a
 connection between units.
 
 A unit's reset comes from a reset synchronizer flop in tic_top, whose

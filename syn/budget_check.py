@@ -46,12 +46,13 @@ def read_budgets(sdc):
 
 # HOLD
 # Every line that can change a hold check must be one of these, or the check fails. A port
-# delay without -max sets the minimum as well, and a false path or a disabled arc drops the
-# hold check of a port.
+# delay without -max sets the minimum as well, and a false path, a disabled arc or a derate
+# changes the hold check of a port.
 HOLD_TOUCH = re.compile(r"-min\b|-hold\b|set_min_delay|set_clock_uncertainty|set_clock_latency|"
                         r"set_multicycle_path|^set \w+_min |^set clk_period |"
                         r"^set_(input|output)_delay\b(?!.*\s-max\b)|set_false_path|"
-                        r"set_disable_timing|set_case_analysis|^(set|lappend) untimed\b")
+                        r"set_disable_timing|set_case_analysis|set_timing_derate|"
+                        r"^(set|lappend) untimed\b")
 HOLD_LINES = {
     "period": re.compile(r"set clk_period (\d+)"),
     "uncertainty": re.compile(r"set_clock_uncertainty (\d+) \[get_clocks \$clk_name\]"),
