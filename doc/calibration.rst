@@ -270,7 +270,8 @@ tone has its offset part rejected by ``OFFSET_TRACK``, so no offset is
 learned from it and the state stays in hold, and the first batch after the
 tone returns the state to track. A step in the converter's own offsets
 beyond the track limit is held off in the same way, until the host raises or
-clears ``OFFSET_TRACK`` or restarts calibration.
+clears ``OFFSET_TRACK`` or an enable, a core reset or a mode change returns
+the state to acquire.
 
 Commits and rollback
 --------------------
@@ -390,8 +391,8 @@ the same commit point as ``COMMIT.APPLY``.
   samples corrected by the store that the rollback replaces, so its steps do
   not fit last-good. The dropped batch still counts in ``CNT_BATCH``, and the
   calibration state and the convergence run stay as they were.
-* While calibration is off, the swap follows within the 128 clocks of the
-  idle commit rule.
+* While calibration is off, the commit point and the bound on the swap are
+  those of "Commits" in ``doc/interface.rst``.
 * ``COMMIT.APPLY`` and ``COMMIT.ROLLBACK`` in one write act at one commit
   point, the rollback first and the load second, with one build and one swap.
   Both use the settings applied at that point, so a stage that the write puts
@@ -435,13 +436,7 @@ disabled ("Commits" in ``doc/interface.rst`` gives the clock). No batch can
 start before its swap, because a batch starts only after a guard of 256
 clocks and a build takes at most 64.
 
-* The swap comes at most 128 clocks after the write of ``COMMIT.APPLY`` or
-  ``COMMIT.ROLLBACK``, or after the abort that requests a rollback. When an
-  update or an earlier commit is still in flight at that time, the 128 clocks
-  count from its swap or the end of its drain, so each commit of a chain has a
-  bound of its own. A request written before the hold counts in the same way
-  from the abort that raised the hold. The RTL asserts this bound together
-  with the one of a disabled loop.
+* The swap keeps the bound of "Commits" in ``doc/interface.rst``.
 * A commit point while held drops no update, because none is running. A
   commit that changes the mode drains as usual.
 * Commits while held leave the calibration state as it is, apart from the
@@ -534,10 +529,11 @@ core reset to its end.
 
 The gated units hold their state while the clock is stopped, and the gate
 opens at least 140 clocks before the first accumulated beat of a batch, which
-refills every pipeline and predecessor register from the guard. Gating therefore changes no result, and the core
-behaves the same with ``test_mode_i`` high, low or changing while it runs. tic_qual, tic_coef, core control,
-the framer and the correction path are never gated. With D = 0 the gate stays
-open for as long as calibration runs.
+refills every pipeline and predecessor register from the guard. Gating
+therefore changes no result, and the core behaves the same with
+``test_mode_i`` high, low or changing in any clock while it runs. tic_qual,
+tic_coef, core control, the framer and the correction path are never gated.
+With D = 0 the gate stays open for as long as calibration runs.
 
 Resets
 ------

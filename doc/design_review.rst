@@ -228,7 +228,9 @@ only by one of these, the row says so.
        ``test_interf_spread_8way`` and ``test_interf_spread_8way_auto`` (a
        tone at k fs/16 of 1 to 2 % of full scale for eight batch periods
        after the limit is written in track, rejected in every batch and in
-       the hold that the first reject causes)
+       the hold that the first reject causes), ``dv/unit/qual`` (the limit
+       in track and in a hold entered from track, and not in a hold entered
+       from acquire)
    * - 20
      - Rollback overwrites host override values and frozen coefficients.
      - serious
@@ -257,7 +259,9 @@ only by one of these, the row says so.
        commits and rollbacks wait for the whole disturbance.
      - serious
      - With no batch accumulating, commits apply within the idle bound.
-     - ``dv/unit/regs`` (idle bound with calibration off),
+     - the assertion ``idle_commit_bound`` in tic_core_ctrl in every
+       top-level test, ``dv/unit/regs`` (idle bound with calibration off
+       and while held),
        ``test_cal_commit_held`` (a commit and a rollback during a held-off
        framer), ``test_soak_cal`` (random commits and rollbacks during
        random disturbances), ``test_cal_collide_merge`` (an abort's rollback

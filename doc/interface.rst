@@ -35,7 +35,8 @@ besides the resets is ``ext_interf_i``.
    * - ``test_mode_i``
      - in
      - 1
-     - forces clock gates open, synchronous to ``clk_i``, may change in any clock
+     - forces the estimator clock gate open, synchronous to ``clk_i``, may
+       change in any clock
    * - ``adc_valid_i``
      - in
      - 1
@@ -272,9 +273,13 @@ enabled the commit point is the first beat of the next batch's guard, so the
 swap lands before its first accumulated beat. When calibration is disabled, or
 while qualification holds the framer off so that no guard comes, the commit
 point follows the write as given below, and the swap comes within 128 clocks of
-the write or of the swap or drain end that the commit waits for (see "Commits
-while held" in ``doc/calibration.rst``). Every commit ends in exactly one swap,
-raises ``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
+the write or of the swap or drain end that the commit waits for. A rollback
+that an abort requests counts from the abort, and a request written before
+the hold counts from the abort that raised the hold. The bound applies to
+each commit of a chain on its own, so a chain of commits can last longer
+than 128 clocks (see "Commits while held" in ``doc/calibration.rst``). Every
+commit ends in exactly one swap, raises ``IRQ_STATUS.COMMIT_DONE`` and counts
+in ``CNT_SWAP``.
 
 Without a guard, the commit point of a ``COMMIT.APPLY`` or ``COMMIT.ROLLBACK``
 write with access clock W is the first clock from W + 1 on in which all of the
@@ -363,9 +368,9 @@ by a second ``APPLY`` or when a hold falls during a build. A commit pending at
 that guard start keeps the guard. Its commit point is the clock after the
 earlier commit's swap, and its own swap still lands before the batch's first
 accumulated beat. A commit written while held whose hold falls before its
-commit point is taken in the same way at the guard that follows the hold, and
-its swap still comes within the 128 clocks of a commit while held, not
-counting the clocks from the end of the hold to the first beat of that guard.
+commit point is taken in the same way at the guard that follows the hold. Its
+swap still keeps the bound of a commit while held, without the clocks from
+the end of the hold to the first beat of that guard.
 
 While calibrating, the update of the batch that has just ended is still
 running at the commit point. The core then loads the store at the commit
@@ -939,7 +944,8 @@ read them back, and the bits outside their fields (``QUAL_CLIP`` 31:16,
        below ``FRACTION 2^-SHIFT`` of broadband power), ``QUAL_FLOOR`` 23:0
        ``FLOOR`` (mean ``x^2``, LSB^2), ``QUAL_SPREAD`` 7:0 ``GAIN`` and 23:16
        ``SKEW`` (1/256 of the mean), 15:8 ``OFFSET`` (16 LSBs) and 31:24
-       ``OFFSET_TRACK`` (1/16 LSB), see ``doc/calibration.rst``
+       ``OFFSET_TRACK`` (1/16 LSB), see "Batch-end rejects" in
+       ``doc/calibration.rst``
    * - 0x040, 0x044
      - ``GAIN_MIN``, ``GAIN_MAX``
      - RW

@@ -398,14 +398,16 @@ An abort under ``ROLLBACK_AUTO`` leaves a rollback request that waits for a
 commit point like a host rollback, unless the rollback of a rejected update
 serves it first. The RTL asserts that the swap of an update comes at most
 178 clocks after the batch's last beat and before the next
-``batch_first_i``, that a commit with calibration off or while held swaps
-within 128 clocks of its write or of the swap or drain end that it waits
-for, also when the hold falls before its commit point, and that
-no ``batch_first_i`` comes before the first swap after a core reset. It also
-asserts that a guard start with a commit pending is kept unless an earlier
-commit is still in flight, that such a commit waits at most 67 clocks for the
-earlier swap, and that every commit pending at a guard start swaps before the
-next ``batch_first_i``.
+``batch_first_i``, that a commit with calibration off or while held keeps
+the bound of "Commits" in ``doc/interface.rst``, also when the hold falls
+before its commit point, and that no ``batch_first_i`` comes before the
+first swap after a core reset. The count of that bound
+(``idle_commit_bound``) restarts at every swap, so each commit of a chain is
+counted from the swap that it waits for. It also asserts that a guard start
+with a commit pending is kept unless an earlier commit is still in flight,
+that such a commit waits at most 67 clocks for the earlier swap, and that
+every commit pending at a guard start swaps before the next
+``batch_first_i``.
 
 In the first clock after the core's reset ``run_cfg_o`` passes the mode,
 enable and stage controls of ``req_o`` straight through, so the first beats
@@ -534,6 +536,9 @@ Latencies count as in ``tic_pkg`` from the clock a beat is on ``beat_i``.
    * - ``reject_valid_o``
      - ``C + 7`` after the last of the three statistics, at most 96 after the
        batch's last beat (asserted)
+
+tic_qual keeps its own flag of whether the state before the present hold
+was track, so the track limit needs no input beyond ``cal_state_i``.
 
 A slip that arrives before its slot in 8-way mode waits for the slot. The
 RTL asserts that an abort comes with the hold and only while no hold is in

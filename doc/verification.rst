@@ -36,13 +36,15 @@ Testbench
 ---------
 
 ``dv/tb/tic_tb.sv`` holds tic_top and one environment (``tic_env``) and runs
-the test named by ``+TEST`` on ``+SEED``, a task in
-``dv/tests/test_<name>.svh``. The environment holds the ADC driver (the
-converter model, random, marker or mid-scale codes, and per-clock invalid,
-clip, interference and phase events), the APB agent with an image of the
-host registers, the stream monitor, which feeds the scoreboard and samples
-the covergroups, and the scoreboard with the reference and calibration
-models.
+the test named by ``+TEST`` on ``+SEED``. ``dv/tests/tic_tests_pkg.sv`` maps
+each name to a task, most often ``test_<name>`` in
+``dv/tests/test_<name>.svh``, and the variants of a test (its 8-way form,
+for example) call a shared task with other arguments. The environment holds
+the ADC driver (the converter model, random, marker or mid-scale codes, and
+per-clock invalid, clip, interference and phase events), the APB agent with
+an image of the host registers, the stream monitor, which feeds the
+scoreboard and samples the covergroups, and the scoreboard with the
+reference and calibration models.
 
 The scoreboard splits the stream into segments between gaps (a core reset
 or a mode drain), each long enough to empty the cascade, so each segment
@@ -290,7 +292,8 @@ Test                           Seed        What it checks
                                            commit and a disable: ``DIV_OVF`` without ``HOLD``, ``ABORT`` or reject
 ``duty``                       449         ``BATCH.DUTY = 3``: one batch in four periods, a clip in an idle period
                                            clearing exactly six beats either side, aborted and rejected batches
-                                           retried in the next period, ``test_mode_i`` toggled
+                                           retried in the next period, ``test_mode_i`` toggled every 2,900 to
+                                           3,100 clocks, every output beat still bit-exact
 ``cal_host_writes``            1207        ``CAP_CTRL.SLIP`` set and cleared in t - 1 and t of a slip trigger, a
                                            capture exactly when ``SLIP`` is set in t, then ``BATCH.DUTY`` changed
                                            to 3, 1, 0, 2, 3 and 0 mid-period, also during runs of idle periods,
