@@ -472,7 +472,7 @@ module tic_core_ctrl
   `TIC_ASSERT(guard_wait_ends_in_guard, clk_i, rst_ni, batch_first_i |-> !guard_wait_q)
   `TIC_ASSERT(rollback_one_per_swap, clk_i, rst_ni, rollback_q |-> !rollback_open_q)
   `TIC_ASSERT(rollback_drops_update, clk_i, rst_ni, rollback_point |=> !update_live_q)
-  `TIC_ASSERT(drain_ends_after_swap, clk_i, rst_ni, drain_last |-> !active_q || swap_i)
+  `TIC_ASSERT(drain_ends_after_swap, clk_i, rst_ni, drain_last |-> !active_q)
   `TIC_ASSERT_INIT(update_fits_guard, UPDATE_CLOCKS_MAX < FIRST_ACCUM_CLOCKS)
   `TIC_ASSERT(update_done_when_live, clk_i, rst_ni, update_done_i |-> update_live_q)
   `TIC_ASSERT(one_update_at_a_time, clk_i, rst_ni,
@@ -502,6 +502,7 @@ module tic_core_ctrl
   logic chain;  // commit requested or swapping
   logic chain_new;  // request that takes a later commit point than the one pending
   logic held_carry_q;  // commits counted under a hold that has fallen since
+  logic idle_point_q;  // commit point taken while no batch could run, swap still to come
   logic guard_since_hold_q;
   logic guard_since_hold;
 
@@ -514,21 +515,25 @@ module tic_core_ctrl
 
   // Commits counted under a hold keep their bound after the hold falls, without the clocks up
   // to the guard start, which waits for the next beat. A commit behind another counts from that
-  // one's swap, so every swap restarts the count.
+  // one's swap, so every swap restarts the count. A commit point taken while no batch could run
+  // is counted to its swap even when it enables calibration.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_run_q <= 0;
       idle_wait_q <= 0;
       held_carry_q <= 1'b0;
+      idle_point_q <= 1'b0;
       guard_since_hold_q <= 1'b0;
     end else begin
       drain_run_q <= drain_o ? drain_run_q + 1 : 0;
       held_carry_q <= chain && !drain_q && !regs_iso_i &&
           (no_batch_held || (held_carry_q && !chain_new && !batch_first_i));
+      idle_point_q <= chain && !drain_q && !regs_iso_i && !swap_i &&
+          (idle_point_q || (commit_point && no_batch));
       guard_since_hold_q <= !hold_i && guard_since_hold;
       if (!chain || drain_q || regs_iso_i || swap_i) begin
         idle_wait_q <= 0;
-      end else if (no_batch || (held_carry_q && !hold_i && guard_since_hold)) begin
+      end else if (no_batch || idle_point_q || (held_carry_q && !hold_i && guard_since_hold)) begin
         idle_wait_q <= idle_wait_q + 1;
       end else if (!held_carry_q || hold_i) begin
         idle_wait_q <= 0;
