@@ -35,11 +35,12 @@ puts $out "logic $logic"
 puts $out "physical $physical"
 
 # ROUTING
-# A signal net with two or more pins and no wire is open.
+# A net with two or more pins and no wire is open. Every net but power and ground is counted,
+# because global routing and clock tree synthesis mark the clock nets CLOCK.
 set open_nets 0
 set signal_nets 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
@@ -79,7 +80,6 @@ foreach corner $::env(CORNERS) {
 section $out "electrical"
 puts $out "max_slew [sta::max_slew_violation_count]"
 puts $out "max_capacitance [sta::max_capacitance_violation_count]"
-close $out
 
 # PATHS
 set path_file $::env(REPORTS_DIR)/pnr_paths.rpt
@@ -90,3 +90,8 @@ foreach corner $::env(CORNERS) {
   }
 }
 report_design_area
+
+# END
+# The summary takes a report without this section for one from a step that stopped.
+section $out "end"
+close $out
