@@ -734,6 +734,15 @@ Each test checks that:
   LSB) with the default ``MU``. Without ``ROLLBACK_AUTO`` no offset may move.
   With it each reject restores last-good, which takes back the last update
   before the tone, and that update passed the track limit,
+* the store read while the batch of the update before the tone accumulates
+  is the model's last-good after that update, and the model keeps it
+  through the nine rejects. Under ``ROLLBACK_AUTO`` every ``LIVE_*`` value
+  read after each reject's swap equals it, and the model rolls back every
+  reject, without it none,
+* from the update before the tone to the swap of the last batch with it,
+  ``CNT_BATCH``, ``CNT_REJECT`` and ``CNT_SWAP`` rise by nine,
+  ``CNT_ROLLBACK`` by nine under ``ROLLBACK_AUTO`` and not at all without
+  it, and no ``CNT_ABORT_*`` counts,
 * the stores of all swaps, the live store at the end of the tone, the
   counters and the interrupts match the model,
 * the first beat of the bank that returns the state to track comes at most
