@@ -73,25 +73,31 @@ proc worst_path {pin delay} {
   return [list [format %.1f [get_property $path slack]] $endpoint]
 }
 
-# A bit without a constrained path has an infinite slack.
-set checked 0
-set missing 0
+# A port held constant by set_case_analysis or set_logic_zero keeps a finite slack but starts
+# no path, so every bit must be the start point of a constrained path instead.
+set synchronous {}
 foreach port [get_ports [all_inputs -no_clocks]] {
-  set name [get_full_name $port]
-  if {[lsearch -exact $asynchronous [regsub {\[\d+\]$} $name ""]] >= 0} {
-    continue
+  if {[lsearch -exact $asynchronous [regsub {\[\d+\]$} [get_full_name $port] ""]] < 0} {
+    lappend synchronous $port
   }
-  foreach delay {max min} check {setup hold} {
-    set slack [get_property $port slack_$delay]
-    if {$slack eq "INF" || abs($slack) > 1e20} {
-      puts "FAIL $name has no $check check"
+}
+set checked [llength $synchronous]
+if {$checked == 0} {
+  error "no synchronous input found"
+}
+set missing 0
+foreach delay {max min} check {setup hold} {
+  set starts [dict create]
+  foreach path [find_timing_paths -from $synchronous -path_delay $delay \
+    -group_path_count 1000000 -endpoint_path_count [expr {2 * $checked}]] {
+    dict set starts [get_full_name [get_property $path startpoint]] {}
+  }
+  foreach port $synchronous {
+    if {![dict exists $starts [get_full_name $port]]} {
+      puts "FAIL [get_full_name $port] has no $check check"
       incr missing
     }
   }
-  incr checked
-}
-if {$checked == 0} {
-  error "no synchronous input found"
 }
 
 foreach delay {max min} check {setup hold} {
