@@ -46,14 +46,21 @@ def read_budgets(sdc):
 
 # HOLD
 # Every line that can change a hold check must be one of these, or the check fails. A port
-# delay without -max sets the minimum as well, and a false path, a disabled arc or a derate
-# changes the hold check of a port.
+# delay without -max sets the minimum as well, a false path, a disabled arc, a constant or a
+# derate changes the hold check of a port, an unset or a sourced file can drop the minimum
+# delays, and the ports and reference pin name what the minimum delays apply to.
 HOLD_TOUCH = re.compile(r"-min\b|-hold\b|set_min_delay|set_clock_uncertainty|set_clock_latency|"
                         r"set_multicycle_path|^set \w+_min |^set clk_period |"
                         r"^set_(input|output)_delay\b(?!.*\s-max\b)|set_false_path|"
-                        r"set_disable_timing|set_case_analysis|set_timing_derate|"
-                        r"^(set|lappend) untimed\b")
+                        r"set_disable_timing|set_case_analysis|set_logic_(zero|one|dc)|"
+                        r"set_timing_derate|set_clock_groups|set_data_check|set_(clock_)?sense|"
+                        r"\b(unset|remove)_\w+|^source\b|read_sdc|"
+                        r"^set (data_inputs|port_reference)\b|^(set|lappend) untimed\b")
 HOLD_LINES = {
+    "ports": re.compile(r"set data_inputs \[all_inputs -no_clocks\]"),
+    "ideal reference": re.compile(r"set port_reference \{\}"),
+    "layout reference": re.compile(r"set port_reference \[list -reference_pin "
+                                   r"\[lindex \[all_registers -clock_pins\] 0\]\]"),
     "period": re.compile(r"set clk_period (\d+)"),
     "uncertainty": re.compile(r"set_clock_uncertainty (\d+) \[get_clocks \$clk_name\]"),
     "input": re.compile(r"set input_delay_min (-?\d+|\[expr \{([\d.]+) \* \$clk_period\}\])"),
