@@ -2,7 +2,7 @@
 """Budget check of the connections between blocks, from the .ports files of time_blocks.sh.
 
 Usage: budget_check.py <timing folder> <wire allowance in ps> <unit SDC> <unit config>
-       budget_check.py --hold <skew allowance in ps> <unit SDC>
+       budget_check.py --hold <skew allowance in ps> <unit SDC> [<core SDC>]
 """
 import collections
 import fnmatch
@@ -80,7 +80,17 @@ UNTIMED_LINES = {
 }
 
 
-def check_hold(sdc, allowance):
+def core_uncertainty(sdc):
+    """Clock uncertainty of the assembled core, which its hold checks charge as well"""
+    lines = [line.strip() for line in pathlib.Path(sdc).read_text().splitlines()
+             if "set_clock_uncertainty" in line and not line.strip().startswith("#")]
+    matches = [HOLD_LINES["uncertainty"].fullmatch(line) for line in lines]
+    if len(matches) != 1 or not matches[0]:
+        sys.exit(f"budget check: not one plain clock uncertainty in {sdc}")
+    return int(matches[0].group(1))
+
+
+def check_hold(sdc, allowance, core_sdc):
     """Composes the hold checks of the two sides of every connection between units"""
     found = {}
     for line in pathlib.Path(sdc).read_text().splitlines():
@@ -100,16 +110,20 @@ def check_hold(sdc, allowance):
 
     # The output check lets the driver change no earlier than the uncertainty less its minimum
     # delay after its own clock, and the input check covers a change as early as the minimum
-    # delay less the uncertainty after the receiver's clock. The difference is the skew between
-    # the two clocks that the connection tolerates.
+    # delay less the uncertainty after the receiver's clock. The assembled core charges its own
+    # uncertainty on the hold check of the receiving flop again, so the skew between the two
+    # clocks that the connection tolerates is the difference less that uncertainty.
+    core = core_uncertainty(core_sdc)
     earliest = uncertainty - minimum["output"]
     assumed = minimum["input"] - uncertainty
-    skew = earliest - assumed
+    skew = earliest - assumed - core
     verdict = "pass" if skew >= allowance else "FAIL"
-    print(f"hold: clock uncertainty {uncertainty} ps, minimum delay {minimum['input']} ps at "
-          f"inputs and {minimum['output']} ps at outputs, skew allowance {allowance} ps")
-    print("verdict skew earliest assumed: driver -> receiver")
-    print(f"{verdict:4} {skew:>5} {earliest:>8} {assumed:>7} every unit output -> every unit input")
+    print(f"hold: clock uncertainty {uncertainty} ps in a unit and {core} ps in the core, minimum "
+          f"delay {minimum['input']} ps at inputs and {minimum['output']} ps at outputs, skew "
+          f"allowance {allowance} ps")
+    print("verdict skew earliest assumed core: driver -> receiver")
+    print(f"{verdict:4} {skew:>5} {earliest:>8} {assumed:>7} {core:>4} "
+          f"every unit output -> every unit input")
     return 1 if verdict != "pass" else 0
 
 
@@ -129,7 +143,9 @@ def read_flop_inputs(config):
 
 def main():
     if sys.argv[1] == "--hold":
-        return check_hold(sys.argv[3], int(sys.argv[2]))
+        core_sdc = sys.argv[4] if len(sys.argv) > 4 else \
+            pathlib.Path(__file__).with_name("constraint.sdc")
+        return check_hold(sys.argv[3], int(sys.argv[2]), core_sdc)
     folder = pathlib.Path(sys.argv[1])
     wire = int(sys.argv[2])
     budgets, default_share, flop_share, uncertainty = read_budgets(sys.argv[3])
