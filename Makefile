@@ -40,7 +40,9 @@ GLUE_DIR       := $(BUILD)/glue
 GLUE_UNITS     := tic_ingest tic_gocorr tic_skewcorr tic_core_cfg tic_qual tic_batch_align \
   tic_gain_est tic_off_est tic_skew_est tic_div tic_lms tic_coef tic_capture tic_reg_file \
   tic_core_ctrl
-SKEW_ALLOWANCE := 50
+# Skew between the clocks of two units at BC that every connection must tolerate, with the
+# clock uncertainty of the assembled core still charged at the receiving flop.
+SKEW_ALLOWANCE := 25
 
 elab:
 	mkdir -p $(GLUE_DIR)

@@ -87,8 +87,9 @@ input bit in a flop and drives every output bit from one. A unit input
 counts as timed because the unit SDC times it, except ``clk_i``, ``rst_ni``
 and ``ext_interf_i``, which the shell leaves open. The check fails when an
 input bit of tic_top other than ``clk_i``, the reset pins and
-``ext_interf_i`` has no setup or no hold check, or when ``test_mode_i`` does
-not have both at the SE pin of the clock gate.
+``ext_interf_i`` starts no constrained setup or no hold path (a bit held
+constant by case analysis starts none), or when ``test_mode_i`` does not
+have both at the SE pin of the clock gate.
 
 Budgets between blocks
 ----------------------
@@ -463,21 +464,37 @@ hold checks must compose. The port rules of the unit SDC are:
   for a change as early as 25 ps before the clock of the receiving block.
 
 Both are taken from the clock pin that the block's port delays refer to.
-A connection therefore keeps hold while the receiver's clock lags the
-driver's by no more than 50 ps at BC. This is the skew allowance between
-the clocks of two blocks, twice the uncertainty, and the assembly of the
-core must keep within it.
+The two checks together leave 50 ps between the clocks of the driver and
+the receiver, but the assembled core is timed with its own 25 ps of
+uncertainty (``syn/constraint.sdc``), which its hold check charges once
+more at the receiving flop. A connection therefore keeps hold in the core's
+timing while the receiver's clock lags the driver's by no more than 25 ps at
+BC. This is the skew allowance between the clocks of two blocks
+(``SKEW_ALLOWANCE``), and the assembly of the core must keep within it.
+
+Two kinds of connection into a unit have a driver that is not laid out:
+
+- A flop of tic_top (the isolation flops that drive ``regs_iso_i`` and
+  ``core_iso_i``) changes its output no earlier than its own clock-to-output
+  delay, at least 32 ps for DFFHQNx1 at BC in the ASAP7 Liberty, which
+  covers the 25 ps allowance.
+- An input of tic_top changes 104 ps after the ideal clock edge, and a unit
+  input is checked against a change at its own flop's clock. These compose
+  only while the insertion delay to that flop is at most 104 ps at BC.
+  Beyond that the assembly must add hold delay at these ports.
 
 ``make elab`` runs ``syn/budget_check.py --hold`` on the unit SDC, which
-reads the minimum delays and the uncertainty, prints the skew that a
-connection tolerates and fails when that is less than the allowance. Every
-unit port has the same minimum delays, so one line covers every connection
-and no netlist is needed. A line of the SDC that can change a hold check
-and is not one of those the check reads makes it fail. This includes a
-port delay given without ``-max``, which sets the minimum too, and a false
-path, a disabled arc or a timing derate. The one false path it accepts is
-that of ``ext_interf_i`` and, in synthesis only, ``rst_ni``. Neither is a
-connection between units.
+reads the minimum delays and the uncertainty of the unit SDC and the
+uncertainty of the core SDC, prints the skew that a connection between
+units tolerates and fails when that is less than the allowance. Every unit
+port has the same minimum delays, so one line covers every connection
+between units and no netlist is needed. A line of the SDC that can change a
+hold check and is not one of those the check reads makes it fail. This
+includes a port delay given without ``-max``, which sets the minimum too, a
+false path, a disabled arc, a constant, a timing derate, an unset or
+sourced file, and minimum delays on other ports or from another reference
+pin. The one false path it accepts is that of ``ext_interf_i`` and, in
+synthesis only, ``rst_ni``. Neither is a connection between units.
 
 A unit's reset comes from a reset synchronizer flop in tic_top, whose
 ``rst_q`` reaches only reset pins (see Block timing). The layout builds the

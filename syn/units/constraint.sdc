@@ -25,8 +25,9 @@ set flop_launch_max [expr {0.05 * $clk_period}]
 # Both sides of a connection between units are laid out apart, so their hold checks must
 # compose. An output may not change before the clock uncertainty has passed after its unit's
 # clock, and an input is checked as changing right at its own unit's clock. The uncertainty is
-# charged on both sides, so every connection keeps hold with up to twice the uncertainty
-# (50 ps) of skew between the two units' clocks at the fast corner.
+# charged on both sides, and the assembled core charges its own once more at the receiving
+# flop, so every connection keeps hold with up to one uncertainty (25 ps) of skew between the
+# two units' clocks at the fast corner.
 set input_delay_min 0
 set output_delay_min 0
 

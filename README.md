@@ -75,7 +75,7 @@ drawn from the seed of each test.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design (waivers in `syn/verilator_waivers.vlt`), and the Verible layout of every RTL file (`syn/verible.flags`) |
-| `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net. It then fails on a synchronous input of tic_top (`test_mode_i` included) without a setup or a hold check, and on unit hold checks that do not compose with 50 ps of skew between unit clocks |
+| `make elab` | Yosys front end, fails on a latch, a logic loop, or an undriven or multiply driven net. It then fails on a synchronous input of tic_top (`test_mode_i` included) without a setup or a hold check, and on unit hold checks that do not compose with 25 ps of skew between unit clocks |
 | `make test` | every unit testbench, the model self-tests, the generated-file checks, the spur sweep, the float loop model, a short run of the bandwidth loop model and the top-level tests |
 | `make coverage` | line, branch and cover point counts of the top-level tests of the last `make test` (see "Coverage" in `doc/verification.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
@@ -145,9 +145,10 @@ issue is a data corruption or a hang that a test shows.
   margin, and has 20 maximum slew violations that have not been examined.
   The glue logic of tic_qual, tic_coef and tic_skewcorr outside their parts,
   the reset synchronizers, the clock gate and the flops of tic_top are not
-  laid out, so the 50 ps skew allowance between the clocks of two blocks is
-  a rule for an assembly that has not been built ("Layout" in
-  `doc/timing.rst`).
+  laid out, so the 25 ps skew allowance between the clocks of two blocks,
+  and the 104 ps limit on the insertion delay to a unit flop that an input
+  of tic_top reaches, are rules for an assembly that has not been built
+  ("Corners, hold and resets" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
   fit in memory. `make synth` last ran on e8af83f. Since then tic_lms,
   tic_skew_est, tic_qual, tic_coef and tic_core_ctrl have changed, the
