@@ -32,10 +32,12 @@ lint-format:
 
 # ELABORATION
 # The Yosys front end fails on latches outside the clock gate, logic loops, and undriven or
-# multiply driven nets. Two constraint checks follow, which need no synthesis:
-# every synchronous input of tic_top must reach a setup and a hold check in the logic of tic_top
-# with its units as shells, timed with syn/constraint.sdc, and the hold checks of the unit SDC
-# must compose across every connection between units with the skew allowance.
+# multiply driven nets. Three constraint checks follow, which need no synthesis:
+# every line of syn/constraint.sdc that can change a hold check must be one of its clock, port
+# delays and asynchronous inputs, every synchronous input of tic_top must reach a setup and a
+# hold check in the logic of tic_top with its units as shells, timed with that SDC, and the hold
+# checks of the unit SDC must compose across every connection between units with the skew
+# allowance.
 GLUE_DIR       := $(BUILD)/glue
 GLUE_UNITS     := tic_ingest tic_gocorr tic_skewcorr tic_core_cfg tic_qual tic_batch_align \
   tic_gain_est tic_off_est tic_skew_est tic_div tic_lms tic_coef tic_capture tic_reg_file \
@@ -49,6 +51,7 @@ elab:
 	FILE_LIST=$(FILE_LIST) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
 	FILE_LIST=$(FILE_LIST) GLUE_DIR=$(GLUE_DIR) GLUE_UNITS="$(GLUE_UNITS)" \
 	  yosys -q -l $(GLUE_DIR)/glue.log -c syn/top_glue.tcl
+	syn/budget_check.py --hold-top syn/constraint.sdc
 	GLUE_DIR=$(GLUE_DIR) GLUE_UNITS="$(GLUE_UNITS)" SDC_FILE=syn/constraint.sdc \
 	  sta -no_init -exit syn/top_inputs.tcl > $(GLUE_DIR)/inputs.log 2>&1; \
 	  status=$$?; grep -E "^(pass|FAIL|Error|top inputs)" $(GLUE_DIR)/inputs.log; \

@@ -89,7 +89,11 @@ and ``ext_interf_i``, which the shell leaves open. The check fails when an
 input bit of tic_top other than ``clk_i``, the reset pins and
 ``ext_interf_i`` starts no constrained setup or no hold path (a bit held
 constant by case analysis starts none), or when ``test_mode_i`` does not
-have both at the SE pin of the clock gate.
+have both at the SE pin of the clock gate. Since such a path can still have
+a loosened hold check, ``syn/budget_check.py --hold-top`` first fails on any
+line of ``syn/constraint.sdc`` that can change a hold check other than those
+of its clock, its uncertainty, its port delays and the false path of the
+reset pins and ``ext_interf_i``, and on a negative minimum delay.
 
 Budgets between blocks
 ----------------------

@@ -3,6 +3,7 @@
 
 Usage: budget_check.py <timing folder> <wire allowance in ps> <unit SDC> <unit config>
        budget_check.py --hold <skew allowance in ps> <unit SDC> [<core SDC>]
+       budget_check.py --hold-top <core SDC>
 """
 import collections
 import fnmatch
@@ -80,40 +81,75 @@ UNTIMED_LINES = {
 }
 
 
-def core_uncertainty(sdc):
-    """Clock uncertainty of the assembled core, which its hold checks charge as well"""
-    lines = [line.strip() for line in pathlib.Path(sdc).read_text().splitlines()
-             if "set_clock_uncertainty" in line and not line.strip().startswith("#")]
-    matches = [HOLD_LINES["uncertainty"].fullmatch(line) for line in lines]
-    if len(matches) != 1 or not matches[0]:
-        sys.exit(f"budget check: not one plain clock uncertainty in {sdc}")
-    return int(matches[0].group(1))
+# HOLD OF THE CORE
+# The core SDC is scanned the same way, and its clock and every port delay must be its own
+# lines too, because a second clock or another port delay can move the hold check of a port as
+# well. Its one false path is that of the reset pins and ext_interf_i, which enter tic_top
+# through synchronizers.
+TOP_TOUCH = re.compile(HOLD_TOUCH.pattern + r"|create_(generated_)?clock|^set clk_name |"
+                       r"^set_(input|output)_delay\b|^set \w+_max ")
+TOP_LINES = {
+    "clock name": re.compile(r"set clk_name core_clock"),
+    "period": HOLD_LINES["period"],
+    "clock": re.compile(r"create_clock -name \$clk_name -period \$clk_period \[get_ports clk_i\]"),
+    "uncertainty": HOLD_LINES["uncertainty"],
+    "input max": re.compile(r"set input_delay_max (\d+|\[expr \{[\d.]+ \* \$clk_period\}\])"),
+    "input": HOLD_LINES["input"],
+    "output max": re.compile(r"set output_delay_max (\d+|\[expr \{[\d.]+ \* \$clk_period\}\])"),
+    "output": HOLD_LINES["output"],
+    "ports": HOLD_LINES["ports"],
+    "inputs max": re.compile(r"set_input_delay -max \$input_delay_max -clock \$clk_name "
+                             r"\$data_inputs"),
+    "inputs": re.compile(r"set_input_delay -min \$input_delay_min -clock \$clk_name \$data_inputs"),
+    "outputs max": re.compile(r"set_output_delay -max \$output_delay_max -clock \$clk_name "
+                              r"\[all_outputs\]"),
+    "outputs": re.compile(r"set_output_delay -min \$output_delay_min -clock \$clk_name "
+                          r"\[all_outputs\]"),
+}
+TOP_UNTIMED_LINES = {
+    "set untimed [get_ports -quiet {rst_ni presetn_i ext_interf_i}]",
+    "set_false_path -from $untimed",
+}
+
+
+def scan_hold(sdc, touch, lines, untimed):
+    """Period, uncertainty and minimum delays from the lines, each of which must appear once"""
+    found = {}
+    for line in pathlib.Path(sdc).read_text().splitlines():
+        line = line.strip()
+        if line.startswith("#") or not touch.search(line) or line in untimed:
+            continue
+        names = [name for name, pattern in lines.items() if pattern.fullmatch(line)]
+        if len(names) != 1 or names[0] in found:
+            sys.exit(f"budget check: unparsed hold line in {sdc}: {line}")
+        found[names[0]] = lines[names[0]].fullmatch(line)
+    if len(found) != len(lines):
+        sys.exit(f"budget check: no {', '.join(sorted(set(lines) - set(found)))} in {sdc}")
+    period = int(found["period"].group(1))
+    minimum = {kind: round(float(found[kind].group(2)) * period) if found[kind].group(2)
+               else int(found[kind].group(1)) for kind in ("input", "output")}
+    return period, int(found["uncertainty"].group(1)), minimum
+
+
+def check_hold_top(sdc):
+    """Hold lines of the core SDC, which syn/top_inputs.tcl times tic_top with"""
+    period, uncertainty, minimum = scan_hold(sdc, TOP_TOUCH, TOP_LINES, TOP_UNTIMED_LINES)
+    verdict = "pass" if min(minimum.values()) >= 0 else "FAIL"
+    print(f"{verdict} hold top: period {period} ps, clock uncertainty {uncertainty} ps, minimum "
+          f"delay {minimum['input']} ps at inputs and {minimum['output']} ps at outputs")
+    return 1 if verdict != "pass" else 0
 
 
 def check_hold(sdc, allowance, core_sdc):
     """Composes the hold checks of the two sides of every connection between units"""
-    found = {}
-    for line in pathlib.Path(sdc).read_text().splitlines():
-        line = line.strip()
-        if line.startswith("#") or not HOLD_TOUCH.search(line) or line in UNTIMED_LINES:
-            continue
-        names = [name for name, pattern in HOLD_LINES.items() if pattern.fullmatch(line)]
-        if len(names) != 1 or names[0] in found:
-            sys.exit(f"budget check: unparsed hold line in {sdc}: {line}")
-        found[names[0]] = HOLD_LINES[names[0]].fullmatch(line)
-    if len(found) != len(HOLD_LINES):
-        sys.exit(f"budget check: no {', '.join(sorted(set(HOLD_LINES) - set(found)))} in {sdc}")
-    period = int(found["period"].group(1))
-    uncertainty = int(found["uncertainty"].group(1))
-    minimum = {kind: round(float(found[kind].group(2)) * period) if found[kind].group(2)
-               else int(found[kind].group(1)) for kind in ("input", "output")}
+    _, uncertainty, minimum = scan_hold(sdc, HOLD_TOUCH, HOLD_LINES, UNTIMED_LINES)
 
     # The output check lets the driver change no earlier than the uncertainty less its minimum
     # delay after its own clock, and the input check covers a change as early as the minimum
     # delay less the uncertainty after the receiver's clock. The assembled core charges its own
     # uncertainty on the hold check of the receiving flop again, so the skew between the two
     # clocks that the connection tolerates is the difference less that uncertainty.
-    core = core_uncertainty(core_sdc)
+    _, core, _ = scan_hold(core_sdc, TOP_TOUCH, TOP_LINES, TOP_UNTIMED_LINES)
     earliest = uncertainty - minimum["output"]
     assumed = minimum["input"] - uncertainty
     skew = earliest - assumed - core
@@ -142,6 +178,8 @@ def read_flop_inputs(config):
 
 
 def main():
+    if sys.argv[1] == "--hold-top":
+        return check_hold_top(sys.argv[2])
     if sys.argv[1] == "--hold":
         core_sdc = sys.argv[4] if len(sys.argv) > 4 else \
             pathlib.Path(__file__).with_name("constraint.sdc")
