@@ -78,7 +78,7 @@ buffers before placement.
 Inputs of tic_top
 ~~~~~~~~~~~~~~~~~
 
-``make elab`` checks in about 10 s, without ``make synth``, that no
+``make elab`` checks in about a minute, without ``make synth``, that no
 synchronous input of tic_top escapes timing. ``syn/top_glue.tcl`` maps the
 logic of tic_top itself to ASAP7 cells with Yosys, with every unit a black
 box, and ``syn/top_inputs.tcl`` times it with OpenSTA and
