@@ -104,7 +104,7 @@ noted. Their checks run in every `make test`, which ran on 34410cb.
 | Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 69f6309 (sweep) |
 | Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset, over 12 draws of tone phase, noise and mismatch in each mode | -53.8 to -53.3 dBc (16-way), -78.1 to -73.7 dBc (8-way), float model on the same draws -53.4 to -53.2 dBc and -78.3 to -73.4 dBc | none, printed only | `make test-top` (skew_limit, skew_limit_8way, 12 seeds each in `LIST`) | a31aecd |
 | Interference in track at the default depth, the six scenarios in both modes and impulses under `BATCH.DUTY = 3`: worst spur of one window in the bank left in force and one in the recovered bank, each against the converged state (the worst of eight windows in track), and input clocks from the last disturbed clock to the first beat of the recovered bank | +1.7 dB at most in the twelve runs (clip bursts, 16-way, bank left in force), +6.9 dB under the duty cycle with the impulse limit off (a known issue), 17,248 clocks at most (phase slip) | at most 3 dB, at most `N + 962` = 17,346 | `make test` (interf_tone1 to interf_slip_8way, interf_duty) | 34410cb |
-| Weak tone of 1 to 2 % of full scale at k fs/16 for eight batch periods in track, `OFFSET_TRACK` 48, both modes, with and without `ROLLBACK_AUTO` | largest `LIVE_OFFSET` change 2 (1/16 LSB), hold through the tone, both banks after it 1.8 dB or more below the converged state, 32,080 clocks to the recovered bank | no `LIVE_OFFSET` change over 24, at most 3 dB, at most `2N + 440` = 33,208 | `make test` (interf_spread*) | 34410cb |
+| Weak tone of 1 to 2 % of full scale at k fs/16 for eight batch periods in track, `OFFSET_TRACK` 48, both modes, with and without `ROLLBACK_AUTO` | largest `LIVE_OFFSET` change 0 without `ROLLBACK_AUTO` and 2 with it (1/16 LSB), hold through the tone, last-good restored after every reject with `ROLLBACK_AUTO`, both banks after it 1.8 dB or more below the converged state, 32,080 clocks to the recovered bank | no `LIVE_OFFSET` change without `ROLLBACK_AUTO` and none over 24 with it, at most 3 dB, at most `2N + 440` = 33,208 | `make test` (interf_spread*) | c0b336d |
 | Tone at exactly fs/16 from reset, then a sky tone, worst spur after seven updates | -81.5 dBc, nothing learned from the fs/16 tone | below -60 dBc | `make test` (interf_fs16_reset) | |
 | Mode switches while tracking, worst spur after reconvergence | -83.2 dBc (8-way), -90.9 dBc (16-way) | below -60 dBc | `make test` (mode_switch) | |
 | Latency, both modes, after either reset and across mode drains | 53 clocks | at most 64, the same in both modes | `make test` (latency, mode_switch) | |
