@@ -423,12 +423,15 @@ synthesis to the final step in ``build/pnr/<block>``, with three threads and
 - The final step extracts the routed wires with OpenRCX.
   ``syn/pnr/corners.tcl`` loads the final database with these parasitics and
   a propagated clock, and reports the worst setup and hold path at WC and at
-  BC, the signal nets with two or more pins and no wire, and the slew and
-  capacitance violations. ``syn/pnr/summary.py`` writes
-  ``build/pnr/<block>/summary.txt``, also when the flow stops.
+  BC, the nets other than power and ground with two or more pins and no
+  wire (clock nets included), and the slew and capacitance violations.
+  ``syn/pnr/summary.py`` writes ``build/pnr/<block>/summary.txt``, also
+  when the flow stops.
 
-A block fails when a figure is missing, a net is open, the router leaves a
-violation, or a setup or hold slack is negative at either corner.
+A block fails when a figure is missing, a line of the report is not
+understood, a step of the flow or the corner report stopped, a net is open,
+the router leaves a violation, a setup or hold slack is negative at either
+corner, or a net exceeds its maximum slew or capacitance.
 ``make pnr`` runs every block of ``PNR_UNITS`` one after the other and fails
 when any of them fails.
 
@@ -453,10 +456,11 @@ Corners, hold and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Synthesis is timed at WC only. A layout is timed after extraction at WC and
-at BC, setup and hold at both. The hold slack at BC lies between 14 and 27
-ps in every block but the skew windows, close to the 20 ps margin, because
-the repair adds buffers only until the margin is met and BC has the shortest
-paths.
+at BC, setup and hold at both. The hold slack at BC lies between 12 and 22
+ps in every block but the skew windows and tic_gocorr, close to the 20 ps
+margin, because the repair adds buffers only until the margin is met and BC
+has the shortest paths. tic_gocorr keeps 0.2 ps, from ``beat_i[194]`` into
+``sample_q[194]``, where the extracted wires took almost the whole margin.
 
 The two ends of a connection between blocks are laid out apart, so their
 hold checks must compose. The port rules of the unit SDC are:
@@ -513,25 +517,24 @@ Every figure is from ``build/pnr/<block>/summary.txt`` of one run of
 extracted parasitics. Cells after layout count the clock, hold, reset and
 I/O buffers and the tie cells, but not fillers and taps. Utilization is of
 the core area, peak memory the largest of the flow steps, and the commit the
-one the run read. A result of miss means that the block has used its two
-attempts without passing, and not run that it has no finished run. No block
-with a summary has an open net or a router violation. Slew and capacitance
-violations are reported but are no criterion of the result, and only
-tic_capture has any: 20 maximum slew violations, which have not been
-examined.
+one the run read. No block has an open net, a router violation or a slew or
+capacitance violation. The runs of commits before 111e656 were summarized
+by the ``syn/pnr/summary.py`` of their commit, which counted open nets among
+the signal nets only and reported slew and capacitance violations without
+failing on them. None of those runs had any.
 
 .. csv-table:: Layout of the blocks of ``PNR_UNITS``
    :header: "Block", "Cells, synthesis", "Cells, layout", "Util.", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Peak memory", "Result", "Commit"
 
    tic_core_ctrl, "1,053", "2,162", 63 %, 3.7, 58.4, 102.1, 14.8, 1.5 GB, PASS, 34410cb
    tic_ingest, "4,115", "10,643", 65 %, 41.1, 67.1, 324.6, 15.1, 3.0 GB, PASS, 34410cb
-   tic_gocorr, "36,471", "38,704", 42 %, 414.6, 57.1, 949.6, 15.1, 11.1 GB, "PASS, earlier SDC", 7890f79
+   tic_gocorr, "36,471", "42,790", 45 %, 411.0, 26.5, 905.3, 0.2, 11.2 GB, PASS, 111e656
    ``skew_filter_d1``, "6,608", "7,080", 43 %, 546.2, 63.8, 1017.6, 15.7, 3.5 GB, PASS, 34410cb
    ``skew_filter_d2``, "10,663", "11,678", 44 %, 384.7, 63.8, 946.9, 18.7, 4.0 GB, PASS, 3cfa13d
    ``skew_filter_e2_s1``, "7,030", "7,591", 43 %, 415.0, 62.1, 960.4, 16.6, 3.5 GB, PASS, 34410cb
    ``skew_filter_d3``, "14,310", "15,547", 43 %, 365.6, 62.6, 935.2, 16.6, 5.0 GB, PASS, cd4ba0c
    ``skew_filter_e2``, "6,948", "7,616", 44 %, 367.4, 62.7, 938.8, 18.3, 3.0 GB, PASS, 34410cb
-   ``skew_filter_d``, "23,380", "23,915", 42 %, 403.0, 64.8, 949.2, 18.5, 7.6 GB, "PASS, earlier SDC", cf182ff
+   ``skew_filter_d``, "23,380", "26,672", 44 %, 332.1, 64.9, 924.2, 16.1, 7.8 GB, PASS, 111e656
    ``skew_filter_e3``, "10,462", "11,500", 44 %, 317.1, 60.6, 908.7, 14.8, 4.0 GB, PASS, 3cfa13d
    ``skew_stage_1``, "2,512", "2,629", 42 %, 699.9, 71.3, 1259.5, 19.3, 1.8 GB, PASS, 34410cb
    ``skew_stage_2``, "5,187", "5,364", 42 %, 561.7, 61.2, 1249.1, 18.4, 2.4 GB, PASS, 34410cb
@@ -541,27 +544,21 @@ examined.
    ``skew_window_s3``, "3,025", "6,467", 4 %, 811.3, 43.9, 1090.3, 8.8, 8.2 GB, PASS, 3cfa13d
    tic_core_cfg, "1,280", "2,580", 60 %, 5.0, 72.8, 107.8, 15.6, 1.6 GB, PASS, 34410cb
    tic_qual_flags, 181, 409, 63 %, 1083.7, 64.2, 1274.4, 18.0, 1.1 GB, PASS, 34410cb
-   tic_qual_power, "32,031", "33,101", 42 %, 33.3, 59.5, 746.5, 16.5, 10.4 GB, "PASS, earlier SDC", 159fd86
+   tic_qual_power, "32,031", "35,843", 44 %, 34.0, 60.2, 749.6, 12.5, 10.4 GB, PASS, 111e656
    tic_qual_reject, "15,057", "16,667", 44 %, 314.3, 70.1, 926.1, 17.8, 5.1 GB, PASS, d7f81da
    tic_batch_align, 767, "3,100", 87 %, 337.9, 68.5, 457.9, 16.4, 3.2 GB, PASS, 34410cb
-   tic_gain_est, "15,591", "17,163", 44 %, 891.3, 68.5, 1149.6, 17.7, 5.2 GB, "PASS, earlier SDC", e8af83f
-   tic_off_est, "13,178", "13,667", 42 %, 695.2, 64.8, 1099.2, 18.4, 4.8 GB, "PASS, earlier SDC", 1b0a045
+   tic_gain_est, "15,591", "18,141", 45 %, 853.5, 58.4, 1134.8, 13.1, 5.6 GB, PASS, 111e656
+   tic_off_est, "13,178", "14,877", 44 %, 597.0, 69.3, 1049.7, 17.6, 4.7 GB, PASS, 111e656
    tic_skew_est, "18,190", "23,755", 47 %, 593.2, 69.0, 1114.3, 15.5, 7.1 GB, PASS, a31aecd
    tic_div, "21,015", "20,987", 42 %, 616.6, 66.2, 1213.6, 17.0, 6.7 GB, PASS, 34410cb
-   tic_lms, "15,433", "17,579", 45 %, 412.5, 62.9, 844.8, 17.7, 6.0 GB, "PASS, earlier SDC", 7890f79
+   tic_lms, "15,433", "17,732", 45 %, 415.1, 65.0, 803.7, 16.0, 5.8 GB, PASS, 111e656
    tic_coef_builder, "10,733", "13,145", 46 %, 84.5, 63.8, 813.5, 14.7, 4.6 GB, PASS, d7f81da
-   tic_capture, "7,584", "19,649", 36 %, 40.9, 80.0, 349.6, 19.1, 11.5 GB, PASS, 3cfa13d
+   tic_capture, "7,584", "20,166", 37 %, 54.2, 77.5, 365.1, 21.4, 11.2 GB, PASS, 111e656
    tic_reg_file, "18,045", "21,872", 46 %, 8.3, 69.5, 106.6, 17.0, 6.4 GB, PASS, cd4ba0c
 
-A result of PASS is a run with the present unit SDC. ``PASS, earlier SDC``
-is a run with the SDC before the hold rules of "Corners, hold and resets",
-when inputs had a minimum delay of 104 ps. Their registered inputs were
-checked for hold against a change 104 ps after the clock, not against the
-present rule.
-
-Of the 29 blocks, 23 pass with the present SDC and 6 only with the
-earlier one (tic_gocorr, the D filter, tic_qual_power, tic_gain_est,
-tic_off_est and tic_lms). ``make pnr`` has not been run as a whole.
+Every block passes with the port rules of "Corners, hold and resets" and
+the port budgets that apply to it in the present unit SDC. ``make pnr`` has
+not been run as a whole, only each block by ``make pnr-unit-<block>``.
 
 With the present SDC a registered input needs about two hold buffers at BC,
 which raised the cell count of the small control blocks by half or more
@@ -587,8 +584,8 @@ register file runs from its port flops to ``req_o``, tic_ingest and
 tic_batch_align from ``hold_i`` (1,500 ps outside), tic_coef_builder from
 ``bounds_i`` into the bank register, tic_qual_reject from ``depth_i``, and
 the filters from ``taps_i`` into ``pair_q`` after the 625 ps input budget.
-Of the blocks with the earlier SDC, tic_qual_power has the smallest margin,
-33 ps at WC, from ``tone_fraction_i`` into its product register.
+Among the large blocks, tic_qual_power has the smallest margin, 34 ps at
+WC, from ``tone_fraction_i`` into its product register.
 
 Attempts of tic_capture
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -607,4 +604,10 @@ Attempts of tic_capture
   ``g_ram[2].wdata_q[42]`` into the data pin of its RAM, whose routed clock
   arrives 17 ps after the flop's. The repair had met its 20 ps margin on the
   global route estimate. The fourth attempt keeps 50 ps of hold margin in
-  this block and passes, with 19.1 ps of hold at BC at the same kind of pin.
+  this block and met hold, with 19.1 ps at BC at the same kind of pin, but
+  left 20 maximum slew violations. All were on the routed tree of
+  ``bank_sel_i`` (77 loads), up to 9 ps over the 320 ps limit, which global
+  routing had estimated it within.
+- The fifth attempt also aims the slew repair 20 % under the limit
+  (``SLEW_MARGIN`` in ``syn/units/config.mk``) and passes with no slew or
+  capacitance violation and 21.4 ps of hold at BC.

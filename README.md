@@ -94,7 +94,7 @@ drawn from the seed of each test.
 ## Results
 
 The rows without a commit were recorded on an earlier commit that was not
-noted. Their checks run in every `make test`, which ran on 34410cb.
+noted. Their checks run in every `make test`, which ran on 65443c4.
 
 | Figure | Value | Target | Run by | Commit |
 |---|---|---|---|---|
@@ -117,43 +117,41 @@ noted. Their checks run in every `make test`, which ran on 34410cb.
 | Budget check | 187 connections within one period (worst 1,682 ps with the wire allowance), 244 ports within their budget, 61 budgeted connections (tightest 2,076 ps) | every connection at most 2083 ps, every port within its budget | `make synth` | e8af83f |
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
-| Coverage of `rtl/` by the top-level tests | 2,524 of 2,526 lines, 816 of 816 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 34410cb |
-| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 23 of 29 with the present unit SDC, 6 more with the earlier SDC only (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr` | per block |
-| CI pinned to 2 cores, 279 checks | 279 passed, 0 failed, 1779 s, 3508 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | 34410cb |
+| Coverage of `rtl/` by the top-level tests | 2,526 of 2,528 lines, 815 of 816 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 65443c4 |
+| Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 29 of 29 with the present unit SDC, no open net, router, slew or capacitance violation, worst hold 0.2 ps at BC (tic_gocorr) (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr-unit-<block>` for each block | per block |
+| CI pinned to 2 cores, 279 checks | 279 passed, 0 failed, 3176 s, 6237 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | 65443c4 |
 
 ## Release 1.0
 
 Release 1.0 holds every feature listed above, in 16-way and 8-way mode. It
 has passed lint, elaboration with the constraint checks, the unit and
 top-level tests, 76 mutants killed or proved equivalent with none waived,
-the proofs and coverage on 34410cb (see the CI row above), the convergence
+the proofs and coverage on 65443c4 (see the CI row above), the convergence
 sweep (74 of 74 runs) on 69f6309, and the synthesis and budget checks, the
 gate-level runs and the bounded equivalence of tic_ingest on e8af83f. The
 RTL has changed since e8af83f in tic_lms, tic_skew_est, tic_qual, tic_coef
 and tic_core_ctrl, so `make synth` and the gate-level runs have to be run
 again on the release commit.
 
-The release is not signed off while the layout below is incomplete. No known
-issue is a data corruption or a hang that a test shows.
+Every block of `PNR_UNITS` passes its layout at WC and BC. The release is
+not signed off until `make synth`, `make gatesim`, `make gatesim-x` and
+`make gate-equiv` have run on its RTL. No known issue is a data corruption
+or a hang that a test shows.
 
 ## Known issues
 
-- Layout is incomplete. 23 of the 29 blocks pass with the present unit SDC
-  and 6 only with the earlier one, whose 104 ps minimum input delay did not
-  compose with the drivers, so their input hold is unchecked against the
-  present rule. tic_capture passed on its fourth attempt, with 50 ps of hold
-  margin, and has 20 maximum slew violations that have not been examined.
-  The glue logic of tic_qual, tic_coef and tic_skewcorr outside their parts,
+- The layout is unit by unit. The glue logic of tic_qual, tic_coef and tic_skewcorr outside their parts,
   the reset synchronizers, the clock gate and the flops of tic_top are not
   laid out, so the 25 ps skew allowance between the clocks of two blocks,
   and the 104 ps limit on the insertion delay to a unit flop that an input
   of tic_top reaches, are rules for an assembly that has not been built
   ("Corners, hold and resets" in `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
-  fit in memory. `make synth` last ran on e8af83f. Since then tic_lms,
-  tic_skew_est, tic_qual, tic_coef and tic_core_ctrl have changed, the
-  register file's port budgets have moved by 30 ps and `test_mode_i` is
-  timed, so the synthesis and budget figures above are those of e8af83f.
+  fit in memory. `make synth` and the gate-level runs last ran on e8af83f.
+  Since then tic_lms, tic_skew_est, tic_qual, tic_coef and tic_core_ctrl
+  have changed, the register file's port budgets have moved by 30 ps and
+  `test_mode_i` is timed, so the synthesis, budget and gate-level figures
+  above are those of e8af83f and have not been repeated on the present RTL.
   `make elab` times `test_mode_i` in the logic of tic_top with its units as
   shells only.
 - With `QUAL_IMPULSE.LIMIT` at 0 the impulse count aborts nothing, so a batch
