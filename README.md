@@ -134,18 +134,18 @@ and tic_core_ctrl, so `make synth` and the gate-level runs have to be run
 again on the release commit.
 
 Every block of `PNR_UNITS` passes its layout at WC and BC. The release is
-not signed off until `make synth`, `make gatesim`, `make gatesim-x` and
-`make gate-equiv` have run on its RTL. No known issue is a data corruption
-or a hang that a test shows.
+not signed off before those runs. No known issue is a data corruption or a
+hang that a test shows.
 
 ## Known issues
 
-- The layout is unit by unit. The glue logic of tic_qual, tic_coef and tic_skewcorr outside their parts,
-  the reset synchronizers, the clock gate and the flops of tic_top are not
-  laid out, so the 25 ps skew allowance between the clocks of two blocks,
-  and the 104 ps limit on the insertion delay to a unit flop that an input
-  of tic_top reaches, are rules for an assembly that has not been built
-  ("Corners, hold and resets" in `doc/timing.rst`).
+- The layout is unit by unit. The glue logic of tic_qual, tic_coef and
+  tic_skewcorr outside their parts, the reset synchronizers, the clock gate
+  and the flops of tic_top are not laid out, so the 25 ps skew allowance
+  between the clocks of two blocks, and the 104 ps limit on the insertion
+  delay to a unit flop that an input of tic_top reaches, are rules for an
+  assembly that has not been built ("Corners, hold and resets" in
+  `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
   fit in memory. `make synth` and the gate-level runs last ran on e8af83f.
   Since then tic_lms, tic_skew_est, tic_qual, tic_coef and tic_core_ctrl
