@@ -155,7 +155,7 @@ the three blocks no common bound, so these ports have budgets of their own:
 .. csv-table:: Budgets of the unit SDC, ps outside the port
    :header: "Path", "Start", "Unit crossed", "Receivers"
 
-   "Hold, abort and cause, gated by the calibration state", "``cal_state_o`` of tic_core_ctrl 1,853", "tic_qual: ``cal_state_i`` 550, ``hold_o`` 900, ``abort_o`` 1,000, ``cause_o`` 1,040", "``hold_i`` of tic_ingest, tic_core_cfg, tic_batch_align and tic_core_ctrl 1,500, ``abort_i`` of tic_ingest and tic_core_ctrl and the abort trigger of tic_capture 1,400, the abort bit of ``events_i`` of tic_reg_file 1,400 and its seven cause bits 1,350"
+   "Hold, abort and cause, gated by the calibrating flop of core control", "``calibrating_o`` of tic_core_ctrl 1,853", "tic_qual: ``calibrating_i`` 550, ``hold_o`` 900, ``abort_o`` 1,000, ``cause_o`` 1,040", "``hold_i`` of tic_ingest, tic_core_cfg, tic_batch_align and tic_core_ctrl 1,500, ``abort_i`` of tic_ingest and tic_core_ctrl and the abort trigger of tic_capture 1,400, the abort bit of ``events_i`` of tic_reg_file 1,400 and its seven cause bits 1,350"
    "Batch settings, passed on until the isolation flag of the register file rises", "``batch_cfg_o`` of tic_reg_file 1,873, the isolation flag", "tic_core_cfg: ``regs_iso_i`` 500, ``batch_cfg_i`` 530, ``batch_cfg_o`` 1,340", "``batch_cfg_i`` of tic_ingest 1,060"
    "Applied settings, passed on while core control boots, the coefficient flag and the status", "``req_o`` of tic_reg_file 1,873, ``bank_sel_o`` and ``epoch_o`` of tic_coef 1,783, the isolation flag", "tic_core_ctrl: ``regs_iso_i`` 420, ``req_i`` 530, ``bank_sel_i`` and ``epoch_i`` 620, ``run_cfg_o`` 1,283, ``coef_ok_o`` 1,340, ``status_o`` 1,203", "the enables, mode and stage settings of tic_ingest, tic_core_cfg, tic_batch_align and tic_lms 1,120, ``coef_ok_i`` of tic_gocorr 1,060, ``status_i`` of tic_reg_file 1,200"
 
@@ -163,8 +163,8 @@ The outputs that start such a path leave a flop, and their budgets leave
 the unit 180 to 300 ps, so their other receivers keep the default.
 tic_coef takes its applied settings from ``coef_applied_o``, the flop of
 core control behind the boot select, so that path ends in core control.
-``coef_applied_o`` has 1,700 ps outside it, which leaves the flop 383 ps,
-and ``applied_i`` of tic_coef has 700 ps.
+``coef_applied_o`` has 1,800 ps outside it, which leaves the flop 283 ps,
+and ``applied_i`` of tic_coef has 600 ps.
 
 Results
 -------

@@ -334,6 +334,11 @@ that every value written into the store lies within the applied bounds.
      - out (core)
      - ``cal_state_e``, logic
      - calibration state (for tic_qual), coefficient fitness
+   * - ``calibrating_o``
+     - out (core)
+     - logic
+     - state not off, from a flop of its own, which gates the hold, abort
+       and cause of tic_qual
    * - ``guard_start_i``
      - in (core)
      - logic
@@ -457,8 +462,14 @@ estimators.
    * - ``cal_state_i``
      - in
      - ``cal_state_e``
-     - calibration state, off clears the hold and stops aborts, track and a
-       hold entered from track apply the offset track limit
+     - calibration state, off selects the QUAL_* values of the previous
+       clock, track and a hold entered from track apply the offset track
+       limit
+   * - ``calibrating_i``
+     - in
+     - logic
+     - the state is not off (core control's flop copy), low clears the hold
+       and stops aborts
    * - ``batch_cfg_i``
      - in
      - ``batch_cfg_t``

@@ -30,6 +30,7 @@ module tic_core_ctrl
     output logic                       accept_o,
     output logic                       build_o,
     output cal_state_e                 cal_state_o,
+    output logic                       calibrating_o,       // state not off, own flop
     output logic                       coef_ok_o,
     // qualification
     input  logic                       hold_i,
@@ -108,6 +109,7 @@ module tic_core_ctrl
   logic         mode_done_q;
   cal_state_e   state_q;
   cal_state_e   state_d;
+  logic         calibrating_q;  // state_q is not off
   cal_state_e   hold_from_q;  // state that hold returns to
   cal_state_e   hold_from_d;
   logic         hold_batch_q;  // a batch has ended since hold was entered
@@ -362,6 +364,7 @@ module tic_core_ctrl
       commit_done_q       <= 1'b0;
       mode_done_q         <= 1'b0;
       state_q             <= CAL_OFF;
+      calibrating_q       <= 1'b0;
       hold_from_q         <= CAL_ACQUIRE;
       hold_batch_q        <= 1'b0;
       run_q               <= '0;
@@ -403,6 +406,7 @@ module tic_core_ctrl
       commit_done_q   <= apply_active_q && swap_i && !switch_wait_q;
       mode_done_q     <= drain_last;
       state_q         <= state_d;
+      calibrating_q   <= state_d != CAL_OFF;
       hold_from_q     <= hold_from_d;
       hold_batch_q    <= hold_batch_d;
       run_q           <= run_d;
@@ -432,10 +436,12 @@ module tic_core_ctrl
   assign snapshot_o = snapshot_q;
   assign accept_o = accept_q;
   assign build_o = build_q;
-  // tic_qual applies the state to its registered abort and hold in the clock in which they
+  // tic_qual gates its registered abort and hold with calibrating_o in the clock in which they
   // show, so an abort shows only in a clock whose state is not off, the clock after a disabling
-  // commit point included.
+  // commit point included. The gate has a flop of its own, because the decode of cal_state_o
+  // fans out to every setting of tic_qual and would put that tree on a path into other units.
   assign cal_state_o = state_q;
+  assign calibrating_o = calibrating_q;
   // Host-owned coefficients count only once their commit has swapped, so the neutral banks
   // after a core reset are never marked fit.
   assign coef_ok_o = state_q == CAL_TRACK
@@ -461,6 +467,7 @@ module tic_core_ctrl
   // disable iff reads the asynchronous reset as a plain signal
   /* verilator lint_off SYNCASYNCNET */
   `TIC_ASSERT_INIT(drain_covers_build, LATENCY + BUILD_CLOCKS_MAX + 2 <= MODE_DRAIN_CLOCKS)
+  `TIC_ASSERT(calibrating_matches_state, clk_i, rst_ni, calibrating_q == (state_q != CAL_OFF))
   `TIC_ASSERT(swap_has_build, clk_i, rst_ni, swap_i |-> build_open_q)
   `TIC_ASSERT(one_build_per_swap, clk_i, rst_ni, build_q |-> !build_open_q)
   `TIC_ASSERT(no_swap_before_switch, clk_i, rst_ni, switch_wait_q |-> !swap_i)

@@ -15,6 +15,7 @@ module tic_qual
     input  logic                                             rst_ni,
     input  beat_t                                            beat_i,           // gocorr output
     input  cal_state_e                                       cal_state_i,
+    input  logic                                             calibrating_i,    // state not off
     /* verilator lint_off UNUSEDSIGNAL */  // only the depth is read
     input  batch_cfg_t                                       batch_cfg_i,      // framed settings
     /* verilator lint_on UNUSEDSIGNAL */
@@ -659,9 +660,11 @@ module tic_qual
   );
 
   // OUTPUTS
-  assign abort_o = calibrating && abort_q;
-  assign hold_o = hold;
-  assign cause_o = calibrating ? cause_q : '0;
+  // Gated by the flop copy of calibrating from core control, which drives nothing else, so the
+  // fanout of the state decode stays off the paths into other units.
+  assign abort_o = calibrating_i && abort_q;
+  assign hold_o = calibrating_i && hold_q;
+  assign cause_o = calibrating_i ? cause_q : '0;
   assign impulse_count_o = impulse_pop_4_q;
 
   // The highpass squares also feed tic_gain_est, which takes them behind the estimator clock
@@ -676,6 +679,7 @@ module tic_qual
   `TIC_ASSERT(hold_ends_at_verdict, clk_i, rst_ni, $fell(hold_o) |-> $past(verdict_valid)
                                                    || !calibrating)
   `TIC_ASSERT(no_hold_when_off, clk_i, rst_ni, !calibrating |-> !hold_o && !abort_o)
+  `TIC_ASSERT(gate_matches_state, clk_i, rst_ni, calibrating_i == calibrating)
   `TIC_ASSERT(batch_ends_sub_block, clk_i, rst_ni, collect_start |-> sub_last_4_q)
   `TIC_ASSERT(one_sub_block_at_a_time, clk_i, rst_ni, snap_valid_q |-> !verdict_valid)
 

@@ -86,6 +86,7 @@ module tic_top
   logic reject;
   logic rollback_done;
   cal_state_e cal_state;
+  logic calibrating;
 
   // CALIBRATION LOOP
   localparam int POWER_W = STAT_POWER_W;
@@ -265,6 +266,7 @@ module tic_top
       .rst_ni         (core_rst_n),
       .beat_i         (gocorr_beat),
       .cal_state_i    (cal_state),
+      .calibrating_i  (calibrating),
       .batch_cfg_i    (batch_cfg_framed),
       .qual_cfg_i     (qual_cfg),
       .slip_i         (skew_slip),
@@ -580,6 +582,7 @@ module tic_top
       .accept_o          (accept),
       .build_o           (build),
       .cal_state_o       (cal_state),
+      .calibrating_o     (calibrating),
       .coef_ok_o         (coef_ok),
       .hold_i            (qual_hold),
       .abort_i           (qual_abort),

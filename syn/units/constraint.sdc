@@ -70,9 +70,9 @@ proc port_budget {unit direction ports delay} {
   }
 }
 
-# Hold, abort and cause of tic_qual, which are gated by the calibration state of core control
-port_budget tic_core_ctrl output cal_state_o 1853
-port_budget tic_qual input cal_state_i 550
+# Hold, abort and cause of tic_qual, which are gated by the calibrating flop of core control
+port_budget tic_core_ctrl output calibrating_o 1853
+port_budget tic_qual input calibrating_i 550
 port_budget tic_qual output hold_o 900
 port_budget tic_qual output abort_o 1000
 port_budget tic_qual output cause_o 1040
@@ -98,7 +98,7 @@ port_budget tic_ingest input batch_cfg_i 1060
 # Applied settings, which core control passes from the register file at boot, the coefficient
 # flag, which reads the applied settings, and the status, which carries the bank and epoch of
 # tic_coef. The isolation flag comes from its synchronizer flop in tic_top. tic_coef reads the
-# flop behind the select (coef_applied_o), whose budget leaves it 383 ps.
+# flop behind the select (coef_applied_o), whose budget leaves it 283 ps.
 port_budget tic_reg_file output req_o 1873
 port_budget tic_coef output {bank_sel_o epoch_o} 1783
 port_budget tic_core_ctrl input regs_iso_i 420
@@ -107,8 +107,8 @@ port_budget tic_core_ctrl input {bank_sel_i epoch_i} 620
 port_budget tic_core_ctrl output run_cfg_o 1283
 port_budget tic_core_ctrl output coef_ok_o 1340
 port_budget tic_core_ctrl output status_o 1203
-port_budget tic_core_ctrl output coef_applied_o 1700
-port_budget tic_coef input applied_i 700
+port_budget tic_core_ctrl output coef_applied_o 1800
+port_budget tic_coef input applied_i 600
 port_budget tic_batch_align input cal_en_i 1120
 port_budget tic_core_cfg input cal_en_i 1120
 port_budget tic_ingest input {cal_en_i mode_i} 1120

@@ -38,6 +38,7 @@ module tb_gain_est;
       .rst_ni         (rst_n),
       .beat_i         (beat_in),
       .cal_state_i    (CAL_OFF),
+      .calibrating_i  (1'b0),
       .batch_cfg_i    ('0),
       .qual_cfg_i     ('0),
       .slip_i         (1'b0),

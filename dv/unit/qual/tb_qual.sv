@@ -54,6 +54,7 @@ module tb_qual;
       .rst_ni         (rst_n),
       .beat_i         (beat),
       .cal_state_i    (cal_state_q),
+      .calibrating_i  (cal_state_q != CAL_OFF),
       .batch_cfg_i    (batch_cfg),
       .qual_cfg_i     (qual_cfg),
       .slip_i         (slip),

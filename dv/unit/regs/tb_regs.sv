@@ -70,6 +70,7 @@ module tb_regs;
   logic accept;
   logic build;
   cal_state_e cal_state;
+  logic calibrating;  // checked by core control's own assertion
   logic coef_ok;
   logic commit_done;
   logic mode_done;
@@ -178,6 +179,7 @@ module tb_regs;
       .accept_o     (accept),
       .build_o      (build),
       .cal_state_o  (cal_state),
+      .calibrating_o(calibrating),
       .coef_ok_o    (coef_ok),
       .hold_i       (qual_hold),
       .abort_i      (qual_abort),
