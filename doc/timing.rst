@@ -526,7 +526,7 @@ failing on them. None of those runs had any.
 .. csv-table:: Layout of the blocks of ``PNR_UNITS``
    :header: "Block", "Cells, synthesis", "Cells, layout", "Util.", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Peak memory", "Result", "Commit"
 
-   tic_core_ctrl, "1,053", "2,162", 63 %, 3.7, 58.4, 102.1, 14.8, 1.5 GB, PASS, 34410cb
+   tic_core_ctrl, "1,062", "2,221", 64 %, 5.0, 70.6, 103.1, 17.9, 1.6 GB, PASS, 2834bc5
    tic_ingest, "4,115", "10,643", 65 %, 41.1, 67.1, 324.6, 15.1, 3.0 GB, PASS, 34410cb
    tic_gocorr, "36,471", "42,790", 45 %, 411.0, 26.5, 905.3, 0.2, 11.2 GB, PASS, 111e656
    ``skew_filter_d1``, "6,608", "7,080", 43 %, 546.2, 63.8, 1017.6, 15.7, 3.5 GB, PASS, 34410cb
