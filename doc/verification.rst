@@ -378,8 +378,11 @@ Test                           Seed        What it checks
 ``commit_behind_ovr``          1061        ``OVR_*`` writes in P - 1, P and P + 1 of an ``APPLY`` behind another swap
 ``commit_held_ovr``            1063        both cases while held. A write before P must be taken, a later one not
 ``commit_chain_apply``         1213        calibration off, in both modes: ``APPLY`` in W and W + 2 and a third 1 to
-                                           4 clocks after the first swap, each swap (from the epoch in ``TUSER``)
-                                           within 128 clocks of its write or of the swap that it waits for
+                                           4 clocks after the first swap, each swap within 128 clocks of its write
+                                           or of the swap that it waits for, whichever is later. The swap clock comes
+                                           from the epoch in ``TUSER``, in 8-way mode one of two clocks, and the
+                                           ``STATUS`` reads between beats pick the clock. A bound that the clocks
+                                           left open could meet or break fails as not shown
 ``commit_chain_rollback``      1217        the same with the second and third request a ``ROLLBACK``
 ``commit_chain_auto``          1223        under ``ROLLBACK_AUTO`` an abort gives a waiting ``APPLY`` its P, the
                                            abort's rollback follows that swap and a host ``APPLY`` 1 to 4 clocks

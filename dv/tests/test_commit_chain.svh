@@ -1,7 +1,8 @@
 // CHAINS OF COMMITS WITHOUT A GUARD
 // Three commits, each written before the one ahead of it has swapped, so that each waits for the
 // swap before it. Every swap must come within 128 clocks of its write or of the swap that it
-// waits for ("Commits" in doc/interface.rst), while the chain as a whole lasts longer than that.
+// waits for, whichever is later ("Commits" in doc/interface.rst), while the chain as a whole
+// lasts longer than that.
 localparam int CHAIN_WATCH = 600;  // clocks after the first request in which swaps are taken
 localparam int CHAIN_GAP = 3;  // first swap to the access clock of the third request
 
@@ -12,6 +13,7 @@ class tic_commit_chain_steps;
   tic_collide_steps collide;
   string name;
   int unsigned swap_clock[$];  // swap_o of u_coef
+  int unsigned from_clock[$];  // request, or the abort that it counts from
 
   function new(tic_env env, string name);
     this.env = env;
@@ -22,6 +24,7 @@ class tic_commit_chain_steps;
 
   task automatic watch_swaps();
     swap_clock.delete();
+    from_clock.delete();
     fork
       begin
         env.vif.wait_cycles(1);
@@ -37,6 +40,7 @@ class tic_commit_chain_steps;
   task automatic request(bit rollback, string what, int unsigned at = 0);
     if (rollback) collide.rollback(what, at);
     else collide.apply(what, at);
+    from_clock.push_back(env.apb.last_end_cycle);
   endtask
 
   // the third request, CHAIN_GAP clocks after the first swap
@@ -52,20 +56,22 @@ class tic_commit_chain_steps;
     request(rollback, what, swap_clock[0] + CHAIN_GAP);
   endtask
 
-  // The first commit counts from first_origin, the second from the first swap and the third
-  // from the second swap.
-  task automatic check_chain(int unsigned first_origin, int unsigned first_point, string what);
+  // Each commit counts from its request, or from the swap before it when that is later.
+  task automatic check_chain(int unsigned first_point, string what);
     int unsigned origin;
     env.vif.wait_cycles(CHAIN_WATCH);
     env.wait_swaps_seen(4000);
-    $display("%s: %s, first origin %0d, swaps %p", name, what, first_origin, swap_clock);
+    $display("%s: %s, requests %p, swaps %p", name, what, from_clock, swap_clock);
     tb_check(swap_clock.size() == 3, $sformatf(
              "%s: %s, %0d swaps of u_coef, expected 3", name, what, swap_clock.size()));
-    if (swap_clock.size() != 3) return;
+    tb_check(from_clock.size() == 3, $sformatf(
+             "%s: %s, %0d requests noted, expected 3", name, what, from_clock.size()));
+    if (swap_clock.size() != 3 || from_clock.size() != 3) return;
     foreach (swap_clock[i]) begin
-      origin = (i == 0) ? first_origin : swap_clock[i-1];
+      origin = from_clock[i];
+      if (i > 0 && swap_clock[i-1] > origin) origin = swap_clock[i-1];
       tb_check(swap_clock[i] > origin && swap_clock[i] <= origin + COMMIT_IDLE_CLOCKS, $sformatf(
-               "%s: %s, swap %0d in clock %0d, %0d clocks after clock %0d that it waits for",
+               "%s: %s, swap %0d in clock %0d, %0d clocks after clock %0d that it counts from",
                name, what, i, swap_clock[i], swap_clock[i] - origin, origin));
     end
     tb_check(swap_clock[2] > first_point + COMMIT_IDLE_CLOCKS, $sformatf(
@@ -96,7 +102,7 @@ task automatic test_commit_chain(tic_env env);
     first_write = env.apb.last_end_cycle;
     steps.request(rollback, {what, ", second"}, first_write + 2);
     steps.after_first_swap(rollback, {what, ", third"});
-    steps.check_chain(first_write, first_write + 1, what);
+    steps.check_chain(first_write + 1, what);
     env.cal_checkpoint(what);
     env.vif.wait_cycles(100);
   end
@@ -141,10 +147,11 @@ task automatic test_held_rollback_chain(tic_env env);
     env.vif.wait_cycles(1);
   end
   abort_clock = env.vif.cycle;
+  steps.from_clock = '{abort_clock, abort_clock};
   steps.after_first_swap(1'b0, {what, ", second APPLY"});
   tb_check(env.vif.framer_hold === 1'b1, {what, ": the hold fell before the second APPLY"});
 
-  steps.check_chain(abort_clock, abort_clock, what);
+  steps.check_chain(abort_clock, what);
   tb_check(env.sb.swaps_expected == swaps_before + 3, $sformatf(
            "%s: the model has %0d swaps, expected three", what, env.sb.swaps_expected - swaps_before));
   tb_check(env.sb.rollbacks_modelled == rollbacks + 1, $sformatf(

@@ -3,7 +3,7 @@
 // after that swap, while the second builds. The bound of 128 clocks runs per commit, from its
 // write or from the swap that it waits for, so the last swap may come more than 128 clocks after
 // the first commit point. The swap clocks are taken from the epoch in TUSER, and every STATUS
-// read of the chain must agree with them.
+// read of the chain must agree with them and narrows them further.
 class tic_chain_steps;
 
   localparam int GAPS = 4;  // aimed passes, the third write 1 to GAPS clocks after the first swap
@@ -15,6 +15,7 @@ class tic_chain_steps;
   tic_cal_steps cal;
   tic_collide_steps collide;
   string name;
+  mode_e mode;
 
   // COMMITS OF ONE CHAIN
   int unsigned write_clock[$];  // host write, or the abort of an automatic rollback
@@ -22,6 +23,8 @@ class tic_chain_steps;
   bit apply[$];  // APPLY, else a rollback
   int unsigned swap_lo[$];  // swap clock from the output, from lo to hi
   int unsigned swap_hi[$];
+  int unsigned seen_lo[$];  // swap clock from the output and the STATUS reads
+  int unsigned seen_hi[$];
   int epoch;  // STATUS epoch before the chain
   int unsigned read_setup[$];
   logic [31:0] read_data[$];
@@ -50,8 +53,9 @@ class tic_chain_steps;
     return at + at % 2;
   endfunction
 
-  task automatic start_chain(string what);
+  task automatic start_chain(string what, mode_e chain_mode);
     logic [31:0] status;
+    mode = chain_mode;
     env.wait_swaps_seen(4000);
     env.cal_checkpoint({what, ", before"});
     env.read_counter(CNT_SWAP, swap_count);
@@ -85,9 +89,23 @@ class tic_chain_steps;
     steps = (int'(status[15:8]) - epoch + 256) % 256;
   endtask
 
+  // In 8-way mode the output places a swap in one of the two clocks before the first beat of its
+  // bank, and a read set up in the first of them tells which. The reads are therefore set up in
+  // the clocks between beats, which takes one idle clock when the bus is on the other phase.
+  task automatic align_poll();
+    int unsigned beat = env.vif.cycle - 1;
+    if (mode != MODE_8WAY) return;
+    while (!(env.mon.tvalid_at.exists(beat) && env.mon.tvalid_at[beat])) begin
+      if (beat + 8 < env.vif.cycle) return;
+      beat--;
+    end
+    if ((env.vif.cycle + 1) % 2 == beat % 2) env.vif.wait_cycles(1);
+  endtask
+
   task automatic poll_to_step(string what);
     int steps = 0;
     int unsigned limit = env.vif.cycle + WATCH_CLOCKS;
+    align_poll();
     while (steps == 0 && env.vif.cycle < limit) poll(steps);
     tb_check(steps != 0, {what, ": no epoch step at STATUS"});
   endtask
@@ -95,12 +113,14 @@ class tic_chain_steps;
   // reads that leave the bus free for a write completing in clock at
   task automatic poll_to(int unsigned at);
     int steps;
+    align_poll();
     while (env.vif.cycle + 4 <= at) poll(steps);
   endtask
 
   task automatic poll_to_end();
     int steps = 0;
     int unsigned limit = write_clock[0] + WATCH_CLOCKS;
+    align_poll();
     while (steps < write_clock.size() && env.vif.cycle < limit) poll(steps);
     for (int k = 0; k < POLL_TAIL; k++) poll(steps);
   endtask
@@ -133,27 +153,58 @@ class tic_chain_steps;
     end
   endfunction
 
+  // A read set up in clock s shows swap k when the swap clock is s or earlier, so every read that
+  // falls inside a window moves one of its ends.
+  function void narrow_swaps();
+    seen_lo = swap_lo;
+    seen_hi = swap_hi;
+    foreach (read_setup[i]) begin
+      int unsigned s = read_setup[i];
+      int steps = (int'(read_data[i][15:8]) - epoch + 256) % 256;
+      foreach (seen_lo[k]) begin
+        if (s < seen_lo[k] || s >= seen_hi[k]) continue;
+        if (k < steps) seen_hi[k] = s;
+        else seen_lo[k] = s + 1;
+      end
+    end
+  endfunction
+
   // CHECKS
   // Each swap against its own bound, which starts at the request or at the swap before it,
-  // whichever is later. The earliest clock of a swap window starts the next bound, and the
-  // latest is compared, so an uncertain clock never loosens the rule.
+  // whichever is later. A swap known to a window is judged on every clock of its window and of
+  // the window before it. The check fails when no choice meets the rule, and also when some
+  // choices meet it and others do not, since the ports then cannot show that the rule is met.
+  function void judge(bit every, bit some, string broken, string open);
+    if (every) return;
+    tb_fail(some ? open : broken);
+  endfunction
+
   function void check_bounds(string what);
     tb_check(swap_lo.size() == write_clock.size(), $sformatf(
              "%s: %0d epoch steps on the output, expected %0d", what, swap_lo.size(),
              write_clock.size()));
     if (swap_lo.size() != write_clock.size()) return;
-    foreach (swap_hi[k]) begin
-      int unsigned start = from_clock[k];
-      if (k > 0 && swap_lo[k-1] > start) start = swap_lo[k-1];
-      $display("[%0d] %s: %s %0d requested in clock %0d, swap in %0d to %0d, bound from %0d",
+    foreach (seen_hi[k]) begin
+      int unsigned start_lo = from_clock[k];
+      int unsigned start_hi = from_clock[k];
+      string swap;
+      string bound;
+      if (k > 0 && seen_lo[k-1] > start_lo) start_lo = seen_lo[k-1];
+      if (k > 0 && seen_hi[k-1] > start_hi) start_hi = seen_hi[k-1];
+      swap = $sformatf("%s: commit %0d swapped in clock %0d to %0d", what, k, seen_lo[k],
+                       seen_hi[k]);
+      bound = $sformatf("%0d clocks of the start of its bound in %0d to %0d", COMMIT_IDLE_CLOCKS,
+                        start_lo, start_hi);
+      $display("[%0d] %s: %s %0d requested in clock %0d, swap in %0d to %0d (output %0d to %0d)%s",
                env.vif.cycle, name, apply[k] ? "APPLY" : "rollback", k, write_clock[k],
-               swap_lo[k], swap_hi[k], start);
-      tb_check(swap_hi[k] > write_clock[k], $sformatf(
-               "%s: commit %0d swapped in clock %0d, not after its request in %0d", what, k,
-               swap_hi[k], write_clock[k]));
-      tb_check(swap_hi[k] <= start + COMMIT_IDLE_CLOCKS, $sformatf(
-               "%s: commit %0d swapped in clock %0d, %0d clocks after the start of its bound in %0d",
-               what, k, swap_hi[k], swap_hi[k] - start, start));
+               seen_lo[k], seen_hi[k], swap_lo[k], swap_hi[k],
+               $sformatf(", bound from %0d to %0d", start_lo, start_hi));
+      judge(seen_lo[k] > write_clock[k], seen_hi[k] > write_clock[k],
+            $sformatf("%s, not after its request in %0d", swap, write_clock[k]),
+            $sformatf("%s, not surely after its request in %0d", swap, write_clock[k]));
+      judge(seen_hi[k] <= start_lo + COMMIT_IDLE_CLOCKS,
+            seen_lo[k] <= start_hi + COMMIT_IDLE_CLOCKS, {swap, ", not within ", bound},
+            {swap, ", not surely within ", bound});
     end
   endfunction
 
@@ -213,9 +264,10 @@ class tic_chain_steps;
     env.wait_swaps_seen(4000);
     env.vif.wait_cycles(tic_scoreboard::SWAP_OUTPUT_CLOCKS);
     find_swaps(write_clock[0], what);
+    check_reads(what);
+    narrow_swaps();
     check_bounds(what);
     check_stimulus(what);
-    check_reads(what);
     expect_counter(CNT_SWAP, swap_count, write_clock.size(), what);
     expect_counter(CNT_ROLLBACK, rollback_count, rollbacks_expected, what);
     collide.expect_model(env.sb.swaps_expected - swaps == write_clock.size(), 1'b1, {
@@ -227,11 +279,11 @@ class tic_chain_steps;
   endtask
 
   // Commit point of the third commit, the clock after its write or after the swap that it
-  // waits for. In 8-way mode that swap is known to two clocks, and the model's point must lie
-  // between them.
+  // waits for. In 8-way mode that swap can be known to two clocks, and the model's point must
+  // lie between them.
   function int unsigned third_point();
-    int unsigned lo = ((swap_lo[1] > write_clock[2]) ? swap_lo[1] : write_clock[2]) + 1;
-    int unsigned hi = ((swap_hi[1] > write_clock[2]) ? swap_hi[1] : write_clock[2]) + 1;
+    int unsigned lo = ((seen_lo[1] > write_clock[2]) ? seen_lo[1] : write_clock[2]) + 1;
+    int unsigned hi = ((seen_hi[1] > write_clock[2]) ? seen_hi[1] : write_clock[2]) + 1;
     int unsigned model = env.sb.last_idle_point;
     if (model >= lo && model <= hi) return model;
     return hi;
@@ -257,7 +309,7 @@ class tic_chain_steps;
     store_t ovr;
     store_t model;
 
-    start_chain(what);
+    start_chain(what, mode);
     idle.write_ovr();
     idle.write_ovr();
     first = even_clock(env.vif.cycle + 4);
@@ -335,7 +387,7 @@ class tic_chain_steps;
 
     collide.settle();
     tb_check(env.sb.state() == CAL_TRACK, {what, ": model not in track"});
-    start_chain(what);
+    start_chain(what, mode);
     abort_clock = even_clock(env.vif.cycle + 300);
     tb_check(env.sb.next_guard(env.vif.cycle) > abort_clock + 600, {
              what, ": the next guard is too close"});
