@@ -108,8 +108,9 @@ every connection between blocks with figures from the block timing:
 - A connection fits when the two figures and a wire allowance of 300 ps for
   the route and its repeaters add up to no more than 2083 ps.
 
-This composition is for setup. Hold is composed from the unit SDC alone
-(see Corners, hold and resets).
+This composition is for setup. Hold is composed from the port rules of the
+unit SDC and the clock uncertainty of the core SDC, without figures of the
+netlist (see "Corners, hold and resets").
 
 ``syn/port_figures.tcl`` writes the figures of every bit of a block into a
 ``.ports`` file, and a shell takes those of its module's own run.
