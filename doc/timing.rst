@@ -161,7 +161,7 @@ the three blocks no common bound, so these ports have budgets of their own:
    "Applied settings, passed on while core control boots, the coefficient flag and the status", "``req_o`` of tic_reg_file 1,873, ``bank_sel_o`` and ``epoch_o`` of tic_coef 1,783, the isolation flag", "tic_core_ctrl: ``regs_iso_i`` 420, ``req_i`` 530, ``bank_sel_i`` and ``epoch_i`` 620, ``run_cfg_o`` 1,283, ``coef_ok_o`` 1,340, ``status_o`` 1,203", "the enables, mode and stage settings of tic_ingest, tic_core_cfg, tic_batch_align and tic_lms 1,120, ``coef_ok_i`` of tic_gocorr 1,060, ``status_i`` of tic_reg_file 1,200"
 
 The outputs that start such a path leave a flop, and their budgets leave
-the unit 180 to 300 ps, so their other receivers keep the default.
+the unit 210 to 300 ps, so their other receivers keep the default.
 tic_coef takes its applied settings from ``coef_applied_o``, the flop of
 core control behind the boot select, so that path ends in core control.
 ``coef_applied_o`` has 1,800 ps outside it, which leaves the flop 283 ps,
