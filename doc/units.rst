@@ -407,8 +407,9 @@ serves it first. The RTL asserts that the swap of an update comes at most
 the bound of "Commits" in ``doc/interface.rst``, also when the hold falls
 before its commit point, and that no ``batch_first_i`` comes before the
 first swap after a core reset. The count of that bound
-(``idle_commit_bound``) restarts at every swap, so each commit of a chain is
-counted from the swap that it waits for. It also asserts that a guard start
+(``idle_commit_bound``) stays at 0 through a drain and restarts at every
+swap, so each commit is counted from its write (a rollback of an abort from
+the abort) or from the swap or drain end that it waits for. It also asserts that a guard start
 with a commit pending is kept unless an earlier commit is still in flight,
 that such a commit waits at most 67 clocks for the earlier swap, and that
 every commit pending at a guard start swaps before the next
