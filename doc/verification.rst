@@ -19,9 +19,9 @@ when either has a failure:
 
 - ``dv/run_units.sh`` runs the unit testbenches (capture, coef, div,
   gain_est, gocorr, ingest, lib, lms, off_est, qual, regs, skew_est,
-  skewcorr), the self-tests of both reference models, the checks of the
-  generated filter package and register header, the spur sweep and the float
-  loop model.
+  skewcorr), the self-tests of both reference models, the checks of the two
+  generated filter packages and the register header, the spur sweep, the
+  float loop model and the short form of the bandwidth loop model.
 - ``dv/run_tests.sh`` builds the top-level testbench once and runs every
   test of its list on a fixed seed, each run within 600 s of CPU time.
   ``ONLY`` picks tests, ``LIST`` names a file of ``name seed`` lines, and
