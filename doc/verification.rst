@@ -952,10 +952,9 @@ coverage are not collected. The counters cost about 17 % of CPU time in six
 long top-level runs with counters in every file, and 7 % less with the line
 and branch counters in ``rtl/`` only.
 
-On e28ae13 the top-level tests hit 2,489 of 2,491 lines, 814 of 814 branches
-and 84 of 84 cover points. The two lines left are the body of a constant
-function of tic_reg_file that only localparams call, so it runs at
-elaboration.
+The figures of the last run are in the results table of the README. The
+body of ``ones`` in tic_reg_file is never hit, because only localparams call
+that constant function, so it runs at elaboration.
 
 Exclusions
 ~~~~~~~~~~
