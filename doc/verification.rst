@@ -577,10 +577,10 @@ Test                           Seed        What it checks
 ``interf_spread_8way_auto``    861         the same in 8-way mode with ``ROLLBACK_AUTO``
 ``soak``                       127, 227    a random mix of host commits, bounds, stage controls, mode switches,
                                            invalid, clip and interference events, core resets and input changes
-``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak". 1130 and
-                               84, 1101,   1138 pass since the order of "Commits" and the clocks of
-                               1109,       "Qualification settings" were specified, and each later seed found a
-                               1130,       testbench fault or a gap in the specification
+``soak_cal``                   8, 53, 61,  the loop under a seeded random mix, see "Calibration soak"
+                               84, 1101,
+                               1109,
+                               1130,
                                1138,
                                1203,
                                1213,
