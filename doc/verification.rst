@@ -637,7 +637,7 @@ The ``QUAL_*`` fields are written before the core leaves reset:
    "``QUAL_IMPULSE.THRESH``, ``LIMIT``", "9830, 8", "``|h|`` above 0.3 of full scale (the sky reaches 0.23), eight impulses per batch"
    "``QUAL_TONE.FRACTION``, ``SHIFT``", "1, 4", "highpass power below 1/16 of the broadband power (the sky's is 0.21)"
    "``QUAL_FLOOR.FLOOR``", 65536, "mean ``x^2`` below 256 LSB rms (the sky is at 11,585 LSB rms)"
-   "``QUAL_SPREAD`` ``GAIN``, ``OFFSET``, ``SKEW``, ``OFFSET_TRACK``", "64, 64, 128, 128", "25 % of the mean highpass power, 1,024 LSB and 50 % of the mean interval, above the spreads of the uncorrected converter, and 8 LSB in track, below the 164 LSB of a tone at fs/16 of 0.5 % of full scale"
+   "``QUAL_SPREAD`` ``GAIN``, ``OFFSET``, ``SKEW``, ``OFFSET_TRACK``", "64, 64, 128, 128", "25 % of the mean highpass power, 1,024 LSB and 50 % of the mean interval, above the spreads of the uncorrected converter, and 8 LSB under the track limit, below the 164 LSB of a tone at fs/16 of 0.5 % of full scale"
 
 Every scenario runs at the default depth. A spur window is 16,384 output
 samples of one epoch, taken from the 16th input clock after a swap unless
