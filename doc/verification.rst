@@ -28,7 +28,8 @@ when either has a failure:
   ``TEST_STEPS=run`` runs again without a build.
 
 A test listed in ``dv/tests/known_issues.txt`` (by name, or as ``name:seed``)
-runs and is reported, but does not fail the run. Every testbench is built with Verilator's ``--x-assign unique --x-initial unique`` and run with
+runs and is reported, but does not fail the run. Every testbench is built
+with Verilator's ``--x-assign unique --x-initial unique`` and run with
 ``+verilator+rand+reset+2`` on its seed, so flops without a reset and
 uninitialized variables start from random values.
 
@@ -55,14 +56,14 @@ bank and the latency of every beat. A segment runs in the mode of the last
 mode change whose drain ended before its first input clock. A bank that
 corrects no beat, as in a drain followed at once by a drain back, is taken
 with the first beat after the gap, and a core reset that meets the last
-beats of the old mode loses no beat after the drain's commit point. The calibration loop is modelled on the
-same beats. In the RTL run the scoreboard also reads the swap, bank select,
-epoch, store and banks of u_coef and the guard, hold, abort and last-beat
-events of u_ingest by hierarchical name, and compares every swap with
-u_coef. The design's assertions are armed once both reset pins have been
-low for four clocks, because flops start random. A run fails on any
-scoreboard error, any design assertion and the cycle watchdog (100,000
-clocks, 300,000 for the convergence tests).
+beats of the old mode loses no beat after the drain's commit point. The
+calibration loop is modelled on the same beats. In the RTL run the scoreboard
+also reads the swap, bank select, epoch, store and banks of u_coef and the
+guard, hold, abort and last-beat events of u_ingest by hierarchical name, and
+compares every swap with u_coef. The design's assertions are armed once both
+reset pins have been low for four clocks, because flops start random. A run
+fails on any scoreboard error, any design assertion and the cycle watchdog
+(100,000 clocks, 300,000 for the convergence tests).
 
 Counter and interrupt events are logged with the access clock of the first
 read that shows them, two clocks after their event clock ("Event clocks" in
@@ -85,9 +86,10 @@ predicts, and the batch-end rejects from its own statistics, with the offset
 track limit in track and in a hold entered from track. The first slip
 of an accumulated batch is a sample cause of the beat of that clock. It
 predicts ``abort_i`` and ``hold_i`` of the framer in every clock, compares
-them with the design, and frames the batches from its own prediction. The timing follows "Aborts and holds" in ``doc/calibration.rst``
-and the latencies of tic_qual in ``doc/units.rst``, read as follows where
-the specification leaves a clock open:
+them with the design, and frames the batches from its own prediction. The
+timing follows "Aborts and holds" in ``doc/calibration.rst`` and the
+latencies of tic_qual in ``doc/units.rst``, read as follows where the
+specification leaves a clock open:
 
 * A beat reaches tic_qual in the clock in which it leaves gocorr. Its sample
   causes act 5 clocks later, and a sub-block's tone and power result 11
