@@ -794,13 +794,14 @@ out what the model does not place to the clock:
 * ``LIVE_*`` with a commit, rollback or update in flight, within 600 clocks
   of a disturbance or near a guard start.
 
-The random tests are also run outside CI with a ``LIST`` file on seeds
-that are not in the suite: ``soak_cal`` on 1101 to 1140, 1201 to 1240 and 1301 to 1320,
-``soak`` on 2101 to 2120 and 1301 to 1320, ``host_banks`` on 3001 to 3020
-and 1301 to 1320, and ``bounds`` on 3101 to 3120 and 1301 to 1320. Every seed passes but 1111 of ``soak_cal``, which finds only
-one quiet point because its disturbances hold the framer for most of the
-run. Nothing disagrees with the model there, and the seed is not in the
-suite. The seeds that found a fault are in the suite.
+The random tests are also run outside CI with a ``LIST`` file on further
+seeds: ``soak_cal`` on 1101 to 1140, 1201 to 1240 and 1301 to 1320, ``soak``
+on 2101 to 2120 and 1301 to 1320, ``host_banks`` on 3001 to 3020 and 1301 to
+1320, and ``bounds`` on 3101 to 3120 and 1301 to 1320. The seeds among them
+that found a fault are in the suite. Every seed passes but 1111 of
+``soak_cal``, which finds only one quiet point because its disturbances hold
+the framer for most of the run. Nothing disagrees with the model there, and
+the seed is not in the suite.
 
 Formal proofs
 -------------
