@@ -602,22 +602,14 @@ R' shifted right by one bit. Both edges pass. Without a reference the
 
 We chose a half width of half the interval rather than a quarter. A skew
 difference of s Ts between neighbouring channels moves their difference by
-s R, and the split pattern at +-0.15 Ts has s = 0.3. With a quarter interval
-that corner slipped in 48 of 72 batches of the float model (16-way mode, six
-draws at 0.9 of Nyquist), which rejects the skew part and holds the loop.
-With half the interval no batch slipped, the spur at sample 131,072 was the
-same (-53.3 dBc, set by the cascade), and the default sweep was unchanged in
-both modes. The wider window also takes accumulated oscillator jitter of
-12 LSB rms without a slip, where a quarter interval started to slip at
-3 LSB.
-
-A jump of the oscillator phase moves one difference by the size of the jump.
-With half the interval every jump of 0.8 of an interval or more was caught
-in the float model, against 0.5 with a quarter. A smaller jump that passes
-adds at most its own size to one interval sum, which moves the estimate by
-less than 1/N of a sample period. At depth 2^12 the worst target error of a batch
-with an undetected jump was 3.7e-4 Ts, within the budget of 5e-4 Ts. The
-figures are from ``scripts/calibration_model.py --window-study``.
+s R, and the split pattern at +-0.15 Ts has s = 0.3, so a quarter interval
+lets that corner slip, which rejects the skew part and holds the loop. The
+wider window also takes more accumulated oscillator jitter without a slip.
+A jump of the oscillator phase moves one difference by the size of the jump,
+and a smaller jump that passes adds at most its own size to one interval
+sum, which moves the estimate by less than 1/N of a sample period. The float
+model's figures for both windows are in "Slip window" of
+``doc/calibration_model.rst``.
 
 The update path handles one channel and parameter per clock. After the
 batch's last clock the skew estimator issues its C divisions first, then the
