@@ -187,16 +187,16 @@ Aborts and holds
 While the calibration state is not off, the first abort cause raises
 ``abort_o`` for one clock together with ``hold_o``. The framer abandons the
 batch in progress on the abort and starts no batch while the hold is high.
-Further causes keep the hold high without new aborts. A sub-block is dirty when
-it holds a beat with a sample cause (a slipped beat included), when its own clip or impulse count reaches
-the batch limit, or when it fails the tone or power test. The hold ends with
-the test result of a clean sub-block, provided the sub-block after it has had
-no event yet. With c the input clock of the clean sub-block's last beat,
-``hold_o`` falls in clock c + 19 unless a beat of the next sub-block has made
-that sub-block dirty by then (a beat of input clock c' does so in clock
-c' + 13). The framer then starts the next guard with the first beat that
-leaves it from clock c + 20 on (c + 21 in 8-way mode). Calibration turned off
-ends the hold at once.
+Further causes keep the hold high without new aborts. A sub-block is dirty
+when it holds a beat with a sample cause (a slipped beat included), when its
+own clip or impulse count reaches the batch limit, or when it fails the tone
+or power test. The hold ends with the test result of a clean sub-block,
+provided the sub-block after it has had no event yet. With c the input clock
+of the clean sub-block's last beat, ``hold_o`` falls in clock c + 19 unless a
+beat of the next sub-block has made that sub-block dirty by then (a beat of
+input clock c' does so in clock c' + 13). The framer then starts the next
+guard with the first beat that leaves it from clock c + 20 on (c + 21 in 8-way
+mode). Calibration turned off ends the hold at once.
 
 ``hold_o`` therefore falls at most 522 clocks after the last disturbed beat
 leaves gocorr, which is two sub-blocks of 256 clocks and the 11 clocks of the
