@@ -156,9 +156,10 @@ Length sizing
 
 The half lengths 8, 12 and 16 of D1 to D3 come from the cascade comparison.
 Shorter filters (6, 10, 14) gave the same +-0.1 Ts figure within 0.2 dB but
-lost 3 dB at the corner, both designed over 0.85 of Nyquist. Designing over 0.9 rather than 0.85 of Nyquist moved
-the worst +-0.1 Ts figure from -68.2 to -67.5 dBc and the corner from -46.3
-to -53.6 dBc, so 0.9 is used for every filter.
+lost 3 dB at the corner, both designed over 0.85 of Nyquist. Designing over
+0.9 rather than 0.85 of Nyquist moved the worst +-0.1 Ts figure from -68.2
+to -67.5 dBc and the corner from -46.3 to -53.6 dBc, so 0.9 is used for
+every filter.
 
 E2 and E3 keep the half lengths 7 and 14 of the three-step design. The sweep
 (``--sweep``) varies each from 4 to 16 with the other at 16, using the float
@@ -209,8 +210,8 @@ each corner figure, against both at 16.
 The rule picks E2 at 10 and E3 at 12, and the only figure behind that choice
 is the alternating corner. The worst +-0.1 Ts figure is -67.2 or -67.3 dBc
 at every length in the table, and the worst corner figure (split pattern)
-stays between -53.2 and -53.8 dBc, so we keep 7 and 14. E2 is used in three steps, so each extra tap costs
-three times.
+stays between -53.2 and -53.8 dBc, so we keep 7 and 14. E2 is used in three
+steps, so each extra tap costs three times.
 
 Spur model
 ----------
