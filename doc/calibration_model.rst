@@ -418,17 +418,16 @@ Gain tap
 ~~~~~~~~
 
 With the gain and offset statistics at the gocorr output, where they are
-today, the
-gain loop sees the skew images that F makes of the skewed stream, which only
-the cross terms in skewcorr remove. The gain loop then settles on a small
-error that cancels them in the channel power, the bandwidth loop settles on
-a ``beta`` away from the mismatch to match, and in 16-way mode the
+today, the gain loop sees the skew images that F makes of the skewed stream,
+which only the cross terms in skewcorr remove. The gain loop then settles on a
+small error that cancels them in the channel power, the bandwidth loop settles
+on a ``beta`` away from the mismatch to match, and in 16-way mode the
 alternating +-1 % pattern with period-4 skews stays above -60 dBc after seven
 updates (worst -58.3 dBc, table below). With both statistics taken at the
-skewcorr output the same case reaches -70.1 dBc. The qualification
-statistics keep their tap. The RTL therefore needs the gain and offset
-accumulators at the output tap, beside the bandwidth sums, with the update
-path restated from there.
+skewcorr output the same case reaches -70.1 dBc. The qualification statistics
+keep their tap. The RTL therefore needs the gain and offset accumulators at
+the output tap, beside the bandwidth sums, with the update path restated from
+there.
 
 Runs
 ----
@@ -455,8 +454,9 @@ three tones and for noise, and the tone sweep of three draws by three tones
 at the +20 % corner in both modes, in about 50 s.
 ``scripts/bweq_model.py --gain-tap gocorr`` runs the tone sweep with the
 gain tap of today's design, and ``--noise-only --final-shift N`` the noise
-runs with a schedule that ends at shift N. ``scripts/bweq_model.py --open-loop`` prints the spur per
-draw with ``beta`` at the mismatch, with and without the cross terms.
+runs with a schedule that ends at shift N.
+``scripts/bweq_model.py --open-loop`` prints the spur per draw with ``beta``
+at the mismatch, with and without the cross terms.
 
 Results
 -------

@@ -415,8 +415,9 @@ synthesis to the final step in ``build/pnr/<block>``, with three threads and
   um\ :sup:`2` of muxes, so its die is sized for its pins instead (2 % for
   the s3 window, 3 % for the others). The die of tic_capture is set by the
   column of its three RAMs, which ``syn/units/capture_macros.tcl`` places
-  on the west edge. The RAM is the only macro and has a 5 um halo, because with 2 um the power grid could not reach a channel of
-  rows beside a RAM, and with 10 um the three RAMs found no valid tiling.
+  on the west edge. The RAM is the only macro and has a 5 um halo, because
+  with 2 um the power grid could not reach a channel of rows beside a RAM, and
+  with 10 um the three RAMs found no valid tiling.
 - Clock tree synthesis and global routing each repair setup and hold, with
   20 ps of hold margin (``HOLD_SLACK_MARGIN``), because the repair works on
   global route parasitics, which differ from the extracted wires by a few ps.
