@@ -225,7 +225,9 @@ forms the reference.
 
 The default sweep gives the same figures with both windows: no slipped
 clock, -67.5 dBc and 5.6e-5 Ts rms in 16-way mode, -77.8 dBc and 5.3e-5 Ts
-rms in 8-way mode.
+rms in 8-way mode. The study draws the 8-way cases from the seed itself,
+while ``make calmodel`` draws them after the 16-way cases, so its 8-way
+figures in "Results" and "Skew estimate error" differ.
 
 .. list-table:: Phase jumps detected out of 60, and the worst target error of an undetected one (Ts)
    :header-rows: 1
