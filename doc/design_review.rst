@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part
-in it. They worked concrete cases through the plan and recomputed its
-budgets. A second review of the plan added cases 18 to 23. Each row gives the
+The architecture was reviewed before design work, with concrete cases
+worked through the plan and its budgets recomputed. A second review of the
+plan added cases 18 to 23. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it.
 Tests named ``test_*`` are top-level tests run by ``make test``. The other
 entries are unit testbenches in ``dv/unit``, RTL assertions, which run in
