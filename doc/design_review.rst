@@ -22,9 +22,9 @@ only by one of these, the row says so.
    * - 1
      - A two-step cascade leaves spurs near -40 dBc for alternating
        +-0.1 Ts skews at 0.85 of Nyquist, even with ideal filters, because the
-       third-order terms act on the images. Our float check of the planned
-       three steps still gave -56 dBc for the split pattern and -54.5 dBc for
-       a period-4 pattern.
+       third-order terms act on the images. The planned three steps still
+       miss -60 dBc for the split and period-4 patterns ("Why four steps" in
+       ``doc/filters.rst``).
      - serious
      - Four fixed-point steps, short differentiators in the first three and
        the 61-tap differentiator in the last, with second- and
@@ -192,7 +192,7 @@ only by one of these, the row says so.
      - budget
      - Each channel's estimate from one default batch is within 5e-4 Ts rms.
      - ``test_skew_error`` (each channel's estimate from one default batch
-       against the converter model's skew, worst 8.6e-5 Ts rms)
+       against the converter model's skew, figure in the README)
    * - 17
      - An update engine that needs five clocks per update does not fit the
        guard.
