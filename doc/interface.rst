@@ -276,10 +276,9 @@ point follows the write as given below, and the swap comes within 128 clocks of
 the write or of the swap or drain end that the commit waits for. A rollback
 that an abort requests counts from the abort, and a request written before
 the hold counts from the abort that raised the hold. The bound applies to
-each commit of a chain on its own, so a chain of commits can last longer
-than 128 clocks (see "Commits while held" in ``doc/calibration.rst``). Every
-commit ends in exactly one swap, raises ``IRQ_STATUS.COMMIT_DONE`` and counts
-in ``CNT_SWAP``.
+each commit of a chain on its own, so a chain of commits can last longer than
+128 clocks. Every commit ends in exactly one swap, raises
+``IRQ_STATUS.COMMIT_DONE`` and counts in ``CNT_SWAP``.
 
 Without a guard, the commit point of a ``COMMIT.APPLY`` or ``COMMIT.ROLLBACK``
 write with access clock W is the first clock from W + 1 on in which all of the
