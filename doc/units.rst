@@ -463,9 +463,8 @@ estimators.
    * - ``cal_state_i``
      - in
      - ``cal_state_e``
-     - calibration state, off selects the QUAL_* values of the previous
-       clock, track and a hold entered from track apply the offset track
-       limit
+     - calibration state, off selects the ``QUAL_*`` values of the previous
+       clock, track and a hold entered from track apply the offset track limit
    * - ``calibrating_i``
      - in
      - logic
