@@ -1,14 +1,13 @@
 Design review
 =============
 
-The architecture was reviewed before design work, with concrete cases
-worked through the plan and its budgets recomputed. A second review of the
-plan added cases 18 to 23. Each row gives the
-failing case, its severity, the fix, and the test or run that covers it.
-Tests named ``test_*`` are top-level tests run by ``make test``. The other
-entries are unit testbenches in ``dv/unit``, RTL assertions, which run in
-every top-level test, and make targets. Where a point of a row is checked
-only by one of these, the row says so.
+The architecture was reviewed before design work, with concrete cases worked
+through the plan and its budgets recomputed. A second review of the plan added
+cases 18 to 23. Each row gives the failing case, its severity, the fix, and
+the test or run that covers it. Tests named ``test_*`` are top-level tests run
+by ``make test``. The other entries are unit testbenches in ``dv/unit``, RTL
+assertions, which run in every top-level test, and make targets. Where a point
+of a row is checked only by one of these, the row says so.
 
 .. list-table::
    :header-rows: 1

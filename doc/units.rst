@@ -409,10 +409,10 @@ before its commit point, and that no ``batch_first_i`` comes before the
 first swap after a core reset. The count of that bound
 (``idle_commit_bound``) stays at 0 through a drain and restarts at every
 swap, so each commit is counted from its write (a rollback of an abort from
-the abort) or from the swap or drain end that it waits for. It also asserts that a guard start
-with a commit pending is kept unless an earlier commit is still in flight,
-that such a commit waits at most 67 clocks for the earlier swap, and that
-every commit pending at a guard start swaps before the next
+the abort) or from the swap or drain end that it waits for. It also asserts
+that a guard start with a commit pending is kept unless an earlier commit is
+still in flight, that such a commit waits at most 67 clocks for the earlier
+swap, and that every commit pending at a guard start swaps before the next
 ``batch_first_i``.
 
 In the first clock after the core's reset ``run_cfg_o`` passes the mode,
