@@ -797,11 +797,14 @@ out what the model does not place to the clock:
 The random tests are also run outside CI with a ``LIST`` file on further
 seeds: ``soak_cal`` on 1101 to 1140, 1201 to 1240 and 1301 to 1320, ``soak``
 on 2101 to 2120 and 1301 to 1320, ``host_banks`` on 3001 to 3020 and 1301 to
-1320, and ``bounds`` on 3101 to 3120 and 1301 to 1320. The seeds among them
-that found a fault are in the suite. Every seed passes but 1111 of
-``soak_cal``, which finds only one quiet point because its disturbances hold
-the framer for most of the run. Nothing disagrees with the model there, and
-the seed is not in the suite.
+1320, and ``bounds`` on 3101 to 3120 and 1301 to 1320. On ebcb0cb we also
+ran ``soak_cal`` on 1401 to 1424, ``soak``, ``host_banks`` and ``bounds`` on
+1401 to 1408 and the five ``commit_chain`` tests on 1401 to 1406. The seeds
+among them that found a fault are in the suite. Every seed passes but two of
+``soak_cal``, which find fewer than three quiet points. In 1111 the
+disturbances hold the framer for most of the run, and in 1421 seven host
+rollbacks each keep a commit pending for about a batch period. Nothing
+disagrees with the model in either, and neither seed is in the suite.
 
 Formal proofs
 -------------
