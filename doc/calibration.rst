@@ -261,7 +261,8 @@ accumulated beat of the batch or a sub-block of the batch failed its tone or
 power test.
 
 The track limit applies while the state is track or a hold entered from
-track, taking the state in force when tic_qual takes the batch's last beat.
+track, taking the state in force in clock c + 13, with c the input clock of
+the batch's last beat (one clock after its ``QUAL_SPREAD`` value).
 It stays in force through that hold because a batch that it rejects is what
 moves the state to hold, and the batch after it would otherwise be judged
 without the limit. A weak tone at a multiple of fs/16 that passes the tone
