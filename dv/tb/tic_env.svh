@@ -429,10 +429,11 @@ class tic_env;
     sb.isolation_end(vif.cycle + 2);
     sb.register_reset(vif.cycle + 3);
     reset_image();
-    // the core reads the reset values from r + 3, as a write with access clock r + 2
+    // The core reads the reset values from r + 3, as a write with access clock r + 2. The
+    // automatic commit acts as an APPLY with access clock r + 4, the second clock after the reset.
     if (log_images) sb.image_write(vif.cycle + 2, requested(), ovr_values());
     applied = requested();
-    sb.host_commit(applied, ovr_values(), vif.cycle + 3, "register file reset release");
+    sb.host_commit(applied, ovr_values(), vif.cycle + 4, "register file reset release");
     commits_expected++;
     have_checkpoint = 1'b0;
   endtask

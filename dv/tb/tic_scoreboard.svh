@@ -551,14 +551,16 @@ class tic_scoreboard;
     image_log.push_back(entry);
   endfunction
 
-  // The requested settings and OVR_* as they are in clock point, from the last write logged
-  // after clock from. Commit points are taken in order, so the writes before the last one ahead
-  // of a point are dropped.
+  // The requested settings and OVR_* as they are in clock point, from the last write logged in
+  // clock from or later. A transfer held in a register-file reset completes in the access clock
+  // of the automatic commit, after the commit's own image was taken, so that clock is included.
+  // Commit points are taken in order, so the writes before the last one ahead of a point are
+  // dropped.
   protected function void image_at(int unsigned point, ref request_t r,
                                    input int unsigned from = 0);
     point = register_view(point);
     while (image_log.size() > 1 && image_log[1].cycle < point) void'(image_log.pop_front());
-    if (image_log.size() == 0 || image_log[0].cycle >= point || image_log[0].cycle <= from) return;
+    if (image_log.size() == 0 || image_log[0].cycle >= point || image_log[0].cycle < from) return;
     r.applied = image_log[0].applied;
     r.ovr = image_log[0].ovr;
   endfunction

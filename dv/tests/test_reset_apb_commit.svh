@@ -30,7 +30,7 @@ task automatic apb_reset_with_write(tic_env env, logic [11:0] addr, logic [31:0]
   if (addr != ADDR_COMMIT) env.image[addr] = data;
   env.sb.register_reset(release_cycle + 3);
   env.applied = env.requested();
-  env.sb.host_commit(env.applied, env.ovr_values(), release_cycle + 3, what);
+  env.sb.host_commit(env.applied, env.ovr_values(), release_cycle + 4, what);
   env.commits_expected++;
   env.have_checkpoint = 1'b0;
 
