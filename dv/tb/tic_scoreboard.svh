@@ -369,6 +369,7 @@ class tic_scoreboard;
   } mode_change_t;
   mode_change_t mode_changes[$];
   int unsigned early_guards;  // guards on old beats after a commit that enables and switches
+  int unsigned switch_enable_point;  // commit point of that commit until its guard is checked
 
   // GAPS
   int unsigned gap_until;  // bubbles allowed up to this output cycle
@@ -1188,6 +1189,7 @@ class tic_scoreboard;
                                  1, 1'b1);
     mode_done_due = 1'b0;
     mode_changes.delete();
+    switch_enable_point = 0;
     core_reset_state();
     drain_load_due = 1'b0;
     drain_rollback_due = 1'b0;
@@ -1429,6 +1431,7 @@ class tic_scoreboard;
         sched_wait_origin = 1'b1;
         origin_after_gap = mode_change;
         enable_cycle = point - 1;
+        switch_enable_point = (!was_enabled && mode_change) ? point : 0;
       end
       note_cal_on(was_on, point + 1);
       if (mode_change) begin
@@ -1627,6 +1630,9 @@ class tic_scoreboard;
     if (held) take_held_requests(probe);
 
     // BATCH FRAMING
+    // An enabling mode commit at the end of another drain has no old beat to start a guard on.
+    if (c > switch_enable_point) switch_enable_point = 0;
+
     // After a hold the framer starts a guard with the first beat that it shows after the hold
     // falls, which in 8-way mode is a pair that starts at c.
     if (sched_wait_origin && origin_after_hold) begin
@@ -1655,19 +1661,29 @@ class tic_scoreboard;
                 ));
       end
     end else if (sched_wait_origin && origin_after_gap && mode_changes.size() != 0 &&
-                 guard_seen(c)) begin
-      // The first batch waits for the first beat after the drain. A commit with calibration off
-      // that enables it and changes the mode lets the framer start a guard on an old beat that
-      // it shows after the commit point, which the drain then abandons. The specification does
-      // not say which of the two rules of "Batches" holds for such a commit, so that guard is
-      // noted and the batch waits on. Any other guard before the drain's end fails.
-      if (c + MODE_DRAIN_CLOCKS < mode_changes[0].first) begin
-        early_guards++;
-        $display("[%0d] sb: guard at input cycle %0d on an old beat of the mode commit at %0d",
-                 last_cycle, c, mode_changes[0].first - MODE_DRAIN_CLOCKS - 1);
-      end else
+                 c + MODE_DRAIN_CLOCKS < mode_changes[0].first) begin
+      // The first batch waits for the first beat after the drain. A commit P with calibration
+      // off that enables it and changes the mode starts a guard on the first old beat that
+      // leaves the framer in P + 2 or later, which the drain then abandons. No other old beat
+      // starts a guard.
+      bit due = switch_enable_point != 0 && design_probes &&
+                (seg_mode == MODE_16WAY || !beat_done) &&
+                probe + ((seg_mode == MODE_8WAY) ? 1 : 0) >= switch_enable_point + 2;
+      if (due) begin
+        if (guard_seen(c)) begin
+          early_guards++;
+          $display("[%0d] sb: guard at input cycle %0d on an old beat of the mode commit at %0d",
+                   last_cycle, c, switch_enable_point);
+        end else
+          tb_fail($sformatf(
+                  "sb: the framer does not start a guard at input cycle %0d, the first old beat after the enabling mode commit at %0d",
+                  c,
+                  switch_enable_point
+                  ));
+        switch_enable_point = 0;
+      end else if (guard_seen(c))
         tb_fail($sformatf(
-                "sb: the framer starts a guard at input cycle %0d, in the drain that ends with clock %0d",
+                "sb: the framer starts a guard at input cycle %0d on an old beat, before the drain that ends with clock %0d",
                 c,
                 mode_changes[0].first - 1
                 ));

@@ -1,9 +1,9 @@
 // CALIBRATION ENABLED AND MODE CHANGED IN ONE COMMIT
 // With calibration off, an APPLY that enables it and changes the mode has its commit point C in
 // the clock after the write, and the first batch starts with the first beat after the drain,
-// which the scoreboard holds the framer to. A guard on the old beats that the framer shows after
-// C, which the drain abandons, is counted but not failed, because "Batches" in
-// doc/interface.rst gives both the enable and the mode change as the start of the first batch.
+// which the scoreboard holds the framer to. Before that, the framer starts a guard on the first
+// old beat that leaves it in C + 2 or later, which the drain abandons. The scoreboard requires
+// that guard and fails any other on an old beat.
 // A second APPLY written in C + 1 waits for the commit point of the first guard after the drain.
 // The same commit comes from a register file reset over C + 129 of a drain to 8-way mode with
 // calibration off: the reset values enable calibration in 16-way mode, and their commit point is
