@@ -468,8 +468,9 @@ estimators.
    * - ``calibrating_i``
      - in
      - logic
-     - the state is not off (core control's flop copy), low clears the hold
-       and stops aborts
+     - the state is not off, from core control's flop copy, equal to
+       ``cal_state_i != CAL_OFF`` in every clock (asserted), low clears the
+       hold and stops aborts
    * - ``batch_cfg_i``
      - in
      - ``batch_cfg_t``

@@ -1182,6 +1182,28 @@ Not covered
   accepts the state off in ``STATUS`` up to r + 8 after a core release, and
   ``capture_mode_switch`` holds the bubble words of a capture across a drain
   between 64 and 129.
+- Points of the scoreboard found in review and not mended. Each can only
+  report a false failure or let a clock pass that another test checks
+  exactly, and no test meets the first three:
+
+  * the guard-start merge of pending commits takes a register snapshot only
+    from an ``APPLY``, where the merge without a guard takes it from every
+    request, so an ``OVR_*`` write between an ``APPLY`` and a ``ROLLBACK``
+    would be modelled stale,
+  * a commit taken while held whose commit point comes two clocks or more
+    before a core reset is modelled about 53 clocks late and dropped with the
+    reset, so its ``CNT_CLAMP`` would be missed,
+  * the reset values of the register file take effect in the model from
+    r + 4 and those of ``NOMINAL`` from r + 1, three clocks and one clock
+    later than the rule of "Resets" in ``doc/interface.rst``,
+  * ``MODE_DONE`` is accepted from C + 121 to C + 190, and the first guard
+    of an enable without a mode change from P - 4 to P + 135, where the
+    specification gives one clock. ``mode_enable_switch`` checks the exact
+    clock of ``MODE_DONE``.
+- Whether a second ``APPLY`` behind an enabling mode commit keeps the guard
+  that the drain abandons or takes the first guard after the drain. "Commits"
+  in ``doc/interface.rst`` does not decide it, the scoreboard and the tests
+  take the guard after the drain, and the swap does not tell the two apart.
 - Expression and toggle coverage.
 - Any test other than ``bypass`` on the netlist, and every calibration test,
   whose model follows the framer's guard starts that the netlist does not

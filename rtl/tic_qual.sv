@@ -660,16 +660,30 @@ module tic_qual
   );
 
   // OUTPUTS
-  // Gated by the flop copy of calibrating from core control, which drives nothing else, so the
-  // fanout of the state decode stays off the paths into other units.
   assign abort_o = calibrating_i && abort_q;
   assign hold_o = calibrating_i && hold_q;
   assign cause_o = calibrating_i ? cause_q : '0;
   assign impulse_count_o = impulse_pop_4_q;
 
   // The highpass squares also feed tic_gain_est, which takes them behind the estimator clock
-  // gate, so they and their beat leave straight from flops of this ungated clock.
-  assign square_side_o = side_3_q;
+  // gate, so they and their beat leave straight from flops of this ungated clock. The beat's
+  // valid has a flop of its own, because the stage-3 valid fans out across this unit. Its input
+  // is masked with the slot, which every valid beat has, so that synthesis keeps the two flops
+  // apart.
+  logic square_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      square_valid_q <= 1'b0;
+    end else begin
+      square_valid_q <= side_2_q.valid && side_2_q.slot;
+    end
+  end
+
+  always_comb begin
+    square_side_o = side_3_q;
+    square_side_o.valid = square_valid_q;
+  end
   assign diff_sq_o = hp_sq_3_q;
 
   // ASSERTIONS
@@ -680,6 +694,7 @@ module tic_qual
                                                    || !calibrating)
   `TIC_ASSERT(no_hold_when_off, clk_i, rst_ni, !calibrating |-> !hold_o && !abort_o)
   `TIC_ASSERT(gate_matches_state, clk_i, rst_ni, calibrating_i == calibrating)
+  `TIC_ASSERT(square_beat_is_stage_3, clk_i, rst_ni, square_side_o == side_3_q)
   `TIC_ASSERT(batch_ends_sub_block, clk_i, rst_ni, collect_start |-> sub_last_4_q)
   `TIC_ASSERT(one_sub_block_at_a_time, clk_i, rst_ni, snap_valid_q |-> !verdict_valid)
 

@@ -655,8 +655,9 @@ class tic_scoreboard;
   endfunction
 
   // The clamps of a commit point count together in clock at, which a core reset can cut off. The
-  // commit of a core release without a guard has no clock in the specification, so it and the
-  // automatic rollbacks, with at 0, are given a window from clock lo.
+  // commit of a core release without a guard has no clock in the specification, so it is given a
+  // window from clock lo (at 0). The automatic rollbacks take the same window, which is looser
+  // than the clocks the specification gives them (t - 43 and P + 3).
   protected function void log_commit_clamps(int unsigned at, longint count, int unsigned lo = 0);
     if (at == 0) begin
       log_event(EV_CLAMP, lo, lo + 2 * GUARD_CLOCKS + COMMIT_IDLE_CLOCKS, count);

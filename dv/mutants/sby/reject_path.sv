@@ -105,6 +105,7 @@ module reject_path
       .accept_o          (),
       .build_o           (),
       .cal_state_o       (),
+      .calibrating_o     (),
       .coef_ok_o         (),
       .hold_i            (hold_i),
       .abort_i           (abort_i),

@@ -70,7 +70,7 @@ module tb_regs;
   logic accept;
   logic build;
   cal_state_e cal_state;
-  logic calibrating;  // checked by core control's own assertion
+  logic calibrating;
   logic coef_ok;
   logic commit_done;
   logic mode_done;
@@ -1443,6 +1443,7 @@ module tb_regs;
     check(n_swap == swaps + 1 && n_build == builds + 1, {what, ": not one build and one swap"});
     check(n_commit_done == commits, {what, ": COMMIT_DONE for an update alone"});
     check(cal_state == want, $sformatf("%s: state %0d, want %0d", what, cal_state, want));
+    check(calibrating == (want != CAL_OFF), {what, ": calibrating flag"});
     check(coef_ok == (want == CAL_TRACK), {what, ": coefficient fitness"});
     read_reg(count_addr(CNT_REJECT), rejects_after);
     check_eq(rejects_after, rejects_before + data_t'(rejected), {what, ": CNT_REJECT"});
