@@ -170,73 +170,76 @@ and ``applied_i`` of tic_coef has 600 ps.
 Results
 -------
 
-The last ``make synth`` ran on the netlist of e8af83f. Synthesis took 79
-minutes at a peak of 1.70 GB and the block timing 17 minutes.
+``make synth`` ran on d24f3da. Synthesis took 19 minutes at a peak of
+1.71 GB and the block timing 3 minutes.
 
-.. csv-table:: ``make synth``, netlist of e8af83f
+.. csv-table:: ``make synth``, netlist of d24f3da
    :header: "Figure", "Value"
 
-   Cells and cell area, "2,079,508 cells, 292,128 um2"
-   "Worst setup slack at WC, outside the corrector", "195 ps in tic_qual, ``square_side_o`` into ``bb_snap_q``"
-   Worst setup slack at WC in the corrector, "482 ps in filter D3 of step 2, D2 at 494 ps, D and E3 at 505 ps"
-   Worst path from a reset synchronizer, "1,269 ps"
-   Loads of the two reset tree roots, "17,634 reset pins, no data pin"
-   Worst hold slack, 22.7 ps
-   Connections between blocks, "187, none failing, worst ``square_side_o`` of tic_qual into tic_gain_est at 1,682 ps with the wire allowance"
-   Ports of laid-out blocks, "244, every one within its budget"
-   Connections with budgets of their own, "61, none failing, tightest ``cause_o`` of tic_qual into ``events_i`` of tic_reg_file at 2,076 ps"
+   Cells and cell area, "2,075,235 cells, 292,388 um2"
+   "Worst setup slack at WC, outside the corrector", "318 ps in tic_qual, ``square_side_o`` into ``hp_acc_q``"
+   Worst setup slack at WC in the corrector, "491 ps in filter D of step 4, D3 at 501 ps, D2 and E3 at 505 ps"
+   Worst path from a reset synchronizer, "1,298 ps of slack"
+   Loads of the two reset tree roots, "18,534 reset pins, no data pin"
+   "Worst hold slack at WC, tic_top with the core SDC", 22.7 ps
+   "Worst hold slack at WC, the corrector and its filters and stages with the unit SDC", "-39.7 ps at inputs that reach a flop directly, with the 0 ps minimum input delay and an ideal clock, before the hold repair of layout"
+   Connections between blocks, "188, none failing, worst ``ovr_o`` of tic_reg_file into tic_coef at 1,596 ps with the wire allowance"
+   Ports of laid-out blocks, "247, every one within its budget, tightest ``rollback_i`` of tic_coef with 18 ps to spare"
+   Connections with budgets of their own, "29, none failing, tightest ``cause_o`` of tic_qual into ``events_i`` of tic_reg_file at 2,076 ps"
 
-The present RTL has replaced ``applied_o`` of core control by the narrower
-``run_cfg_o`` (the mode, calibration enable and stage controls that other
-units read, with the budget of ``applied_o``) and names more widths from the
-packages. Neither ``make synth`` nor a unit run has been repeated on it.
+Synthesis buffers a net that fans out across a unit as a chain of buffers
+of ten loads each (21 on the stage-3 valid of tic_qual), which puts several
+hundred ps on a port path that taps the net near its end. The gate of the
+hold, abort and cause of tic_qual and the valid of the beat of its squares
+therefore leave flops that drive nothing else. The commit messages of
+2834bc5 and d24f3da give the failing figures.
 
-The breakdown by unit below is that of the netlist of 7d3a496, which holds
-2,088,530 cells. The counts are from the flow's ``synth_stat.txt``, whose
-hierarchy total counts a shared module once for every instance.
+The breakdown by unit below is that of the same netlist. The counts are
+from the flow's ``synth_stat.txt``, whose hierarchy total counts a shared
+module once for every instance.
 
-.. csv-table:: Cells and worst setup slack per unit, netlist of 7d3a496
+.. csv-table:: Cells and worst setup slack per unit, netlist of d24f3da
    :header: "Unit", "Cells", "Area (um2)", "Slack (ps)", "Worst path"
 
-   tic_qual, "128,202", "16,404", 195, ``square_side_o[50]`` to ``bb_snap_q[271]``
-   tic_coef (with tic_coef_builder), "52,652", "7,117", 349, ``u_regs_rst_sync/iso_o`` to ``store_o[753]``
+   tic_qual, "128,830", "16,477", 318, ``square_side_o[50]`` to ``hp_acc_q[286]``
+   tic_coef (with tic_coef_builder), "56,337", "7,683", 495, ``u_reg_file/ovr_chan_q[0]`` to ``store_o[204]``
    tic_gocorr, "36,171", "4,815", 399, ``mul_sample_q[38]`` to ``prod_q[100]``
-   tic_div, "21,028", "2,913", 644, ``req_num_q[0]`` to ``num_mag_q[47]``
-   tic_skew_est (with tic_skew_est_seq), "18,104", "2,656", 837, ``acc_q[288]`` to ``acc_q[335]``
-   tic_reg_file, "18,100", "2,220", 785, ``u_core_ctrl/cal_state_o[0]`` to ``count_q[318]``
-   tic_lms (with tic_lms_step), "15,459", "2,120", 965, ``read_store_q[0]`` to ``skew_error_q[18]``
-   tic_gain_est, "14,988", "2,012", 401, ``u_qual/square_side_o[64]`` to ``u_window.open_q``
+   tic_div, "20,964", "2,907", 800, ``req_num_q[0]`` to ``num_mag_q[47]``
+   tic_skew_est (with tic_skew_est_seq), "18,188", "2,674", 682, ``acc_q[672]`` to ``acc_q[719]``
+   tic_reg_file, "18,122", "2,221", 819, ``paddr_i[8]`` to ``prdata_o[30]``
+   tic_lms (with tic_lms_step), "15,786", "2,153", 984, ``index_q[1]`` to ``div_num_o[47]``
+   tic_gain_est, "14,988", "2,012", "1,016", ``u_qual/square_side_o[50]`` to ``u_window.open_q``
    tic_off_est, "13,272", "1,714", "1,146", ``u_gocorr/beat_o[306]`` to ``u_window.open_q``
-   tic_capture (three RAM macros of 8,261 um2), "7,583", "9,168", "1,058", ``u_core_ctrl/cal_state_o[0]`` to ``raw_count_q[7]``
-   tic_ingest (with tic_framer and tic_sync2), "4,135", 798, 923, ``u_core_ctrl/cal_state_o[0]`` to ``u_framer.linger_q[5]``
-   tic_core_cfg, "1,280", 197, "1,136", ``u_core_ctrl/cal_state_o[0]`` to ``qual_cfg_o[100]``
-   tic_core_ctrl, "1,237", 172, 983, ``cal_state_o[0]`` to ``applied_q[145]``
-   tic_batch_align, 767, 147, "1,253", ``u_core_ctrl/cal_state_o[0]`` to ``stop_q``
+   tic_capture (three RAM macros of 8,261 um2), "7,583", "9,168", "1,514", ``u_core_ctrl/calibrating_o`` to ``raw_count_q[7]``
+   tic_ingest (with tic_framer and tic_sync2), "4,071", 788, "1,298", ``u_regs_rst_sync/iso_o`` to ``u_framer.count_q[17]``
+   tic_core_cfg, "1,280", 197, "1,612", ``u_regs_rst_sync/iso_o`` to ``qual_cfg_o[100]``
+   tic_core_ctrl, "1,057", 152, "1,525", ``u_qual/hold_q`` to ``coef_applied_o[161]``
+   tic_batch_align, 767, 147, "1,730", ``u_regs_rst_sync/iso_o`` to ``stop_q``
    two tic_rst_sync, 10, 3.2, "1,931", ``stage_q[1]`` to ``iso_o``
    tic_clock_gate, 1, 0.3, ,
    tic_top itself, 138, 18, ,
-   "tic_skewcorr, 16 lanes", "1,755,403", "240,971", , see below
+   "tic_skewcorr, 16 lanes", "1,737,670", "239,259", , see below
 
-.. csv-table:: Cells of tic_skewcorr per instance, netlist of 7d3a496
+.. csv-table:: Cells of tic_skewcorr per instance, netlist of d24f3da
    :header: "Part", "Instances", "Cells each", "Area each (um2)"
 
    D1 on x, 16, "6,608", 907
-   D2 on s1, 16, "10,503", "1,453"
+   D2 on s1, 16, "10,092", "1,413"
    E2 on s1, 16, "7,030", 973
-   D3 on s2, 16, "13,579", "1,899"
+   D3 on s2, 16, "14,015", "1,940"
    E2 on s2 and s3, 32, "6,948", 964
-   D on s3, 16, "24,032", "3,310"
+   D on s3, 16, "23,139", "3,224"
    E3 on s3, 16, "10,650", "1,475"
    step 1 stage, 16, "2,529", 325
    step 2 and 3 stages, 32, "5,153", 646
-   step 4 stage, 16, "7,611", 945
-   "delay lines, windows and output", 1, "47,499", "8,817"
+   step 4 stage, 16, "7,369", 923
+   "delay lines, windows and output", 1, "47,526", "8,820"
 
-A lane takes 106,744 cells, 86,298 of them in its eight filters, and the D
-filter on s3 alone is 22 % of the corrector. The worst input path of every
+A lane takes 105,634 cells, 85,430 of them in its eight filters, and the D
+filter on s3 alone is 21 % of the corrector. The worst input path of every
 filter is the pair sum from ``taps_i`` into ``pair_q``, which the budget
-check times from the real window path. Inside the filters the adder tree
-levels leave at least 666 ps.
+check times from the real window path. Inside the filters the paths between
+flops leave at least 548 ps.
 
 Unit runs
 ---------
@@ -358,7 +361,7 @@ Results
 .. csv-table:: Gate-level runs
    :header: "Run", "Netlist", "Outcome"
 
-   "``make gatesim-x``, all but the skew filters and stages at cell level", "7d3a496, 4256932", "PASS, 524 clocks, 8 reads, no unknown bit on a control output"
+   "``make gatesim-x``, all but the skew filters and stages at cell level", d24f3da, "PASS, 524 clocks, 8 reads, no unknown bit on a control output"
    "``make gatesim``, every unit from RTL, tic_top itself, the reset synchronizers and the clock gate at cell level", 06223ff, "PASS ``bypass``, no assertion, 2,304 beats and 6 swaps as in the RTL run"
    "``make gatesim``, every unit but tic_qual, tic_coef, tic_gocorr and tic_skewcorr at cell level (115,994 cells)", e8af83f, "PASS ``bypass`` (seed 41), no assertion, 2,304 beats and 6 swaps in 2,475 output cycles, as in the RTL run"
    "The same with the platform's model of DFFASRHQNx1", e8af83f, "FAIL, output cycle 170 lane 0 is 0 where the model expects -17,824"

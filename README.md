@@ -85,9 +85,9 @@ drawn from the seed of each test.
 | `make bwmodel` | the float model of the bandwidth-mismatch loop of the equalizer that comes after release 1.0: the tone sweep from reset, the equalizer in bypass and the band-limited noise runs (not in CI, about 25 minutes on two cores) |
 | `make converge` | the convergence sweep, every tone and skew pattern in both modes (not in CI, about 40 s a run) |
 | `make synth-units` | synthesis and slow-corner timing of single units (not in CI) |
-| `make synth` | synthesis of tic_top, block timing at WC, the reset tree check and the budget check of every connection and port (not in CI, 75 to 95 minutes) |
+| `make synth` | synthesis of tic_top, block timing at WC, the reset tree check and the budget check of every connection and port (not in CI, about 25 minutes) |
 | `make gatesim` | one top-level test (`bypass` by default) on the netlist, units named in `GATE_RTL` from RTL (not in CI) |
-| `make gatesim-x` | the netlist from X in Icarus through four resets, checking every control output (not in CI, about 25 minutes) |
+| `make gatesim-x` | the netlist from X in Icarus through four resets, checking every control output (not in CI, about 10 minutes) |
 | `make gate-equiv` | a bounded miter of tic_ingest against its netlist (not in CI) |
 | `make pnr` | layout of every block of `PNR_UNITS`, one at a time, timed at WC and BC (not in CI, `make pnr-unit-<block>` for one block) |
 
@@ -112,11 +112,11 @@ noted. Their checks run in every `make test`, which ran on 65443c4.
 | Skew cascade alone, +-0.1 Ts, tones up to 0.85 of Nyquist | -67.3 dBc (16-way), -88.2 dBc (8-way) | below -60 dBc | `make spur` | |
 | Float loop model from reset, worst spur at sample 131,072 per channel | -67.5 dBc (16-way), -78.2 dBc (8-way) | below -60 dBc | `make calmodel` | |
 | Float model of the bandwidth loop (equalizer not yet in the RTL), +-1 % mismatch with the skew, gain and offset limits, 288 tone cases from reset, worst spur at sample 131,072 per channel | -67.9 dBc (16-way), -74.9 dBc (8-way), with gain and offset estimated at the output ("Bandwidth-mismatch loop" in `doc/calibration_model.rst`) | below -60 dBc | `make bwmodel` | |
-| Cells and cell area of tic_top after synthesis | 2,079,508 cells, 292,128 um2 | none | `make synth` | e8af83f |
-| Worst slack after synthesis at WC, block by block | setup +195 ps (tic_qual), hold +22.7 ps | not negative | `make synth` | e8af83f |
-| Budget check | 187 connections within one period (worst 1,682 ps with the wire allowance), 244 ports within their budget, 61 budgeted connections (tightest 2,076 ps) | every connection at most 2083 ps, every port within its budget | `make synth` | e8af83f |
+| Cells and cell area of tic_top after synthesis | 2,075,235 cells, 292,388 um2 | none | `make synth` | d24f3da |
+| Worst slack after synthesis at WC, block by block | setup +318 ps (tic_qual), hold +22.7 ps in tic_top, -39.7 ps at the inputs of the corrector's blocks before hold repair (see the synthesis "Results" in `doc/timing.rst`) | setup not negative, hold not negative after layout | `make synth` | d24f3da |
+| Budget check | 188 connections within one period (worst 1,596 ps with the wire allowance), 247 ports within their budget, 29 budgeted connections (tightest 2,076 ps) | every connection at most 2083 ps, every port within its budget | `make synth` | d24f3da |
 | Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
-| Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | 7d3a496, 4256932 |
+| Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | d24f3da |
 | Coverage of `rtl/` by the top-level tests | 2,526 of 2,528 lines, 815 of 816 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 65443c4 |
 | Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 29 of 29 with the present unit SDC, no open net, router, slew or capacitance violation, worst hold 0.2 ps at BC (tic_gocorr) (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr-unit-<block>` for each block | per block |
 | CI pinned to 2 cores, 279 checks | 279 passed, 0 failed, 3176 s, 6237 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | 65443c4 |
@@ -147,13 +147,11 @@ hang that a test shows.
   assembly that has not been built ("Corners, hold and resets" in
   `doc/timing.rst`).
 - tic_top is timed in blocks, not flat, because a flat timing run does not
-  fit in memory. `make synth` and the gate-level runs last ran on e8af83f.
-  Since then tic_lms, tic_skew_est, tic_qual, tic_coef and tic_core_ctrl
-  have changed, the register file's port budgets have moved by 30 ps and
-  `test_mode_i` is timed, so the synthesis, budget and gate-level figures
-  above are those of e8af83f and have not been repeated on the present RTL.
-  `make elab` times `test_mode_i` in the logic of tic_top with its units as
-  shells only.
+  fit in memory. `make elab` times `test_mode_i` in the logic of tic_top
+  with its units as shells only.
+- The convergence sweep (`make converge`) last ran on 69f6309 and has not
+  been repeated since tic_qual and tic_core_ctrl changed. The convergence
+  tests of `make test` run on the present RTL.
 - With `QUAL_IMPULSE.LIMIT` at 0 the impulse count aborts nothing, so a batch
   that takes impulses is learned. Under `BATCH.DUTY = 3` with 128 impulses of
   +-0.68 of full scale, the bank left in force has its worst spur 6.9 dB
