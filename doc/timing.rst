@@ -363,9 +363,9 @@ Results
 
    "``make gatesim-x``, all but the skew filters and stages at cell level", d24f3da, "PASS, 524 clocks, 8 reads, no unknown bit on a control output"
    "``make gatesim``, every unit from RTL, tic_top itself, the reset synchronizers and the clock gate at cell level", 06223ff, "PASS ``bypass``, no assertion, 2,304 beats and 6 swaps as in the RTL run"
-   "``make gatesim``, every unit but tic_qual, tic_coef, tic_gocorr and tic_skewcorr at cell level (115,994 cells)", e8af83f, "PASS ``bypass`` (seed 41), no assertion, 2,304 beats and 6 swaps in 2,475 output cycles, as in the RTL run"
+   "``make gatesim``, every unit but tic_qual, tic_coef, tic_gocorr and tic_skewcorr at cell level (116,227 cells with tic_top itself, the reset synchronizers and the clock gate)", d24f3da, "PASS ``bypass`` (seed 41), no assertion, 2,304 beats and 6 swaps in 2,475 output cycles, as in the RTL run"
    "The same with the platform's model of DFFASRHQNx1", e8af83f, "FAIL, output cycle 170 lane 0 is 0 where the model expects -17,824"
-   "``make gate-equiv``, 40 clocks", e8af83f, "PASS, no output differs"
+   "``make gate-equiv``, 40 clocks", d24f3da, "PASS, no output differs, 429 s"
    "The same miter on a copy of the netlist with the reset pin of ``in_live_q`` tied high, 12 clocks", e8af83f, "FAIL in clock 3 on ``beat_o``, as it must"
    "The same miter with ``abc pdr``, unbounded, stopped at 1,800 s", e8af83f, "``clip_count_o`` and ``phase_o`` proved equal in every clock, the other four outputs undecided"
 

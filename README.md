@@ -115,7 +115,8 @@ noted. Their checks run in every `make test`, which ran on 65443c4.
 | Cells and cell area of tic_top after synthesis | 2,075,235 cells, 292,388 um2 | none | `make synth` | d24f3da |
 | Worst slack after synthesis at WC, block by block | setup +318 ps (tic_qual), hold +22.7 ps in tic_top, -39.7 ps at the inputs of the corrector's blocks before hold repair (see the synthesis "Results" in `doc/timing.rst`) | setup not negative, hold not negative after layout | `make synth` | d24f3da |
 | Budget check | 188 connections within one period (worst 1,596 ps with the wire allowance), 247 ports within their budget, 29 budgeted connections (tightest 2,076 ps) | every connection at most 2083 ps, every port within its budget | `make synth` | d24f3da |
-| Gate-level `bypass`, eleven units at cell level (115,994 cells) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | e8af83f |
+| Gate-level `bypass`, eleven units at cell level (116,227 cells with the logic of tic_top) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | d24f3da |
+| Bounded equivalence of tic_ingest and its netlist, 40 clocks | PASS, no output differs | passes | `make gate-equiv` | d24f3da |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | d24f3da |
 | Coverage of `rtl/` by the top-level tests | 2,526 of 2,528 lines, 815 of 816 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 65443c4 |
 | Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 29 of 29 with the present unit SDC, no open net, router, slew or capacitance violation, worst hold 0.2 ps at BC (tic_gocorr) (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr-unit-<block>` for each block | per block |
@@ -126,16 +127,12 @@ noted. Their checks run in every `make test`, which ran on 65443c4.
 Release 1.0 holds every feature listed above, in 16-way and 8-way mode. It
 has passed lint, elaboration with the constraint checks, the unit and
 top-level tests, 76 mutants killed or proved equivalent with none waived,
-the proofs and coverage on 65443c4 (see the CI row above), the convergence
-sweep (74 of 74 runs) on 69f6309, and the synthesis and budget checks, the
-gate-level runs and the bounded equivalence of tic_ingest on e8af83f. The
-RTL has changed since e8af83f in tic_lms, tic_skew_est, tic_qual, tic_coef
-and tic_core_ctrl, so `make synth` and the gate-level runs have to be run
-again on the release commit.
-
-Every block of `PNR_UNITS` passes its layout at WC and BC. The release is
-not signed off before those runs. No known issue is a data corruption or a
-hang that a test shows.
+the proofs and coverage on 97f0527 (see the CI row above), `make synth` with
+its budget check, the gate-level runs and the bounded equivalence of
+tic_ingest on d24f3da, whose RTL is that of 97f0527, and the convergence
+sweep (74 of 74 runs) on 69f6309. Every block of `PNR_UNITS` passes its
+layout at WC and BC. No known issue is a data corruption or a hang that a
+test shows.
 
 ## Known issues
 
