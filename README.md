@@ -99,9 +99,9 @@ noted. Their checks run in every `make test`, which ran on 65443c4.
 | Figure | Value | Target | Run by | Commit |
 |---|---|---|---|---|
 | Worst interleaving spur from reset, default registers, window ending at sample 131,072 per channel, 6 tone and pattern pairs, 16-way | -73.0 dBc | below -60 dBc | `make test` (converge) | |
-| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (16-way), -76.4 dBc (8-way) | below -60 dBc | `make converge` | 69f6309 |
-| SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | 69f6309 (sweep) |
-| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | 69f6309 (sweep) |
+| Same, 7 tones up to 0.85 of Nyquist by 5 skew patterns | -68.9 dBc (16-way), -76.4 dBc (8-way) | below -60 dBc | `make converge` | d24f3da |
+| SNDR of the RTL against the float loop model on the same draw | 0.24 dB in `make test`, over the sweep 0.41 dB (16-way) and 0.18 dB (8-way), RTL below the model | within 1.0 dB | `make test`, `make converge` | d24f3da (sweep) |
+| Skew estimate error of one default batch, worst channel | 8.6e-5 Ts rms | at most 5e-4 Ts rms | `make test` (skew_error), `make converge` | d24f3da (sweep) |
 | Worst spur at +-0.15 Ts, 0.9 of Nyquist, from reset, over 12 draws of tone phase, noise and mismatch in each mode | -53.8 to -53.3 dBc (16-way), -78.1 to -73.7 dBc (8-way), float model on the same draws -53.4 to -53.2 dBc and -78.3 to -73.4 dBc | none, printed only | `make test-top` (skew_limit, skew_limit_8way, 12 seeds each in `LIST`) | a31aecd |
 | Interference in track at the default depth, the six scenarios in both modes and impulses under `BATCH.DUTY = 3`: worst spur of one window in the bank left in force and one in the recovered bank, each against the converged state (the worst of eight windows in track), and input clocks from the last disturbed clock to the first beat of the recovered bank | +1.7 dB at most in the twelve runs (clip bursts, 16-way, bank left in force), +6.9 dB under the duty cycle with the impulse limit off (a known issue), 17,248 clocks at most (phase slip) | at most 3 dB, at most `N + 962` = 17,346 | `make test` (interf_tone1 to interf_slip_8way, interf_duty) | 34410cb |
 | Weak tone of 1 to 2 % of full scale at k fs/16 for eight batch periods in track, `OFFSET_TRACK` 48, both modes, with and without `ROLLBACK_AUTO` | largest `LIVE_OFFSET` change 0 without `ROLLBACK_AUTO` and 2 with it (1/16 LSB), hold through the tone, last-good restored after every reject with `ROLLBACK_AUTO`, both banks after it 1.8 dB or more below the converged state, 32,080 clocks to the recovered bank | no `LIVE_OFFSET` change without `ROLLBACK_AUTO` and none over 24 with it, at most 3 dB, at most `2N + 440` = 33,208 | `make test` (interf_spread*) | c0b336d |
@@ -129,10 +129,9 @@ has passed lint, elaboration with the constraint checks, the unit and
 top-level tests, 76 mutants killed or proved equivalent with none waived,
 the proofs and coverage on 97f0527 (see the CI row above), `make synth` with
 its budget check, the gate-level runs and the bounded equivalence of
-tic_ingest on d24f3da, whose RTL is that of 97f0527, and the convergence
-sweep (74 of 74 runs) on 69f6309. Every block of `PNR_UNITS` passes its
-layout at WC and BC. No known issue is a data corruption or a hang that a
-test shows.
+tic_ingest and the convergence sweep (74 of 74 runs) on d24f3da, whose RTL
+is that of 97f0527. Every block of `PNR_UNITS` passes its layout at WC and
+BC. No known issue is a data corruption or a hang that a test shows.
 
 ## Known issues
 
@@ -146,9 +145,6 @@ test shows.
 - tic_top is timed in blocks, not flat, because a flat timing run does not
   fit in memory. `make elab` times `test_mode_i` in the logic of tic_top
   with its units as shells only.
-- The convergence sweep (`make converge`) last ran on 69f6309 and has not
-  been repeated since tic_qual and tic_core_ctrl changed. The convergence
-  tests of `make test` run on the present RTL.
 - With `QUAL_IMPULSE.LIMIT` at 0 the impulse count aborts nothing, so a batch
   that takes impulses is learned. Under `BATCH.DUTY = 3` with 128 impulses of
   +-0.68 of full scale, the bank left in force has its worst spur 6.9 dB
