@@ -960,7 +960,9 @@ and branch counters in ``rtl/`` only.
 
 The figures of the last run are in the results table of the README. The
 body of ``ones`` in tic_reg_file is never hit, because only localparams call
-that constant function, so it runs at elaboration.
+that constant function, so it runs at elaboration. The missed branch is the
+implicit else of the idle commit count (``idle_wait_q``) of tic_core_ctrl,
+which feeds the assertion ``idle_commit_bound`` only.
 
 Exclusions
 ~~~~~~~~~~
