@@ -427,16 +427,22 @@ class tic_env;
     vif.drive_point();
     vif.presetn = 1'b1;
     sb.isolation_end(vif.cycle + 2);
-    sb.register_reset(vif.cycle + 3);
     reset_image();
-    // The core reads the reset values from r + 3, as a write with access clock r + 2. The
-    // automatic commit acts as an APPLY with access clock r + 4, the second clock after the reset.
+    // the core reads the reset values from r + 3, as a write with access clock r + 2
     if (log_images) sb.image_write(vif.cycle + 2, requested(), ovr_values());
+    register_reset_commit(vif.cycle, "register file reset release");
+  endtask
+
+  // The register file takes its reset values in r + 3 after its release in clock r, and their
+  // automatic commit acts as an APPLY with access clock r + 4, the second clock after the reset.
+  // The image must already hold what the register file holds after the reset.
+  function void register_reset_commit(int unsigned release_cycle, string what);
+    sb.register_reset(release_cycle + 3);
     applied = requested();
-    sb.host_commit(applied, ovr_values(), vif.cycle + 4, "register file reset release");
+    sb.host_commit(applied, ovr_values(), release_cycle + 4, what);
     commits_expected++;
     have_checkpoint = 1'b0;
-  endtask
+  endfunction
 
   // CALIBRATION CHECKPOINT
   // Reads STATUS, IRQ_STATUS and every counter, then clears IRQ_STATUS. Once the model has

@@ -28,11 +28,7 @@ task automatic apb_reset_with_write(tic_env env, logic [11:0] addr, logic [31:0]
 
   env.reset_image();
   if (addr != ADDR_COMMIT) env.image[addr] = data;
-  env.sb.register_reset(release_cycle + 3);
-  env.applied = env.requested();
-  env.sb.host_commit(env.applied, env.ovr_values(), release_cycle + 4, what);
-  env.commits_expected++;
-  env.have_checkpoint = 1'b0;
+  env.register_reset_commit(release_cycle, what);
 
   while (!done) env.vif.wait_cycles(1);
   write_end = env.apb.last_end_cycle;

@@ -65,12 +65,7 @@ task automatic test_apb_reset_edge(tic_env env);
   r = env.vif.cycle;
   env.reset_image();
   env.image[ADDR_CTRL] = 32'h0;
-  env.sb.register_reset(r + RESET_EDGE_SYNC);
-  env.applied = env.requested();
-  env.sb.host_commit(env.applied, env.ovr_values(), r + RESET_EDGE_SYNC + 1,
-                     "register file reset with CTRL written in the first clock after it");
-  env.commits_expected++;
-  env.have_checkpoint = 1'b0;
+  env.register_reset_commit(r, "register file reset with CTRL written in the first clock after it");
   env.vif.wait_cycles(RESET_EDGE_SYNC - 1);
   env.apb.write(ADDR_CTRL, 32'h0);
   tb_check(env.apb.last_end_cycle == r + RESET_EDGE_SYNC + 1, $sformatf(
