@@ -15,7 +15,7 @@ class tic_chain_steps;
   tic_cal_steps cal;
   tic_collide_steps collide;
   string name;
-  mode_e mode;
+  mode_e chain_mode;  // mode of the chain in progress
 
   // COMMITS OF ONE CHAIN
   int unsigned write_clock[$];  // host write, or the abort of an automatic rollback
@@ -53,9 +53,9 @@ class tic_chain_steps;
     return at + at % 2;
   endfunction
 
-  task automatic start_chain(string what, mode_e chain_mode);
+  task automatic start_chain(string what, mode_e mode);
     logic [31:0] status;
-    mode = chain_mode;
+    chain_mode = mode;
     env.wait_swaps_seen(4000);
     env.cal_checkpoint({what, ", before"});
     env.read_counter(CNT_SWAP, swap_count);
@@ -94,7 +94,7 @@ class tic_chain_steps;
   // the clocks between beats, which takes one idle clock when the bus is on the other phase.
   task automatic align_poll();
     int unsigned beat = env.vif.cycle - 1;
-    if (mode != MODE_8WAY) return;
+    if (chain_mode != MODE_8WAY) return;
     while (!(env.mon.tvalid_at.exists(beat) && env.mon.tvalid_at[beat])) begin
       if (beat + 8 < env.vif.cycle) return;
       beat--;
