@@ -94,7 +94,7 @@ drawn from the seed of each test.
 ## Results
 
 The rows without a commit were recorded on an earlier commit that was not
-noted. Their checks run in every `make test`, which ran on 97f0527.
+noted. Their checks run in every `make test`, which ran on 410c5ff.
 
 | Figure | Value | Target | Run by | Commit |
 |---|---|---|---|---|
@@ -118,19 +118,19 @@ noted. Their checks run in every `make test`, which ran on 97f0527.
 | Gate-level `bypass`, eleven units at cell level (116,227 cells with the logic of tic_top) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | d24f3da |
 | Bounded equivalence of tic_ingest and its netlist, 40 clocks | PASS, no output differs | passes | `make gate-equiv` | d24f3da |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | d24f3da |
-| Coverage of `rtl/` by the top-level tests | 2,536 of 2,538 lines, 817 of 818 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 97f0527 |
+| Coverage of `rtl/` by the top-level tests | 2,536 of 2,538 lines, 817 of 818 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 410c5ff |
 | Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 29 of 29 with the present unit SDC, no open net, router, slew or capacitance violation, worst hold 0.2 ps at BC (tic_gocorr) (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr-unit-<block>` for each block | per block |
-| CI pinned to 2 cores, 279 checks | 279 passed, 0 failed, 1793 s, 3531 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | 97f0527 |
+| CI pinned to 2 cores, 279 checks | 279 passed, 0 failed, 1747 s, 3443 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | 410c5ff |
 
 ## Release 1.0
 
 Release 1.0 holds every feature listed above, in 16-way and 8-way mode. It
 has passed lint, elaboration with the constraint checks, the unit and
 top-level tests, 76 mutants killed or proved equivalent with none waived,
-the proofs and coverage on 97f0527 (see the CI row above), `make synth` with
+the proofs and coverage on 410c5ff (see the CI row above), `make synth` with
 its budget check, the gate-level runs and the bounded equivalence of
 tic_ingest and the convergence sweep (74 of 74 runs) on d24f3da, whose RTL
-is that of 97f0527. Every block of `PNR_UNITS` passes its layout at WC and
+is that of 410c5ff. Every block of `PNR_UNITS` passes its layout at WC and
 BC. No known issue is a data corruption or a hang that a test shows.
 
 ## Known issues
