@@ -422,6 +422,9 @@ therefore as follows.
 ``IRQ_STATUS.MODE_DONE`` is set by the event of clock C + 129, the first input
 clock of the new mode, so it reads 1 from C + 130 and ``irq_o`` rises in
 C + 131 when enabled.
+A core reset drops that event when ``rst_ni`` falls in C + 127 or earlier
+(see "Resets"), and the release that follows sets no ``MODE_DONE`` of its
+own, because it takes the requested mode without a drain.
 
 Batches
 -------

@@ -175,6 +175,7 @@ TESTS=(
   "abort_rollback_reject 1187"
   "drain_core_reset 1163"
   "drain_apb_reset 1171"
+  "drain_reset_mode_done 1283"
   "mode_first_abort 1181"
   "mode_batch_end 1187"
   "capture_mode_switch 1193"

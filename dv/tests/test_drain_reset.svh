@@ -397,3 +397,182 @@ task automatic test_drain_apb_reset(tic_env env);
   steps.reach_track("16-way on the reset values");
   steps.apb_reset_tracking("register file reset in a drain while tracking");
 endtask
+
+// MODE_DONE ACROSS A CORE RESET
+// Drains with calibration off, 16-to-8 and 8-to-16, with rst_ni falling in C + 125 to C + 128
+// around the MODE_DONE event of clock C + 129. The event counts only when rst_ni falls in
+// C + 128, so that C + 129 is f + 1, and the release takes the requested mode without a drain
+// of its own, so for the earlier falls IRQ_STATUS.MODE_DONE and irq_o must stay clear. A core
+// that kept the event's flop through its reset would raise MODE_DONE in r + 3, the first clock
+// in which core events count again. The first release from power-up checks the same, with the
+// flops of the core in a random state before reset.
+localparam int DONE_RESET_FIRST = 125;
+localparam int DONE_RESET_LAST = 128;
+localparam int DONE_EVENT = MODE_DRAIN_CLOCKS + 1;  // from C
+localparam int DONE_RESET_READS = 3;
+localparam int DONE_RESET_WATCH = 40;  // irq_o clocks checked after r
+localparam int DONE_RESET_TVALID = 20;  // old beats checked before the drain
+
+class tic_done_reset_steps extends tic_drain_reset_steps;
+
+  function new(tic_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // back-to-back IRQ_STATUS reads, the first set up in r + 3
+  task automatic read_after_release(int unsigned release_clock, bit expected, string what);
+    logic [31:0] value;
+    int unsigned setup;
+    collide.idle_to(release_clock + DRAIN_RESET_SYNC + 1, {what, ", IRQ_STATUS read"});
+    for (int i = 0; i < DONE_RESET_READS; i++) begin
+      env.apb.read(ADDR_IRQ_STATUS, value);
+      setup = env.apb.last_end_cycle - 1;
+      if (i == 0)
+        tb_check(setup == release_clock + DRAIN_RESET_SYNC, $sformatf(
+                 "%s: %s, first IRQ_STATUS read set up in r + %0d, not r + %0d", name, what,
+                 setup - release_clock, DRAIN_RESET_SYNC));
+      tb_check(value[IRQ_MODE_DONE] == expected, $sformatf(
+               "%s: %s, IRQ_STATUS read set up in r + %0d, MODE_DONE %0d, expected %0d",
+               name,
+               what,
+               setup - release_clock,
+               value[IRQ_MODE_DONE],
+               expected
+               ));
+    end
+  endtask
+
+  // irq_o with only MODE_DONE enabled, low up to rise and high from it (never high for rise 0)
+  task automatic check_irq_span(int unsigned first, int unsigned last, int unsigned rise,
+                                string what);
+    while (env.vif.cycle < last + 2) env.vif.wait_cycles(1);
+    for (int unsigned t = first; t <= last; t++) begin
+      bit expected = rise != 0 && t >= rise;
+      if (!env.mon.irq_at.exists(t)) begin
+        tb_fail($sformatf("%s: %s, irq_o of clock %0d no longer kept", name, what, t));
+        return;
+      end
+      if (env.mon.irq_at[t] != expected) begin
+        tb_fail($sformatf(
+                "%s: %s, irq_o %0d in clock %0d, expected %0d (checked from %0d to %0d)",
+                name,
+                what,
+                env.mon.irq_at[t],
+                t,
+                expected,
+                first,
+                last
+                ));
+        return;
+      end
+    end
+  endtask
+
+  // the old mode's beats up to the last one of the row, then tvalid low until the core resets
+  task automatic check_cut_drain(int unsigned point, int unsigned fall_clock, mode_e old_mode,
+                                 bit pair_cut, string what);
+    int unsigned last_old = point + drain_row(old_mode, pair_cut).last_old;
+    int errors = 0;
+    while (env.vif.cycle < fall_clock + DRAIN_RESET_SYNC + 2) env.vif.wait_cycles(1);
+    for (int unsigned t = last_old - DONE_RESET_TVALID; t <= fall_clock + DRAIN_RESET_SYNC; t++)
+    begin
+      bit expected = t <= last_old && (old_mode == MODE_16WAY || (last_old - t) % 2 == 0);
+      if (env.mon.tvalid_at[t] != expected && errors < 4) begin
+        tb_fail($sformatf(
+                "%s: %s, m_axis_tvalid_o %0d in clock C + %0d, expected %0d (last old beat C + %0d)",
+                name,
+                what,
+                env.mon.tvalid_at[t],
+                int'(t) - int'(point),
+                expected,
+                last_old - point
+                ));
+        errors++;
+      end
+    end
+  endtask
+
+  // A mode commit with nothing in flight, whose commit point C is the clock after the write,
+  // and rst_ni falling in C + offset.
+  task automatic reset_near_done(mode_e mode, int offset, string what);
+    mode_e old_mode = (mode == MODE_8WAY) ? MODE_16WAY : MODE_8WAY;
+    int unsigned origin = env.sb.segment_first_clock;
+    int unsigned point;
+    int unsigned fall_clock;
+    int unsigned release_clock;
+    bit counted = offset + 1 >= DONE_EVENT;
+    bit pair_cut;
+
+    env.apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_MODE_DONE);
+    collide.set_ctrl(1'b0, mode, 1'b0);
+    collide.apply(what, env.vif.cycle + 20);
+    point = env.apb.last_end_cycle + 1;
+    pair_cut = old_mode == MODE_8WAY && (point - origin) % 2 == 0;
+
+    // RESET
+    while (env.vif.cycle + 1 < point + offset) env.vif.wait_cycles(1);
+    env.vif.drive_point();
+    fall_clock = env.vif.cycle;
+    env.vif.rst_n = 1'b0;
+    env.sb.core_reset(fall_clock);
+    while (env.vif.cycle < fall_clock + DRAIN_RESET_LOW - 1) env.vif.wait_cycles(1);
+    env.release_core({what, ", release"});
+    release_clock = env.vif.cycle;
+    $display("%s: %s, commit point C = %0d, rst_ni low in C + %0d to C + %0d, MODE_DONE %0s",
+             name, what, point, int'(fall_clock) - int'(point),
+             int'(release_clock) - int'(point) - 1, counted ? "counted" : "dropped");
+    tb_check(fall_clock == point + offset, $sformatf(
+             "%s: %s, rst_ni fell in C + %0d, not C + %0d", name, what,
+             int'(fall_clock) - int'(point), offset));
+
+    // MODE_DONE, THEN THE OUTPUT
+    read_after_release(release_clock, counted, what);
+    check_irq_span(point, release_clock + DONE_RESET_WATCH,
+                   counted ? point + DRAIN_IRQ_RISE : 0, what);
+    check_cut_drain(point, fall_clock, old_mode, pair_cut, what);
+    check_resume(fall_clock, release_clock, mode, what);
+    env.wait_swaps_seen(4000);
+    check_mode(mode, what);
+    env.vif.wait_cycles(200);
+  endtask
+
+endclass
+
+task automatic test_drain_reset_mode_done(tic_env env);
+  tic_done_reset_steps steps = new(env, "drain_reset_mode_done");
+  int unsigned release_clock;
+
+  tb_watchdog_cycles = 60000;
+  env.log_images = 1'b1;
+  steps.cal.setup(DRAIN_RESET_DEPTH, 0.6, 0.01, 0.002, 0.03);
+  env.drv.conv.noise_rms = 0.5;
+  env.drv.conv.osc.jitter_rms = 2.0;
+  steps.collide.set_ctrl(1'b0, MODE_16WAY, 1'b0);
+  env.set_stages(STAGE_OVERRIDE, STAGE_OVERRIDE, STAGE_OVERRIDE);
+  for (int m = 0; m < NUM_CHANNELS; m++) begin
+    chan_param_t value;
+    value.gain = gain_t'(65536 + $urandom_range(0, 1000) - 500);
+    value.offset = offset_t'($urandom_range(0, 200) - 100);
+    value.skew = skew_t'($urandom_range(0, 2000) - 1000);
+    env.set_ovr(m, value);
+  end
+  steps.collide.note();
+  env.write_reg(ADDR_IRQ_ENABLE, 32'h1 << IRQ_MODE_DONE);
+
+  // FIRST RELEASE FROM POWER-UP
+  env.release_core("core release from power-up");
+  release_clock = env.vif.cycle;
+  steps.read_after_release(release_clock, 1'b0, "release from power-up");
+  steps.check_irq_span(release_clock, release_clock + DONE_RESET_WATCH, 0,
+                       "release from power-up");
+  env.wait_swaps_seen(2000);
+  env.vif.wait_cycles(200);
+
+  // RESETS AROUND C + 129
+  for (int offset = DONE_RESET_FIRST; offset <= DONE_RESET_LAST; offset++) begin
+    steps.reset_near_done(MODE_8WAY, offset, $sformatf("16 to 8, rst_ni falling in C + %0d",
+                                                       offset));
+    steps.reset_near_done(MODE_16WAY, offset, $sformatf("8 to 16, rst_ni falling in C + %0d",
+                                                        offset));
+  end
+endtask

@@ -310,6 +310,7 @@ package tic_tests_pkg;
       "abort_rollback_reject": test_abort_rollback_apply(env, 1'b1);
       "drain_core_reset": test_drain_core_reset(env);
       "drain_apb_reset": test_drain_apb_reset(env);
+      "drain_reset_mode_done": test_drain_reset_mode_done(env);
       "mode_first_abort": test_mode_first_abort(env);
       "mode_batch_end": test_mode_batch_end(env);
       "capture_mode_switch": test_capture_mode_switch(env);
