@@ -492,6 +492,12 @@ Test                           Seed        What it checks
                                            drains, then calibration on the reset values. The same reset in a drain
                                            while tracking: the reset values take the first guard after the drain
                                            and drain back, the rows of both drains, track again
+``drain_reset_mode_done``      1283        drains with calibration off in both directions and ``rst_ni``
+                                           falling in C + 125 to C + 128: ``IRQ_STATUS.MODE_DONE``, read from
+                                           r + 3, and ``irq_o``, from C to r + 40, show the event of C + 129
+                                           only for the fall in C + 128, the old beats end on their row and the
+                                           first beat is that of input clock r + 3. The first release from
+                                           power-up leaves ``MODE_DONE`` clear
 =============================  ==========  ===================================================================
 
 Capture
@@ -614,7 +620,7 @@ is also proved or checked in a unit testbench, the last column names it.
    "latency of 53 clocks in both modes and across resets", "``latency``, ``mode_switch``, ``reset_track``, ``reset_track_8way``, and the scoreboard in every test",
    "the interference scenarios, 3 dB and one batch", "``interf_*``", ``dv/unit/qual``
    "the spur target in both modes within 128K samples per channel", "``converge``, ``converge_8way``, ``converge_8way_reset``", ``make converge``
-   "each reset alone in mid-traffic, an access in the first clock after it", "``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``, ``irq``, ``capture_reset``, ``capture_apb_reset``, ``reset_apb_commit``, ``apb_reset_edge``, ``core_release_clip``, ``drain_core_reset``, ``drain_apb_reset``, ``soak_cal``", "``dv/unit/lib`` (synchronizers)"
+   "each reset alone in mid-traffic, an access in the first clock after it", "``reset_core``, ``reset_apb``, ``reset_track``, ``reset_track_8way``, ``irq``, ``capture_reset``, ``capture_apb_reset``, ``reset_apb_commit``, ``apb_reset_edge``, ``core_release_clip``, ``drain_core_reset``, ``drain_apb_reset``, ``drain_reset_mode_done``, ``soak_cal``", "``dv/unit/lib`` (synchronizers)"
 
 Convergence sweep
 -----------------
@@ -1020,14 +1026,14 @@ change to its line. Every mutant is applied to a copy of the RTL under
 ``build/mutants``, never to ``rtl/``. ``dv/mutants/mutants.tsv`` holds one
 row per mutant with the unit, the class, the file and line, the old and new
 text, the test that must catch it, and for a survivor its equivalence
-proof. It has 76 rows, 43 in control logic and 33 in the datapath:
+proof. It has 77 rows, 44 in control logic and 33 in the datapath:
 
 .. csv-table::
    :header: "Unit", "Files", "Test", "Control", "Datapath"
 
    framer, tic_framer, ``dv/unit/ingest/run.sh``, 15, 0
    ingest, "tic_ingest, tic_sync2", ``dv/unit/ingest/run.sh``, 0, 6
-   regs, "tic_reg_file, tic_core_ctrl", ``dv/unit/regs/run.sh``, 16, 0
+   regs, "tic_reg_file, tic_core_ctrl", "``dv/unit/regs/run.sh``, top-level ``drain_reset_mode_done`` (row 81)", 17, 0
    coef, "tic_coef, tic_coef_builder", ``dv/unit/coef/run.sh``, 2, 8
    qual, "tic_qual, tic_qual_flags, tic_qual_reject, tic_qual_power, tic_qual_spread", ``dv/unit/qual/run.sh``, 2, 4
    skewcorr, "tic_skewcorr and its filter, stage, tree, window and line", ``dv/unit/skewcorr/run.sh``, 0, 8
@@ -1045,6 +1051,10 @@ proof. It has 76 rows, 43 in control logic and 33 in the datapath:
 
 tic_top, tic_core_cfg and tic_batch_align have no testbench of their own, so
 each of their rows names the short top-level test that exercises the line.
+Row 81 was added by hand, not drawn. It drops the reset value of
+``mode_done_q`` in tic_core_ctrl, which only a core reset entered in the
+clock of the ``MODE_DONE`` event can show, and names the top-level test that
+places that reset.
 The class follows the file, as listed in ``scripts/mutants.py``.
 
 Drawing rows
@@ -1198,10 +1208,12 @@ Not covered
   * the reset values of the register file take effect in the model from
     r + 4 and those of ``NOMINAL`` from r + 1, three clocks and one clock
     later than the rule of "Resets" in ``doc/interface.rst``,
-  * ``MODE_DONE`` is accepted from C + 121 to C + 190, and the first guard
-    of an enable without a mode change from P - 4 to P + 135, where the
+  * ``MODE_DONE`` is accepted from C + 121 to C + 190, and either set or
+    clear after a core reset that cuts a drain, and the first guard of an
+    enable without a mode change from P - 4 to P + 135, where the
     specification gives one clock. ``mode_enable_switch`` checks the exact
-    clock of ``MODE_DONE``.
+    clock of ``MODE_DONE``, and ``drain_reset_mode_done`` the reset clocks
+    around it.
 - Whether a second ``APPLY`` behind an enabling mode commit keeps the guard
   that the drain abandons or takes the first guard after the drain. "Commits"
   in ``doc/interface.rst`` does not decide it, the scoreboard and the tests
