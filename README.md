@@ -118,9 +118,9 @@ noted. Their checks run in every `make test`, which ran on 410c5ff.
 | Gate-level `bypass`, eleven units at cell level (116,227 cells with the logic of tic_top) | PASS, 2,304 beats and 6 swaps as in the RTL run | passes | `make gatesim` | d24f3da |
 | Bounded equivalence of tic_ingest and its netlist, 40 clocks | PASS, no output differs | passes | `make gate-equiv` | d24f3da |
 | Control outputs from X through four resets | PASS, no unknown bit, 8 of 8 reads answered | every bit known | `make gatesim-x` | d24f3da |
-| Coverage of `rtl/` by the top-level tests | 2,536 of 2,538 lines, 817 of 818 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | 410c5ff |
+| Coverage of `rtl/` by the top-level tests | 2,536 of 2,538 lines, 817 of 818 branches, 84 of 84 cover points | 90 % of lines and of branches, every cover point | `make coverage` | ce51188 |
 | Layout at 2083 ps, blocks of `PNR_UNITS` passing at WC and BC | 29 of 29 with the present unit SDC, no open net, router, slew or capacitance violation, worst hold 0.2 ps at BC (tic_gocorr) (see "Layout" in `doc/timing.rst`) | 29 of 29 | `make pnr-unit-<block>` for each block | per block |
-| CI pinned to 2 cores, 279 checks | 279 passed, 0 failed, 1747 s, 3443 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | 410c5ff |
+| CI pinned to 2 cores, 281 checks | 281 passed, 0 failed, 1817 s, 3588 s CPU | under 60 minutes | `taskset -c 0-1 .ci/run` | ce51188 |
 
 ## Release 1.0
 
