@@ -175,6 +175,17 @@ class tic_drain_reset_steps extends tic_drain_steps;
     collide.check_all({what, ", end"});
   endtask
 
+  // OVR_* values close to neutral, for drains with calibration off
+  task automatic small_ovr();
+    for (int m = 0; m < NUM_CHANNELS; m++) begin
+      chan_param_t value;
+      value.gain = gain_t'(65536 + $urandom_range(0, 1000) - 500);
+      value.offset = offset_t'($urandom_range(0, 200) - 100);
+      value.skew = skew_t'($urandom_range(0, 2000) - 1000);
+      env.set_ovr(m, value);
+    end
+  endtask
+
   // The epoch restarts at the core reset, so STATUS is held to the epoch of the last swap that
   // the scoreboard has matched on the output.
   task automatic check_after_reset(string what);
@@ -322,13 +333,7 @@ task automatic test_drain_apb_reset(tic_env env);
   env.drv.conv.osc.jitter_rms = 2.0;
   steps.collide.set_ctrl(1'b0, MODE_16WAY, 1'b0);
   env.set_stages(STAGE_OVERRIDE, STAGE_OVERRIDE, STAGE_OVERRIDE);
-  for (int m = 0; m < NUM_CHANNELS; m++) begin
-    chan_param_t value;
-    value.gain = gain_t'(65536 + $urandom_range(0, 1000) - 500);
-    value.offset = offset_t'($urandom_range(0, 200) - 100);
-    value.skew = skew_t'($urandom_range(0, 2000) - 1000);
-    env.set_ovr(m, value);
-  end
+  steps.small_ovr();
   steps.collide.note();
   env.release_core("core release with calibration off");
   env.wait_swaps_seen(2000);
@@ -442,32 +447,6 @@ class tic_done_reset_steps extends tic_drain_reset_steps;
     end
   endtask
 
-  // irq_o with only MODE_DONE enabled, low up to rise and high from it (never high for rise 0)
-  task automatic check_irq_span(int unsigned first, int unsigned last, int unsigned rise,
-                                string what);
-    while (env.vif.cycle < last + 2) env.vif.wait_cycles(1);
-    for (int unsigned t = first; t <= last; t++) begin
-      bit expected = rise != 0 && t >= rise;
-      if (!env.mon.irq_at.exists(t)) begin
-        tb_fail($sformatf("%s: %s, irq_o of clock %0d no longer kept", name, what, t));
-        return;
-      end
-      if (env.mon.irq_at[t] != expected) begin
-        tb_fail($sformatf(
-                "%s: %s, irq_o %0d in clock %0d, expected %0d (checked from %0d to %0d)",
-                name,
-                what,
-                env.mon.irq_at[t],
-                t,
-                expected,
-                first,
-                last
-                ));
-        return;
-      end
-    end
-  endtask
-
   // the old mode's beats up to the last one of the row, then tvalid low until the core resets
   task automatic check_cut_drain(int unsigned point, int unsigned fall_clock, mode_e old_mode,
                                  bit pair_cut, string what);
@@ -549,13 +528,7 @@ task automatic test_drain_reset_mode_done(tic_env env);
   env.drv.conv.osc.jitter_rms = 2.0;
   steps.collide.set_ctrl(1'b0, MODE_16WAY, 1'b0);
   env.set_stages(STAGE_OVERRIDE, STAGE_OVERRIDE, STAGE_OVERRIDE);
-  for (int m = 0; m < NUM_CHANNELS; m++) begin
-    chan_param_t value;
-    value.gain = gain_t'(65536 + $urandom_range(0, 1000) - 500);
-    value.offset = offset_t'($urandom_range(0, 200) - 100);
-    value.skew = skew_t'($urandom_range(0, 2000) - 1000);
-    env.set_ovr(m, value);
-  end
+  steps.small_ovr();
   steps.collide.note();
   env.write_reg(ADDR_IRQ_ENABLE, 32'h1 << IRQ_MODE_DONE);
 

@@ -164,27 +164,36 @@ class tic_drain_steps;
   // MODE_DONE
   // With only MODE_DONE enabled and the bit cleared before the commit, irq_o is low from C and
   // rises in C + 131.
-  function void check_irq(int unsigned point, string what);
-    for (int unsigned t = point; t <= point + DRAIN_IRQ_RISE; t++) begin
-      bit expected = (t == point + DRAIN_IRQ_RISE);
+  task automatic check_irq(int unsigned point, string what);
+    check_irq_span(point, point + DRAIN_IRQ_RISE, point + DRAIN_IRQ_RISE, what);
+    $display("%s: %s, irq_o rises in C + %0d", name, what, DRAIN_IRQ_RISE);
+  endtask
+
+  // irq_o with only MODE_DONE enabled, low up to rise and high from it (never high for rise 0)
+  task automatic check_irq_span(int unsigned first, int unsigned last, int unsigned rise,
+                                string what);
+    while (env.vif.cycle < last + 2) env.vif.wait_cycles(1);
+    for (int unsigned t = first; t <= last; t++) begin
+      bit expected = rise != 0 && t >= rise;
       if (!env.mon.irq_at.exists(t)) begin
         tb_fail($sformatf("%s: %s, irq_o of clock %0d no longer kept", name, what, t));
         return;
       end
       if (env.mon.irq_at[t] != expected) begin
         tb_fail($sformatf(
-                "%s: %s, irq_o %0d in clock C + %0d, expected a rise in C + %0d",
+                "%s: %s, irq_o %0d in clock %0d, expected %0d (checked from %0d to %0d)",
                 name,
                 what,
                 env.mon.irq_at[t],
-                int'(t) - int'(point),
-                DRAIN_IRQ_RISE
+                t,
+                expected,
+                first,
+                last
                 ));
         return;
       end
     end
-    $display("%s: %s, irq_o rises in C + %0d", name, what, DRAIN_IRQ_RISE);
-  endfunction
+  endtask
 
   // IRQ_STATUS read with its setup phase in clock C + offset
   task automatic read_mode_done(int unsigned point, int offset, string what);
