@@ -490,12 +490,8 @@ class tic_done_reset_steps extends tic_drain_reset_steps;
 
     // RESET
     while (env.vif.cycle + 1 < point + offset) env.vif.wait_cycles(1);
-    env.vif.drive_point();
-    fall_clock = env.vif.cycle;
-    env.vif.rst_n = 1'b0;
-    env.sb.core_reset(fall_clock);
-    while (env.vif.cycle < fall_clock + DRAIN_RESET_LOW - 1) env.vif.wait_cycles(1);
-    env.release_core({what, ", release"});
+    env.core_reset_pulse(DRAIN_RESET_LOW, {what, ", release"});
+    fall_clock = env.sb.reset_cycle;
     release_clock = env.vif.cycle;
     $display("%s: %s, commit point C = %0d, rst_ni low in C + %0d to C + %0d, MODE_DONE %0s",
              name, what, point, int'(fall_clock) - int'(point),
@@ -503,6 +499,8 @@ class tic_done_reset_steps extends tic_drain_reset_steps;
     tb_check(fall_clock == point + offset, $sformatf(
              "%s: %s, rst_ni fell in C + %0d, not C + %0d", name, what,
              int'(fall_clock) - int'(point), offset));
+    tb_check(release_clock == fall_clock + DRAIN_RESET_LOW, $sformatf(
+             "%s: %s, rst_ni low for %0d clocks", name, what, release_clock - fall_clock));
 
     // MODE_DONE, THEN THE OUTPUT
     read_after_release(release_clock, counted, what);
